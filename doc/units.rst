@@ -1,0 +1,260 @@
+Unit boundaries
+===============
+
+The top ``ml_baseband`` holds one shared input stage, one ``ml_band`` per band and the
+host interface. Each ``ml_band`` holds a front end, a scheduler, an engine and a slew
+engine.
+
+.. code-block:: text
+
+   rf_* --> ml_fe_input --+--> ml_fe (L1) --> ml_sched --> ml_corr (with ml_cgen)
+                          |                      |   \          |
+                          |                      |    ml_cgen_slew
+                          +--> ml_fe (L2) ...    |              |
+                          +--> ml_fe (L5) ...    | commands     | dumps
+                                                 v              v
+                                        ml_host (AXI4-Lite, rings, AXI4 manager, irq)
+
+Every unit runs on ``clk_core`` with the synchronized core reset ``rst_n``, except the
+write side of ``ml_fe_input``. Signals below are named as on the unit's ports. Widths come
+from ``ml_sizes.vh``.
+
+ml_fe_input
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_sample``, ``rst_sample_n``
+     - in
+     - 1
+     - sample clock and raw sample reset
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and synchronized core reset
+   * - ``rst_core_n``
+     - in
+     - 1
+     - raw core reset, bridged into the sample domain
+   * - ``rf_l1_i`` to ``rf_l5_q``
+     - in
+     - 4
+     - RF samples
+   * - ``fe_slot_phase``
+     - out
+     - 4
+     - 0 to 12, position in the 13-cycle slot
+   * - ``fe_input_valid``
+     - out
+     - 1
+     - one cycle a slot, at slot phase 0
+   * - ``fe_input_data``
+     - out
+     - 24
+     - band b in bits 8b+7 to 8b, I code in the upper nibble
+   * - ``fe_input_gap``
+     - out
+     - 1
+     - the slot carries a gap sample
+   * - ``fe_input_index``
+     - out
+     - 32
+     - input sample index n of the slot
+   * - ``fe_block``
+     - out
+     - 32
+     - block being filled, n >> 10
+   * - ``fe_block_boundary``
+     - out
+     - 1
+     - one-cycle pulse in the cycle before ``fe_input_valid`` of an index that is a
+       multiple of 1024
+   * - ``fe_running``
+     - out
+     - 1
+     - stream started and not restarting
+   * - ``fe_start_index``, ``fe_gap_count``, ``fe_slip_count``, ``fe_restart_count``
+     - out
+     - 32
+     - registers FE_START, FE_GAPS, FE_SLIPS, FE_RESTARTS
+   * - ``fe_stream_event``
+     - out
+     - 1
+     - pulse on a gap or slip after the start
+
+ml_fe
+-----
+
+One per band. It takes its band's byte of ``fe_input_data`` and the shared slot signals.
+It samples ``cfg_dc_enable`` and ``cfg_dc_shift`` with each input sample and
+``cfg_gain`` with each odd input sample 2m+1, which it uses for tracking sample m.
+``ml_host`` changes these registers at the edge that ends the ``fe_block_boundary``
+cycle, so input 1024 B is the first to see them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``fe_slot_phase``, ``fe_input_valid``, ``fe_input_gap``, ``fe_input_index``
+     - in
+     - 
+     - from ``ml_fe_input``
+   * - ``fe_input_sample``
+     - in
+     - 8
+     - this band's sample
+   * - ``cfg_dc_enable``, ``cfg_dc_shift``, ``cfg_gain``
+     - in
+     - 1, 4, 8
+     - active front-end settings
+   * - ``track_valid``
+     - out
+     - 1
+     - one cycle for each tracking sample, every 26 cycles
+   * - ``track_sample``
+     - out
+     - 8
+     - tracking sample, I in bits 7:4
+   * - ``track_index``
+     - out
+     - 32
+     - tracking sample index m
+
+``track_valid`` for sample m comes a fixed latency, at most 26 cycles, after the
+``fe_input_valid`` of input 2m+1, and at the same cycle in every band.
+
+ml_sched
+--------
+
+One per band (parameter ``BAND``). It owns the sample buffer, the context SRAM, the run
+states, the command queue and the slot sequence. Its engine port drives ``ml_corr`` and
+its slew port drives ``ml_cgen_slew``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``track_valid``, ``track_sample``, ``track_index``
+     - in
+     - 
+     - from ``ml_fe``
+   * - ``profile_bus``
+     - in
+     - 4 x 216
+     - active profiles, profile p at bits 216p and up (``ml_profile.vh``)
+   * - ``host_cmd_valid``, ``host_cmd_ready``, ``host_cmd_data``
+     - in, out, in
+     - 1, 1, 116
+     - host commands (``ml_cmd.vh``)
+   * - ``host_result_valid``, ``host_result_data``
+     - out
+     - 1, 45
+     - one result for each host command, in order
+   * - ``loop_cmd_valid``, ``loop_cmd_ready``, ``loop_cmd_data``
+     - in, out, in
+     - 1, 1, 116
+     - loop processor commands (tied off until the loop is built)
+   * - ``loop_result_valid``, ``loop_result_data``
+     - out
+     - 1, 45
+     - one result for each loop command
+   * - ``status_channel``
+     - in
+     - 5
+     - channel whose CH_STATUS is wanted
+   * - ``status_word``
+     - out
+     - 32
+     - CH_STATUS of ``status_channel`` one cycle earlier
+   * - ``sched_cmd_status``, ``sched_reject_count``, ``sched_overrun_count``, ``sched_stale_count``
+     - out
+     - 32
+     - registers CMD_STATUS, CMD_REJECTS, OVERRUNS and this band's stale count
+   * - ``sched_reject_event``, ``sched_overrun_event``
+     - out
+     - 1
+     - one-cycle pulses
+   * - ``sched_pass_start``
+     - out
+     - 1
+     - pulse in the cycle before the first slot of a pass, the same cycle in every band
+   * - ``sched_hold``
+     - in
+     - 1
+     - test input that stretches the pass while high, tied low in ``ml_baseband``
+   * - engine port
+     - 
+     - 
+     - see below
+   * - slew port
+     - 
+     - 
+     - see below
+
+Engine port
+~~~~~~~~~~~
+
+For each channel of a pass the scheduler runs one slot.
+
+1. ``eng_slot_start`` is a one-cycle pulse. ``eng_channel``, ``eng_block`` (32),
+   ``eng_activate``, ``eng_pending``, ``eng_replaced`` and ``eng_overrun`` are valid with
+   it and held until the next slot start. ``eng_activate`` marks the channel's first
+   block after activation.
+2. Words 0 to 9 follow in order on ``eng_load_valid``, ``eng_load_index`` (4) and
+   ``eng_load_data`` (128), at most one a cycle.
+3. The 512 samples follow on ``eng_sample_valid``, ``eng_sample_data`` (8),
+   ``eng_sample_index`` (9) and ``eng_sample_last``. There may be idle cycles between
+   samples.
+4. ``eng_drained`` (from the engine) is high when the engine holds no sample in flight and
+   its state is final, including a dump at the end of the slot.
+5. The scheduler then requests words 3 to 9 with ``eng_store_request`` and
+   ``eng_store_index``. ``eng_store_data`` in the next cycle is the word as it was in the
+   request cycle. The next slot's loads may start in the cycle after the last request.
+
+``eng_promoted`` is a one-cycle pulse from the engine when the pending rates were
+promoted, so the scheduler clears the pending and replaced bits. The engine emits dumps
+on ``dump_valid``, ``dump_beat`` (2), ``dump_data`` (128) and ``dump_raw_log``, four
+beats a record in order, with no back-pressure.
+
+Slew port
+~~~~~~~~~
+
+For INIT and SLEW the scheduler loads words 0 to 9 of the channel on
+``slew_load_valid``, ``slew_load_index`` and ``slew_load_data``, then pulses
+``slew_start`` with ``slew_init`` (1 for INIT), ``slew_channel`` (5), ``slew_count`` (24)
+and ``slew_args`` (96, arguments 0 to 2 from bit 0 up). The slew engine raises
+``slew_busy`` from ``slew_start`` until ``slew_done``, a one-cycle pulse. The scheduler
+then requests words 3 to 9 with ``slew_store_request`` and ``slew_store_index`` and
+writes ``slew_store_data``, valid the cycle after each request, back to the context.
+
+ml_corr
+-------
+
+One per band (parameter ``BAND``), with ``ml_cgen`` inside it. It takes the engine port
+and ``profile_bus`` and drives ``eng_store_data``, ``eng_drained``, ``eng_promoted`` and
+the dump outputs.
+
+ml_cgen_slew
+------------
+
+One per band (parameter ``BAND``). It takes the slew port and ``profile_bus``.
+
+ml_host
+-------
+
+``ml_host`` takes the AXI4-Lite and AXI4 manager ports and ``irq`` of the top, the
+``ml_fe_input`` status outputs, ``fe_block_boundary`` and ``fe_block``, and for each band
+the command, result, status and counter ports of ``ml_sched`` and the dump outputs of
+``ml_corr`` (band ports are concatenated, band b at the b-th slice). It drives the active
+front-end settings and ``profile_bus``. It takes ``sched_pass_start`` of band 0.
