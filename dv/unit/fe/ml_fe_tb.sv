@@ -1,0 +1,571 @@
+// Unit test of ml_fe_input and three ml_fe on two clocks against a behavioural model.
+module ml_fe_tb;
+
+  `include "ml_sizes.vh"
+
+  localparam int CorePeriod = 1880;
+  localparam int HalfCore = CorePeriod / 2;
+  localparam int EntryBits = ML_BANDS * ML_SAMPLE_BITS;
+  localparam int BlockInputs = 2 * ML_BLOCK_SAMPLES;
+  localparam int HistoryDepth = 16;
+  localparam int Taps = 11;
+  localparam int TapWeight[Taps] = '{3, 0, -25, 0, 150, 256, 150, 0, -25, 0, 3};
+  localparam int GainRound = 1 << 18;
+  localparam int GainShift = 19;
+  localparam int TrackLatencyLimit = 2 * ML_SLOT_CYCLES;
+  localparam logic [7:0] GapCode = 8'h81;
+
+  // A write is seen by the reader once it has passed the pointer
+  // synchronizer. Writes younger than SeenAfterMin core cycles at a decision
+  // must not count and writes older than SeenAfterMax must.
+  localparam int SeenAfterMin = 2;
+  localparam int SeenAfterMax = 4;
+
+  // DUT
+  logic clk = 1'b0;
+  logic clk_sample = 1'b0;
+  logic rst_core_n = 1'b1;
+  logic rst_sample_n = 1'b1;
+  logic rst_n;
+  logic [EntryBits-1:0] rf_bus;
+  logic [3:0] fe_slot_phase;
+  logic fe_input_valid;
+  logic [EntryBits-1:0] fe_input_data;
+  logic fe_input_gap;
+  logic [31:0] fe_input_index;
+  logic [31:0] fe_block;
+  logic fe_block_boundary;
+  logic fe_running;
+  logic [31:0] fe_start_index;
+  logic [31:0] fe_gap_count;
+  logic [31:0] fe_slip_count;
+  logic [31:0] fe_restart_count;
+  logic fe_stream_event;
+  logic [ML_BANDS-1:0] cfg_dc_enable;
+  logic [3:0] cfg_dc_shift[ML_BANDS];
+  logic [7:0] cfg_gain[ML_BANDS];
+  logic [ML_BANDS-1:0] track_valid;
+  logic [7:0] track_sample[ML_BANDS];
+  logic [31:0] track_index[ML_BANDS];
+
+  always #(HalfCore) clk = ~clk;
+
+  ml_reset_sync u_core_reset_sync (
+      .clk        (clk),
+      .rst_async_n(rst_core_n),
+      .rst_sync_n (rst_n)
+  );
+
+  ml_fe_input u_fe_input (
+      .clk_sample       (clk_sample),
+      .rst_sample_n     (rst_sample_n),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rst_core_n       (rst_core_n),
+      .rf_l1_i          (rf_bus[7:4]),
+      .rf_l1_q          (rf_bus[3:0]),
+      .rf_l2_i          (rf_bus[15:12]),
+      .rf_l2_q          (rf_bus[11:8]),
+      .rf_l5_i          (rf_bus[23:20]),
+      .rf_l5_q          (rf_bus[19:16]),
+      .fe_slot_phase    (fe_slot_phase),
+      .fe_input_valid   (fe_input_valid),
+      .fe_input_data    (fe_input_data),
+      .fe_input_gap     (fe_input_gap),
+      .fe_input_index   (fe_input_index),
+      .fe_block         (fe_block),
+      .fe_block_boundary(fe_block_boundary),
+      .fe_running       (fe_running),
+      .fe_start_index   (fe_start_index),
+      .fe_gap_count     (fe_gap_count),
+      .fe_slip_count    (fe_slip_count),
+      .fe_restart_count (fe_restart_count),
+      .fe_stream_event  (fe_stream_event)
+  );
+
+  for (genvar band = 0; band < ML_BANDS; band++) begin : g_band
+    ml_fe u_fe (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .fe_slot_phase  (fe_slot_phase),
+        .fe_input_valid (fe_input_valid),
+        .fe_input_gap   (fe_input_gap),
+        .fe_input_index (fe_input_index),
+        .fe_input_sample(fe_input_data[band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS]),
+        .cfg_dc_enable  (cfg_dc_enable[band]),
+        .cfg_dc_shift   (cfg_dc_shift[band]),
+        .cfg_gain       (cfg_gain[band]),
+        .track_valid    (track_valid[band]),
+        .track_sample   (track_sample[band]),
+        .track_index    (track_index[band])
+    );
+  end
+
+  // ERRORS AND COVERAGE
+  int errors = 0;
+  int total_starts = 0;
+  int total_gaps = 0;
+  int total_slips = 0;
+  int total_reads = 0;
+  int tracked[ML_BANDS];
+  int marked = 0;
+  int clipped_high = 0;
+  int clipped_low = 0;
+  int unclipped = 0;
+  int dc_off_inputs = 0;
+  int boundaries = 0;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR at %0t: %s", $time, what);
+  endfunction
+
+  // SAMPLE CLOCK AND RF INPUTS
+  // The phase is random but kept off the core clock edges by at least 100 ps.
+  // A stretched period drops one sample edge and moves the phase by a random
+  // number of core cycles, and a squeezed one adds an edge. Both keep that
+  // distance. Squeezes are at least three periods apart
+  // so that the slips keep up with them.
+  int stretch_per_mille = 0;
+  int squeeze_per_mille = 0;
+  int quiet_periods = 0;
+  int rf_bias[2*ML_BANDS];
+
+  // Sample periods are counted in core half periods
+  localparam int SlotHalves = 2 * ML_SLOT_CYCLES;
+
+  task automatic sample_cycle(int halves);
+    clk_sample = 1'b1;
+    repeat (halves / 2) #(HalfCore);
+    clk_sample = 1'b0;
+    for (int part = 0; part < 2 * ML_BANDS; part++) begin
+      int code;
+      if ($urandom_range(999) == 0) rf_bias[part] = $urandom_range(8) - 4;
+      code = rf_bias[part] + int'($urandom_range(8)) - 4;
+      if (code > 7) code = 7;
+      if (code < -8) code = -8;
+      rf_bus[4*part+:4] = 4'(code);
+    end
+    repeat (halves - halves / 2) #(HalfCore);
+  endtask
+
+  initial begin
+    rf_bus = '0;
+    foreach (rf_bias[part]) rf_bias[part] = 0;
+    repeat ($urandom_range(SlotHalves - 1)) #(HalfCore);
+    #100;
+    repeat ($urandom_range(300)) #1;
+    forever begin
+      int draw;
+      draw = $urandom_range(999);
+      if (quiet_periods > 0) begin
+        quiet_periods--;
+        sample_cycle(SlotHalves);
+      end else if (draw < stretch_per_mille) begin
+        sample_cycle(2 * SlotHalves + 2 * $urandom_range(ML_SLOT_CYCLES - 1));
+      end else if (draw < stretch_per_mille + squeeze_per_mille) begin
+        sample_cycle(SlotHalves / 2 - 1);
+        sample_cycle(SlotHalves / 2 + 1);
+        quiet_periods = 3;
+      end else begin
+        sample_cycle(SlotHalves);
+      end
+    end
+  end
+
+  // WRITE MODEL
+  // The combined reset released between edges e-1 and e makes edge e+2 the
+  // first write.
+  typedef struct {
+    longint time_ps;
+    logic [EntryBits-1:0] data;
+  } write_t;
+
+  write_t fifo_model[$];
+  wire write_reset_n = rst_sample_n && rst_core_n;
+  int edges_after_release = 0;
+
+  always @(posedge clk_sample) begin
+    if (!write_reset_n) begin
+      edges_after_release = 0;
+    end else begin
+      edges_after_release++;
+      if (edges_after_release >= 3) begin
+        fifo_model.push_back('{time_ps: $time, data: rf_bus});
+        if (fifo_model.size() > ML_INPUT_FIFO_DEPTH)
+          fail("FIFO model holds more than the FIFO depth");
+      end
+    end
+  end
+
+  function automatic int level_before(longint time_ps);
+    int level = 0;
+    foreach (fifo_model[entry]) if (fifo_model[entry].time_ps < time_ps) level++;
+    return level;
+  endfunction
+
+  // READER AND FRONT-END MODEL STATE
+  bit exact_ratio = 1'b1;
+  bit started = 1'b0;
+  int starts = 0;
+  int gaps = 0;
+  int slips = 0;
+  int start_index = 0;
+  int core_cycle = -1;
+  int last_slip_count = 0;
+  bit event_expected = 1'b0;
+
+  int dc_estimate[ML_BANDS][2];
+  int y_history[ML_BANDS][2][HistoryDepth];
+  bit gap_history[HistoryDepth];
+
+  typedef struct {
+    int index;
+    logic [7:0] sample;
+    int cycle;
+  } track_t;
+
+  track_t expected[ML_BANDS][$];
+  int track_latency = -1;
+
+  function automatic void reset_front_end_model();
+    foreach (dc_estimate[band, part]) dc_estimate[band][part] = 0;
+    foreach (y_history[band, part, slot]) y_history[band][part][slot] = 0;
+    foreach (gap_history[slot]) gap_history[slot] = 1'b1;
+    foreach (expected[band]) expected[band].delete();
+  endfunction
+
+  always @(negedge write_reset_n) begin
+    edges_after_release = 0;
+    fifo_model.delete();
+    started = 1'b0;
+  end
+
+  always @(negedge rst_core_n) begin
+    starts = 0;
+    gaps = 0;
+    slips = 0;
+    start_index = 0;
+    last_slip_count = 0;
+    core_cycle = -1;
+    reset_front_end_model();
+  end
+
+  // DC removal of input n for one band, I and Q
+  function automatic void front_end_input(int band, int index, bit gap,
+                                          logic [ML_SAMPLE_BITS-1:0] sample);
+    for (int part = 0; part < 2; part++) begin
+      int code;
+      int level;
+      int y;
+      code  = part == 0 ? int'($signed(sample[7:4])) : int'($signed(sample[3:0]));
+      level = 2 * code + 1;
+      if (gap) begin
+        y = 0;
+      end else if (cfg_dc_enable[band]) begin
+        int estimate = dc_estimate[band][part];
+        y = 16 * level - (estimate >>> 8);
+        estimate = estimate + ((4096 * level - estimate) >>> cfg_dc_shift[band]);
+        dc_estimate[band][part] = (estimate <<< 8) >>> 8;
+      end else begin
+        y = 16 * level;
+      end
+      y_history[band][part][index%HistoryDepth] = y;
+    end
+    if (band == 0 && !cfg_dc_enable[band] && !gap) dc_off_inputs++;
+  endfunction
+
+  function automatic void front_end_output(int band, int index);
+    int level[2];
+    for (int part = 0; part < 2; part++) begin
+      longint z = 0;
+      longint scaled;
+      for (int tap = 0; tap < Taps; tap++) begin
+        if (index - tap >= 0)
+          z += longint'(TapWeight[tap] * y_history[band][part][(index-tap)%HistoryDepth]);
+      end
+      scaled = (z * longint'(cfg_gain[band]) + longint'(GainRound)) >>> GainShift;
+      if (scaled > longint'(ML_TRACK_LEVEL_MAX)) begin
+        level[part] = ML_TRACK_LEVEL_MAX;
+        if (band == 0) clipped_high++;
+      end else if (scaled < -longint'(ML_TRACK_LEVEL_MAX)) begin
+        level[part] = -ML_TRACK_LEVEL_MAX;
+        if (band == 0) clipped_low++;
+      end else begin
+        level[part] = int'(scaled);
+        if (band == 0) unclipped++;
+      end
+    end
+    if (gap_history[index%HistoryDepth] || gap_history[(index-1)%HistoryDepth]) begin
+      expected[band].push_back('{index: index >> 1, sample : GapCode, cycle: core_cycle});
+      if (band == 0) marked++;
+    end else begin
+      expected[band].push_back('{index: index >> 1, sample : {4'(level[0]), 4'(level[1])},
+                               cycle: core_cycle});
+    end
+  endfunction
+
+  // PACING CHECK
+  // The decision of slot n was taken at the core edge before this negedge.
+  task automatic check_decision(int index);
+    longint decision_time;
+    int seen_low;
+    int seen_high;
+    bit slipped;
+
+    decision_time = $time - longint'(HalfCore);
+    seen_low = level_before(decision_time - longint'(SeenAfterMax * CorePeriod));
+    seen_high = level_before(decision_time - longint'(SeenAfterMin * CorePeriod));
+    slipped = fe_slip_count != last_slip_count;
+    last_slip_count = fe_slip_count;
+    event_expected = 1'b0;
+
+    if (index == 0 || !started) begin
+      if (fe_input_gap) begin
+        if (seen_low >= ML_INPUT_FIFO_START && index != 0)
+          fail("stream did not start at the start level");
+      end else begin
+        if (seen_high < ML_INPUT_FIFO_START)
+          fail($sformatf("stream started at level %0d", seen_high));
+        if (fifo_model.size() == 0) fail("start read from an empty FIFO model");
+        else if (fe_input_data !== fifo_model[0].data)
+          fail("first sample is not the first written");
+        if (fifo_model.size() != 0) void'(fifo_model.pop_front());
+        started = 1'b1;
+        starts++;
+        total_starts++;
+        start_index = index;
+        total_reads++;
+      end
+      if (slipped) fail("slip before the start");
+    end else if (fe_input_gap) begin
+      if (seen_low != 0) fail($sformatf("gap with %0d samples seen", seen_low));
+      if (exact_ratio) fail("gap at the exact clock ratio");
+      if (slipped) fail("slip counted in a gap slot");
+      gaps++;
+      total_gaps++;
+      event_expected = 1'b1;
+    end else if (slipped) begin
+      if (seen_high <= ML_INPUT_FIFO_HIGH) fail($sformatf("slip at level %0d", seen_high));
+      if (exact_ratio) fail("slip at the exact clock ratio");
+      if (fifo_model.size() < 2) fail("slip with fewer than two samples");
+      else if (fe_input_data !== fifo_model[1].data) fail("slip did not read the second sample");
+      if (fifo_model.size() != 0) void'(fifo_model.pop_front());
+      if (fifo_model.size() != 0) void'(fifo_model.pop_front());
+      slips++;
+      total_slips++;
+      total_reads++;
+      event_expected = 1'b1;
+    end else begin
+      if (seen_high == 0) fail("read with nothing seen");
+      if (seen_low > ML_INPUT_FIFO_HIGH) fail($sformatf("no slip at level %0d", seen_low));
+      if (fifo_model.size() == 0) fail("read from an empty FIFO model");
+      else if (fe_input_data !== fifo_model[0].data) begin
+        fail($sformatf("read %h, expected %h", fe_input_data, fifo_model[0].data));
+      end
+      if (fifo_model.size() != 0) void'(fifo_model.pop_front());
+      total_reads++;
+    end
+
+    if (fe_gap_count !== gaps) fail($sformatf("FE_GAPS %0d, expected %0d", fe_gap_count, gaps));
+    if (fe_slip_count !== slips)
+      fail($sformatf("FE_SLIPS %0d, expected %0d", fe_slip_count, slips));
+    if (fe_restart_count !== starts)
+      fail($sformatf("FE_RESTARTS %0d, expected %0d", fe_restart_count, starts));
+    if (starts != 0 && fe_start_index !== 32'(start_index)) fail("FE_START differs");
+    if (fe_running !== started) fail("fe_running differs");
+  endtask
+
+  // CYCLE CHECKS
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int slot;
+      int phase;
+      bit boundary;
+
+      core_cycle++;
+      slot  = core_cycle / ML_SLOT_CYCLES;
+      phase = core_cycle % ML_SLOT_CYCLES;
+
+      // Settings change at random cycles, so the sampling points are tested
+      for (int band = 0; band < ML_BANDS; band++) begin
+        if ($urandom_range(2999) == 0) cfg_dc_enable[band] = $urandom_range(3) != 0;
+        if ($urandom_range(999) == 0) cfg_dc_shift[band] = 4'($urandom_range(15));
+        if ($urandom_range(999) == 0) cfg_gain[band] = 8'($urandom_range(255));
+      end
+
+      if (fe_slot_phase !== 4'(phase)) fail("slot phase differs");
+      if (fe_input_valid !== (phase == 0)) fail("fe_input_valid differs");
+      if (fe_input_index !== 32'(slot)) fail("fe_input_index differs");
+      if (fe_block !== 32'(slot / BlockInputs)) fail("fe_block differs");
+      boundary = phase == ML_SLOT_CYCLES - 1 && (slot + 1) % BlockInputs == 0;
+      if (fe_block_boundary !== boundary) fail("fe_block_boundary differs");
+      if (fe_block_boundary) boundaries++;
+
+      if (phase == 0) begin
+        check_decision(slot);
+        if (fe_stream_event !== event_expected) fail("fe_stream_event differs");
+        gap_history[slot%HistoryDepth] = fe_input_gap;
+        for (int band = 0; band < ML_BANDS; band++) begin
+          front_end_input(band, slot, fe_input_gap,
+                          fe_input_data[band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS]);
+          if (slot % 2 == 1) front_end_output(band, slot);
+        end
+      end else if (fe_stream_event) begin
+        fail("fe_stream_event outside slot phase 0");
+      end
+
+      // Tracking samples
+      if (track_valid != '0 && track_valid != '1)
+        fail("bands produce tracking samples in different cycles");
+      for (int band = 0; band < ML_BANDS; band++) begin
+        if (track_valid[band]) begin
+          if (expected[band].size() == 0) begin
+            fail("unexpected tracking sample");
+          end else begin
+            track_t want;
+            int latency;
+            want = expected[band].pop_front();
+            latency = core_cycle - want.cycle;
+            if (track_latency < 0) track_latency = latency;
+            if (latency != track_latency || latency > TrackLatencyLimit) begin
+              fail($sformatf("tracking sample latency %0d, first was %0d", latency, track_latency));
+            end
+            if (track_index[band] !== 32'(want.index)) begin
+              fail($sformatf(
+                   "band %0d track_index %0d, expected %0d", band, track_index[band], want.index));
+            end
+            if (track_sample[band] !== want.sample) begin
+              fail($sformatf(
+                   "band %0d sample %0d is %h, expected %h",
+                   band,
+                   want.index,
+                   track_sample[band],
+                   want.sample
+                   ));
+            end
+            tracked[band]++;
+          end
+        end
+        if (expected[band].size() != 0 &&
+            core_cycle - expected[band][0].cycle > TrackLatencyLimit) begin
+          fail($sformatf("band %0d tracking sample %0d missing", band, expected[band][0].index));
+          void'(expected[band].pop_front());
+        end
+      end
+    end
+  end
+
+  // SCENARIO
+  // Resets change 520 to 880 ps after a falling core edge, so after the checks
+  // of that edge and away from the sample edges (100 to 400 ps after either
+  // core edge).
+  task automatic reset_time();
+    @(negedge clk);
+    #520;
+    repeat ($urandom_range(360)) #1;
+  endtask
+
+  task automatic run_cycles(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  initial begin
+    int seed;
+    seed = 0;
+    void'($value$plusargs("seed=%d", seed));
+    foreach (tracked[band]) tracked[band] = 0;
+    for (int band = 0; band < ML_BANDS; band++) begin
+      cfg_dc_enable[band] = 1'b1;
+      cfg_dc_shift[band] = 4'($urandom_range(15));
+      cfg_gain[band] = 8'($urandom_range(255));
+    end
+    reset_front_end_model();
+
+    // Power-up, both resets released in random order. They start high for one
+    // picosecond so that their falling edges clear the flops. A reset built
+    // from a random initial rst_n may see no edge and clears at the first
+    // clock edge instead, so the assertions start two core cycles later.
+    $assertoff;
+    #1;
+    rst_core_n   = 1'b0;
+    rst_sample_n = 1'b0;
+    run_cycles(2);
+    $asserton;
+
+    // Hold both resets over two sample edges, so that sample-domain flops
+    // whose reset input started low are cleared by a clock edge
+    repeat (2) @(posedge clk_sample);
+    run_cycles($urandom_range(5));
+    if ($urandom_range(1) == 0) begin
+      reset_time();
+      rst_core_n = 1'b1;
+      run_cycles($urandom_range(60));
+      reset_time();
+      rst_sample_n = 1'b1;
+    end else begin
+      reset_time();
+      rst_sample_n = 1'b1;
+      run_cycles($urandom_range(60));
+      reset_time();
+      rst_core_n = 1'b1;
+    end
+    run_cycles(60000);
+    if (starts != 1) fail("stream did not start once after power-up");
+
+    // Sample-domain reset in mid-traffic
+    reset_time();
+    rst_sample_n = 1'b0;
+    run_cycles($urandom_range(3) == 0 ? 1 : $urandom_range(20 * ML_SLOT_CYCLES));
+    reset_time();
+    rst_sample_n = 1'b1;
+    run_cycles(40000);
+    if (starts != 2) fail("stream did not restart after the sample-domain reset");
+
+    // Clock disturbances beyond the 13:1 ratio, to reach gaps and slips
+    exact_ratio = 1'b0;
+    stretch_per_mille = 40;
+    squeeze_per_mille = 10;
+    run_cycles(60000);
+    stretch_per_mille = 10;
+    squeeze_per_mille = 50;
+    run_cycles(60000);
+    stretch_per_mille = 30;
+    squeeze_per_mille = 30;
+    run_cycles(60000);
+    stretch_per_mille = 0;
+    squeeze_per_mille = 0;
+
+    // Core reset in mid-traffic, then the exact ratio again
+    reset_time();
+    rst_core_n = 1'b0;
+    run_cycles(1 + $urandom_range(30));
+    reset_time();
+    rst_core_n  = 1'b1;
+    exact_ratio = 1'b1;
+    run_cycles(40000);
+    if (starts != 1) fail("stream did not start once after the core reset");
+
+    // Coverage of the run
+    if (total_gaps == 0) fail("no gap slot after a start");
+    if (total_slips == 0) fail("no slip");
+    if (boundaries < 2) fail("fewer than two block boundaries");
+    if (marked == 0 || clipped_high == 0 || clipped_low == 0 || unclipped < 1000) begin
+      fail("requantization not covered");
+    end
+    if (dc_off_inputs == 0) fail("DC removal never disabled");
+    foreach (tracked[band])
+    if (tracked[band] < 10000) fail($sformatf("band %0d tracked too few samples", band));
+
+    $display("seed %0d: %0d reads, %0d starts, %0d gaps, %0d slips, %0d boundaries", seed,
+             total_reads, total_starts, total_gaps, total_slips, boundaries);
+    $display(
+        "tracking samples %0d %0d %0d, marked %0d, clipped %0d/%0d, unclipped %0d, latency %0d",
+        tracked[0], tracked[1], tracked[2], marked, clipped_high, clipped_low, unclipped,
+        track_latency);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
