@@ -1,0 +1,575 @@
+// Block-serial correlation engine of one band.
+module ml_corr #(
+    parameter integer BAND = 0
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [863:0] profile_bus,
+    // SLOT
+    input  wire         eng_slot_start,
+    input  wire [  4:0] eng_channel,
+    input  wire [ 31:0] eng_block,
+    input  wire [  3:0] eng_generation,
+    input  wire         eng_activate,
+    input  wire         eng_pending,
+    input  wire         eng_replaced,
+    input  wire         eng_overrun,
+    // CONTEXT LOAD
+    input  wire         eng_load_valid,
+    input  wire [  3:0] eng_load_index,
+    input  wire [127:0] eng_load_data,
+    // SAMPLES
+    input  wire         eng_sample_valid,
+    input  wire [  7:0] eng_sample_data,
+    input  wire [  8:0] eng_sample_index,
+    input  wire         eng_sample_last,
+    // STORE
+    output wire         eng_drained,
+    input  wire         eng_store_request,
+    input  wire [  3:0] eng_store_index,
+    output wire [127:0] eng_store_data,
+    output wire         eng_promoted,
+    // DUMPS
+    output wire         dump_valid,
+    output wire [  1:0] dump_beat,
+    output wire [127:0] dump_data,
+    output wire         dump_raw_log
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_ctx.vh"
+  `include "ml_record.vh"
+  `include "ml_engine.vh"
+
+  genvar lane;
+
+  // SLOT LATCH
+  reg [ML_CHANNEL_BITS-1:0] corr_channel;
+  reg [ML_GENERATION_BITS-1:0] corr_generation;
+  reg [ML_BLOCK_TAG_BITS-1:0] corr_block;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_channel    <= {ML_CHANNEL_BITS{1'b0}};
+      corr_generation <= {ML_GENERATION_BITS{1'b0}};
+      corr_block      <= {ML_BLOCK_TAG_BITS{1'b0}};
+    end else if (eng_slot_start) begin
+      corr_channel    <= eng_channel;
+      corr_generation <= eng_generation;
+      corr_block      <= eng_block[ML_BLOCK_TAG_BITS-1:0];
+    end
+  end
+
+  wire unused_block = &{1'b0, eng_block[ML_INDEX_BITS-1:ML_BLOCK_TAG_BITS]};
+
+  // LOAD DECODE
+  wire load_config = eng_load_valid && eng_load_index == WORD_CONFIG;
+  wire load_pending = eng_load_valid && eng_load_index == WORD_PENDING;
+  wire load_rate = eng_load_valid && eng_load_index == WORD_RATE;
+  wire load_counts = eng_load_valid && eng_load_index == WORD_ACC1;
+  wire load_epoch = eng_load_valid && eng_load_index == WORD_ACC2;
+
+  // CHANNEL SETTINGS
+  reg [ML_DUMP_MS_BITS-1:0] corr_dump_period;
+  reg [CFG_DITHER_BITS-1:0] corr_dither_shift;
+  reg [CFG_GATE_BITS-1:0] corr_gate;
+  reg corr_raw_log;
+
+  always @(posedge clk) begin
+    if (load_config) begin
+      corr_dump_period  <= eng_load_data[CFG_DUMP_MS_LSB+:ML_DUMP_MS_BITS];
+      corr_dither_shift <= eng_load_data[CFG_DITHER_LSB+:CFG_DITHER_BITS];
+      corr_gate         <= eng_load_data[CFG_GATE_LSB+:CFG_GATE_BITS];
+      corr_raw_log      <= eng_load_data[CFG_RAW_LOG_BIT];
+    end
+  end
+
+  // PROMOTION
+  // The slot inputs are held for the whole slot, so the word 2 load can use them.
+  wire [ML_BLOCK_TAG_BITS-1:0] pending_block =
+      eng_load_data[(CTX_LANE_PEND_BLOCK%ML_CTX_LANES)*ML_CTX_LANE_BITS+:ML_BLOCK_TAG_BITS];
+  wire [ML_BLOCK_TAG_BITS-1:0] pending_age = eng_block[ML_BLOCK_TAG_BITS-1:0] - pending_block;
+  wire promote_now = load_pending && eng_pending && !pending_age[ML_BLOCK_TAG_BITS-1];
+
+  reg corr_promote;
+  reg corr_promote_late;
+  reg corr_promoted_pulse;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_promote        <= 1'b0;
+      corr_promote_late   <= 1'b0;
+      corr_promoted_pulse <= 1'b0;
+    end else begin
+      corr_promoted_pulse <= promote_now;
+      if (eng_slot_start) begin
+        corr_promote      <= 1'b0;
+        corr_promote_late <= 1'b0;
+      end else if (load_pending) begin
+        corr_promote      <= promote_now;
+        corr_promote_late <= promote_now && pending_age != {ML_BLOCK_TAG_BITS{1'b0}};
+      end
+    end
+  end
+
+  assign eng_promoted = corr_promoted_pulse;
+
+  // STAGE 1: SAMPLE INPUT
+  reg corr_valid_s1;
+  reg [ML_SAMPLE_BITS-1:0] corr_sample_s1;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s1;
+  reg corr_last_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s1 <= 1'b0;
+    end else begin
+      corr_valid_s1 <= eng_sample_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_sample_s1 <= eng_sample_data;
+    corr_index_s1  <= eng_sample_index;
+    corr_last_s1   <= eng_sample_last;
+  end
+
+  wire [QUADRANT_BITS-1:0] nco_quadrant_s2;
+  wire [REPLICA_TOP_BITS-1:0] nco_fraction_s2;
+  wire [REPLICA_TOP_BITS-1:0] nco_dither_s2;
+  wire nco_advance_s2;
+  wire [ML_NCO_BITS-1:0] nco_phase;
+  wire [ML_NCO_BITS-1:0] nco_cycles;
+  wire [ML_NCO_BITS-1:0] nco_fraction;
+  wire [ML_NCO_BITS-1:0] nco_chip_count;
+  wire [ML_NCO_BITS-1:0] nco_carrier_rate;
+  wire [ML_NCO_BITS-1:0] nco_code_rate;
+  wire [ML_NCO_BITS-1:0] nco_dither_state;
+
+  ml_corr_nco u_nco (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .nco_load_valid  (eng_load_valid),
+      .nco_load_index  (eng_load_index),
+      .nco_load_data   (eng_load_data),
+      .nco_promote     (corr_promote),
+      .nco_valid_s1    (corr_valid_s1),
+      .nco_quadrant_s2 (nco_quadrant_s2),
+      .nco_fraction_s2 (nco_fraction_s2),
+      .nco_dither_s2   (nco_dither_s2),
+      .nco_advance_s2  (nco_advance_s2),
+      .nco_phase       (nco_phase),
+      .nco_cycles      (nco_cycles),
+      .nco_fraction    (nco_fraction),
+      .nco_chip_count  (nco_chip_count),
+      .nco_carrier_rate(nco_carrier_rate),
+      .nco_code_rate   (nco_code_rate),
+      .nco_dither_state(nco_dither_state)
+  );
+
+  // STAGE 1: SAMPLE MARKS
+  wire [ML_SAMPLE_PART_BITS-1:0] sample_i_s1 = corr_sample_s1[ML_SAMPLE_BITS-1-:ML_SAMPLE_PART_BITS];
+  wire [ML_SAMPLE_PART_BITS-1:0] sample_q_s1 = corr_sample_s1[ML_SAMPLE_PART_BITS-1:0];
+  wire marked_s1 = sample_i_s1 == MARK_I_CODE;
+
+  reg corr_valid_s2;
+  reg corr_gap_s2;
+  reg corr_blank_s2;
+  reg [ML_SAMPLE_BITS-1:0] corr_sample_s2;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s2;
+  reg corr_last_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s2 <= 1'b0;
+    end else begin
+      corr_valid_s2 <= corr_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_gap_s2    <= marked_s1 && sample_q_s1 == MARK_Q_GAP_CODE;
+    corr_blank_s2  <= marked_s1 && sample_q_s1 == MARK_Q_BLANK_CODE;
+    corr_sample_s2 <= corr_sample_s1;
+    corr_index_s2  <= corr_index_s1;
+    corr_last_s2   <= corr_last_s1;
+  end
+
+  // STAGE 2: CODE GENERATOR
+  wire [ML_WINDOW_BITS-1:0] cgen_window;
+  wire [ML_LFSRS*ML_LFSR_BITS-1:0] cgen_lfsr;
+  wire [CTX_COUNT0_BITS-1:0] cgen_count0;
+  wire [CTX_COUNT1_BITS-1:0] cgen_count1;
+  wire [CTX_COUNT2_BITS-1:0] cgen_count2;
+  wire [ML_MS_CHIP_BITS-1:0] cgen_ms_chip;
+  wire cgen_parity;
+  wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index0;
+  wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index1;
+
+  ml_cgen u_cgen (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .profile_bus    (profile_bus),
+      .cgen_load_valid(eng_load_valid),
+      .cgen_load_index(eng_load_index),
+      .cgen_load_data (eng_load_data),
+      .cgen_advance   (nco_advance_s2),
+      .cgen_window    (cgen_window),
+      .cgen_lfsr      (cgen_lfsr),
+      .cgen_count0    (cgen_count0),
+      .cgen_count1    (cgen_count1),
+      .cgen_count2    (cgen_count2),
+      .cgen_ms_chip   (cgen_ms_chip),
+      .cgen_parity    (cgen_parity),
+      .cgen_sec_index0(cgen_sec_index0),
+      .cgen_sec_index1(cgen_sec_index1)
+  );
+
+  // STAGE 2: DUMP MILLISECOND COUNT
+  // The chip after the step becomes prompt, so its mark is read from entry 3 now.
+  reg [ML_DUMP_MS_BITS-1:0] corr_dump_ms;
+  wire ms_mark = nco_advance_s2 && cgen_window[NEXT_PROMPT_MS_BIT];
+  wire [ML_DUMP_MS_BITS-1:0] dump_ms_next = corr_dump_ms + 1'b1;
+  wire epoch_s2 = ms_mark && dump_ms_next == corr_dump_period;
+
+  always @(posedge clk) begin
+    if (load_rate) begin
+      corr_dump_ms <= eng_load_data[CTX_DUMP_MS_COUNT_LSB+:ML_DUMP_MS_BITS];
+    end else if (ms_mark) begin
+      corr_dump_ms <= epoch_s2 ? {ML_DUMP_MS_BITS{1'b0}} : dump_ms_next;
+    end
+  end
+
+  // STAGE 2: CARRIER WIPE-OFF
+  function signed [WIPE_BITS-1:0] rotate_term;
+    input [ML_SAMPLE_PART_BITS-1:0] level;
+    input double;
+    input negative;
+    reg signed [WIPE_BITS-1:0] wide;
+    begin
+      wide = double ? {level[ML_SAMPLE_PART_BITS-1], level, 1'b0} :
+          {{2{level[ML_SAMPLE_PART_BITS-1]}}, level};
+      rotate_term = negative ? -wide : wide;
+    end
+  endfunction
+
+  wire [ML_SAMPLE_PART_BITS-1:0] sample_i_s2 = corr_sample_s2[ML_SAMPLE_BITS-1-:ML_SAMPLE_PART_BITS];
+  wire [ML_SAMPLE_PART_BITS-1:0] sample_q_s2 = corr_sample_s2[ML_SAMPLE_PART_BITS-1:0];
+
+  // C is 2 or -2 when the two low quadrant bits agree and S is 2 or -2 otherwise.
+  wire cosine_double = nco_quadrant_s2[1] ~^ nco_quadrant_s2[0];
+  wire cosine_negative = nco_quadrant_s2[2] ^ nco_quadrant_s2[1];
+  wire sine_negative = nco_quadrant_s2[2];
+
+  wire [WIPE_BITS-1:0] wiped_i = rotate_term(
+      sample_i_s2, cosine_double, cosine_negative
+  ) + rotate_term(
+      sample_q_s2, !cosine_double, sine_negative
+  );
+  wire [WIPE_BITS-1:0] wiped_q = rotate_term(
+      sample_q_s2, cosine_double, cosine_negative
+  ) + rotate_term(
+      sample_i_s2, !cosine_double, !sine_negative
+  );
+
+  // STAGE 2: DITHER AND REPLICA BASE
+  reg [REPLICA_TOP_BITS-1:0] dither_steps;
+  reg [REPLICA_TOP_BITS-1:0] dither_offset;
+
+  always @(*) begin
+    dither_steps  = nco_dither_s2 >> (DITHER_TOP_SHIFT - corr_dither_shift);
+    dither_offset = (8'd1 << (corr_dither_shift - 1'b1)) - 1'b1;
+    if (corr_dither_shift == 4'd0 || corr_dither_shift > DITHER_SHIFT_LIMIT) begin
+      dither_steps  = {REPLICA_TOP_BITS{1'b0}};
+      dither_offset = {REPLICA_TOP_BITS{1'b0}};
+    end
+  end
+
+  wire [BASE_BITS-1:0] dither = {1'b0, dither_steps, 1'b0} - {2'b00, dither_offset};
+  wire [BASE_BITS-1:0] base = {2'b00, nco_fraction_s2} + dither;
+
+  reg corr_valid_s3;
+  reg corr_gap_s3;
+  reg corr_blank_s3;
+  reg corr_dump_s3;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s3;
+  reg corr_last_s3;
+  reg [WIPE_BITS-1:0] corr_wiped_i_s3;
+  reg [WIPE_BITS-1:0] corr_wiped_q_s3;
+  reg [BASE_BITS-1:0] corr_base_s3;
+  reg [ML_WINDOW_BITS-1:0] corr_window_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s3 <= 1'b0;
+      corr_dump_s3  <= 1'b0;
+    end else begin
+      corr_valid_s3 <= corr_valid_s2;
+      corr_dump_s3  <= corr_valid_s2 && epoch_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_gap_s3     <= corr_gap_s2;
+    corr_blank_s3   <= corr_blank_s2;
+    corr_index_s3   <= corr_index_s2;
+    corr_last_s3    <= corr_last_s2;
+    corr_wiped_i_s3 <= wiped_i;
+    corr_wiped_q_s3 <= wiped_q;
+    corr_base_s3    <= base;
+    corr_window_s3  <= cgen_window;
+  end
+
+  // STAGE 3: SHARED PIPELINE
+  reg corr_valid_s4;
+  reg corr_accumulate_s4;
+  reg corr_gap_s4;
+  reg corr_blank_s4;
+  reg corr_dump_s4;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s4;
+  reg corr_last_s4;
+  reg [WIPE_BITS-1:0] corr_wiped_i_s4;
+  reg [WIPE_BITS-1:0] corr_wiped_q_s4;
+  reg [ML_WINDOW_BITS-1:0] corr_window_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s4      <= 1'b0;
+      corr_accumulate_s4 <= 1'b0;
+      corr_dump_s4       <= 1'b0;
+    end else begin
+      corr_valid_s4      <= corr_valid_s3;
+      corr_accumulate_s4 <= corr_valid_s3 && !corr_gap_s3 && !corr_blank_s3;
+      corr_dump_s4       <= corr_dump_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_gap_s4     <= corr_gap_s3;
+    corr_blank_s4   <= corr_blank_s3;
+    corr_index_s4   <= corr_index_s3;
+    corr_last_s4    <= corr_last_s3;
+    corr_wiped_i_s4 <= corr_wiped_i_s3;
+    corr_wiped_q_s4 <= corr_wiped_q_s3;
+    corr_window_s4  <= corr_window_s3;
+  end
+
+  // STAGE 4: SHARED PIPELINE
+  reg corr_valid_s5;
+  reg corr_gap_s5;
+  reg corr_blank_s5;
+  reg corr_dump_s5;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s5;
+  reg corr_last_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s5 <= 1'b0;
+      corr_dump_s5  <= 1'b0;
+    end else begin
+      corr_valid_s5 <= corr_valid_s4;
+      corr_dump_s5  <= corr_dump_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_gap_s5   <= corr_valid_s4 && corr_gap_s4;
+    corr_blank_s5 <= corr_valid_s4 && corr_blank_s4;
+    corr_index_s5 <= corr_index_s4;
+    corr_last_s5  <= corr_last_s4;
+  end
+
+  // CORRELATORS
+  wire [ML_CORRELATORS*ML_ACC_BITS-1:0] acc_i;
+  wire [ML_CORRELATORS*ML_ACC_BITS-1:0] acc_q;
+  wire [ML_CORRELATORS*ML_ACC_BITS-1:0] sum_i;
+  wire [ML_CORRELATORS*ML_ACC_BITS-1:0] sum_q;
+
+  generate
+    for (lane = 0; lane < ML_CORRELATORS; lane = lane + 1) begin : g_lane
+      ml_corr_lane #(
+          .LANE(lane)
+      ) u_lane (
+          .clk               (clk),
+          .lane_load_valid   (eng_load_valid),
+          .lane_load_index   (eng_load_index),
+          .lane_load_data    (eng_load_data),
+          .lane_clear        (eng_activate),
+          .lane_gate         (corr_gate),
+          .lane_base_s3      (corr_base_s3),
+          .lane_window_s4    (corr_window_s4),
+          .lane_in_phase_s4  (corr_wiped_i_s4),
+          .lane_quadrature_s4(corr_wiped_q_s4),
+          .lane_accumulate_s4(corr_accumulate_s4),
+          .lane_valid_s5     (corr_valid_s5),
+          .lane_dump_s5      (corr_dump_s5),
+          .lane_acc_i        (acc_i[lane*ML_ACC_BITS+:ML_ACC_BITS]),
+          .lane_acc_q        (acc_q[lane*ML_ACC_BITS+:ML_ACC_BITS]),
+          .lane_sum_i        (sum_i[lane*ML_ACC_BITS+:ML_ACC_BITS]),
+          .lane_sum_q        (sum_q[lane*ML_ACC_BITS+:ML_ACC_BITS])
+      );
+    end
+  endgenerate
+
+  // STAGE 5: COUNTS, FLAGS AND EPOCH
+  reg [ML_COUNT_SAT_BITS-1:0] corr_gap_count;
+  reg [ML_COUNT_SAT_BITS-1:0] corr_blank_count;
+  reg [ML_BLOCK_TAG_BITS-1:0] corr_epoch_count;
+  reg corr_started;
+  reg corr_late;
+  reg corr_replaced;
+  reg corr_overrun;
+
+  wire [ML_COUNT_SAT_BITS-1:0] gap_total = corr_gap_count +
+      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_gap_s5 && !(&corr_gap_count)};
+  wire [ML_COUNT_SAT_BITS-1:0] blank_total = corr_blank_count +
+      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_blank_s5 && !(&corr_blank_count)};
+  wire dump_now = corr_valid_s5 && corr_dump_s5;
+
+  always @(posedge clk) begin
+    if (load_counts) begin
+      corr_gap_count <= eng_activate ? {ML_COUNT_SAT_BITS{1'b0}} :
+          eng_load_data[CTX_GAP_COUNT_LSB+:ML_COUNT_SAT_BITS];
+      corr_blank_count <= eng_activate ? {ML_COUNT_SAT_BITS{1'b0}} :
+          eng_load_data[CTX_BLANK_COUNT_LSB+:ML_COUNT_SAT_BITS];
+    end else if (dump_now) begin
+      corr_gap_count   <= {ML_COUNT_SAT_BITS{1'b0}};
+      corr_blank_count <= {ML_COUNT_SAT_BITS{1'b0}};
+    end else if (corr_valid_s5) begin
+      corr_gap_count   <= gap_total;
+      corr_blank_count <= blank_total;
+    end
+  end
+
+  // Activation clears the previous integration's flags before this slot's own events.
+  always @(posedge clk) begin
+    if (load_rate) begin
+      corr_started <= eng_activate || eng_load_data[CTX_FLAG_STARTED_BIT];
+      corr_late    <= (!eng_activate && eng_load_data[CTX_FLAG_LATE_BIT]) || corr_promote_late;
+    end else if (dump_now) begin
+      corr_started <= 1'b0;
+      corr_late    <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load_epoch) begin
+      corr_epoch_count <= eng_activate ? eng_block[ML_BLOCK_TAG_BITS-1:0] :
+          eng_load_data[CTX_EPOCH_COUNT_LSB+:ML_BLOCK_TAG_BITS];
+      corr_replaced <= (!eng_activate && eng_load_data[CTX_FLAG_REPLACED_BIT]) ||
+          (corr_promote && eng_replaced);
+      corr_overrun <= (!eng_activate && eng_load_data[CTX_FLAG_OVERRUN_BIT]) || eng_overrun;
+    end else if (dump_now) begin
+      corr_epoch_count <= corr_started ? FIRST_EPOCH : corr_epoch_count + 1'b1;
+      corr_replaced    <= 1'b0;
+      corr_overrun     <= 1'b0;
+    end
+  end
+
+  // DUMP RECORD
+  // An epoch made by the block's last sample falls on position 0 of the next block.
+  wire [ML_BLOCK_TAG_BITS-1:0] dump_block =
+      corr_block + {{(ML_BLOCK_TAG_BITS - 1) {1'b0}}, corr_last_s5};
+  wire [ML_BLOCK_SAMPLE_BITS-1:0] dump_position = corr_index_s5 + 1'b1;
+
+  reg [ML_RECORD_BITS-1:0] dump_record;
+  integer k;
+
+  always @(*) begin
+    dump_record = {ML_RECORD_BITS{1'b0}};
+    dump_record[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DUMP;
+    dump_record[REC_BAND_LSB+:ML_BAND_BITS] = BAND[ML_BAND_BITS-1:0];
+    dump_record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS] = corr_channel;
+    dump_record[REC_GENERATION_LSB+:ML_GENERATION_BITS] = corr_generation;
+    dump_record[DUMP_STARTED_BIT] = corr_started;
+    dump_record[DUMP_LATE_BIT] = corr_late;
+    dump_record[DUMP_REPLACED_BIT] = corr_replaced;
+    dump_record[DUMP_OVERRUN_BIT] = corr_overrun;
+    dump_record[DUMP_EPOCH_LSB+:ML_BLOCK_TAG_BITS] = corr_epoch_count;
+    dump_record[DUMP_BLOCK_LSB+:ML_BLOCK_TAG_BITS] = dump_block;
+    dump_record[DUMP_SAMPLE_LSB+:ML_BLOCK_SAMPLE_BITS] = dump_position;
+    dump_record[DUMP_GAP_LSB+:ML_COUNT_SAT_BITS] = gap_total;
+    dump_record[DUMP_BLANK_LSB+:ML_COUNT_SAT_BITS] = blank_total;
+    for (k = 0; k < ML_CORRELATORS; k = k + 1) begin
+      dump_record[DUMP_CORR_LSB+k*DUMP_CORR_STRIDE+:ML_ACC_BITS] = sum_i[k*ML_ACC_BITS+:ML_ACC_BITS];
+      dump_record[DUMP_CORR_LSB+k*DUMP_CORR_STRIDE+ML_ACC_BITS+:ML_ACC_BITS] =
+          sum_q[k*ML_ACC_BITS+:ML_ACC_BITS];
+    end
+  end
+
+  ml_corr_dump u_dump (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dump_capture       (dump_now),
+      .dump_record        (dump_record),
+      .dump_record_raw_log(corr_raw_log),
+      .dump_valid         (dump_valid),
+      .dump_beat          (dump_beat),
+      .dump_data          (dump_data),
+      .dump_raw_log       (dump_raw_log)
+  );
+
+  // CONTEXT STORE
+  function [CTX_ACC_BITS_PER_WORD-1:0] accumulator_pair;
+    input integer pair;
+    begin
+      accumulator_pair = {
+        acc_q[(2*pair+1)*ML_ACC_BITS+:ML_ACC_BITS],
+        acc_i[(2*pair+1)*ML_ACC_BITS+:ML_ACC_BITS],
+        acc_q[(2*pair)*ML_ACC_BITS+:ML_ACC_BITS],
+        acc_i[(2*pair)*ML_ACC_BITS+:ML_ACC_BITS]
+      };
+    end
+  endfunction
+
+  wire [ML_CTX_WORD_BITS-1:0] store_phase = {nco_chip_count, nco_fraction, nco_cycles, nco_phase};
+  wire [ML_CTX_WORD_BITS-1:0] store_rate = {
+    corr_late,
+    corr_started,
+    corr_dump_ms,
+    cgen_window,
+    nco_dither_state,
+    nco_code_rate,
+    nco_carrier_rate
+  };
+  wire [ML_CTX_WORD_BITS-1:0] store_code = {cgen_count2, cgen_count1, cgen_count0, cgen_lfsr};
+  wire [ML_CTX_WORD_BITS-1:0] store_acc0 = {
+    cgen_parity, cgen_sec_index0, cgen_ms_chip, accumulator_pair(0)
+  };
+  wire [ML_CTX_WORD_BITS-1:0] store_acc1 = {corr_blank_count, corr_gap_count, accumulator_pair(1)};
+  wire [ML_CTX_WORD_BITS-1:0] store_acc2 = {
+    2'b00, corr_overrun, corr_replaced, corr_epoch_count, accumulator_pair(2)
+  };
+  wire [ML_CTX_WORD_BITS-1:0] store_acc3 = {
+    corr_block[CTX_LAST_BLOCK_BITS-1:0], cgen_sec_index1, accumulator_pair(3)
+  };
+
+  reg [ML_CTX_WORD_BITS-1:0] store_word;
+  reg [ML_CTX_WORD_BITS-1:0] corr_store_data;
+
+  always @(*) begin
+    case (eng_store_index)
+      WORD_PHASE: store_word = store_phase;
+      WORD_RATE: store_word = store_rate;
+      WORD_CODE: store_word = store_code;
+      WORD_ACC0: store_word = store_acc0;
+      WORD_ACC1: store_word = store_acc1;
+      WORD_ACC2: store_word = store_acc2;
+      WORD_ACC3: store_word = store_acc3;
+      default: store_word = {ML_CTX_WORD_BITS{1'b0}};
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (eng_store_request) begin
+      corr_store_data <= store_word;
+    end
+  end
+
+  assign eng_store_data = corr_store_data;
+
+  // DRAIN
+  assign eng_drained = !(eng_sample_valid || corr_valid_s1 || corr_valid_s2 || corr_valid_s3 ||
+                         corr_valid_s4 || corr_valid_s5);
+
+endmodule
