@@ -1,0 +1,220 @@
+module ml_host_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axil_awvalid,
+    input logic         s_axil_awready,
+    input logic [ 15:0] s_axil_awaddr,
+    input logic         s_axil_wvalid,
+    input logic         s_axil_wready,
+    input logic         s_axil_bvalid,
+    input logic         s_axil_bready,
+    input logic [  1:0] s_axil_bresp,
+    input logic         s_axil_arvalid,
+    input logic         s_axil_arready,
+    input logic         s_axil_rvalid,
+    input logic         s_axil_rready,
+    input logic [ 31:0] s_axil_rdata,
+    input logic [  1:0] s_axil_rresp,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  1:0] m_axi_awid,
+    input logic [ 31:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic [  3:0] m_axi_awcache,
+    input logic [  2:0] m_axi_awprot,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [127:0] m_axi_wdata,
+    input logic [ 15:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bvalid,
+    input logic         m_axi_bready,
+    input logic [  1:0] m_axi_bid,
+    input logic         irq
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  // RESET
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      assert (!s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid &&
+              !s_axil_rvalid)
+      else $error("AXI4-Lite handshake output high in reset");
+      assert (!m_axi_awvalid && !m_axi_wvalid && !m_axi_bready)
+      else $error("AXI4 manager active in reset");
+      assert (!irq)
+      else $error("irq high in reset");
+    end
+  end
+
+  default disable iff (!rst_n);
+
+  // AXI4-LITE HANDSHAKES
+  assert property (s_axil_awready |-> s_axil_awvalid && s_axil_wvalid && s_axil_wready)
+  else $error("write address taken without its data");
+
+  assert property (s_axil_wready |-> s_axil_awready)
+  else $error("write data taken without its address");
+
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else $error("B response changed while stalled");
+
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("R response changed while stalled");
+
+  assert property (s_axil_rvalid && s_axil_rresp != 2'b00 |-> s_axil_rdata == 32'd0)
+  else $error("read error carries data");
+
+  int axil_writes_open;
+  int axil_reads_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axil_writes_open <= 0;
+      axil_reads_open  <= 0;
+    end else begin
+      axil_writes_open <= axil_writes_open + int'(s_axil_awvalid && s_axil_awready) -
+          int'(s_axil_bvalid && s_axil_bready);
+      axil_reads_open <= axil_reads_open + int'(s_axil_arvalid && s_axil_arready) -
+          int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  assert property (s_axil_bvalid |-> axil_writes_open == 1)
+  else $error("B response without an open write");
+
+  assert property (s_axil_rvalid |-> axil_reads_open == 1)
+  else $error("R response without an open read");
+
+  assert property (axil_writes_open + axil_reads_open <= 1)
+  else $error("more than one register access open");
+
+  // AXI4 MANAGER HANDSHAKES
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awid
+  ))
+  else $error("AW payload changed while stalled");
+
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ))
+  else $error("W payload changed while stalled");
+
+  assert property (m_axi_awvalid |-> m_axi_awlen == 8'd3 && m_axi_awsize == 3'd4 &&
+      m_axi_awburst == 2'b01 && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0 &&
+      m_axi_awaddr[5:0] == 6'd0 && m_axi_awid != 2'd3)
+  else $error("AW burst attributes wrong");
+
+  assert property (m_axi_wvalid |-> m_axi_wstrb == 16'hFFFF)
+  else $error("partial write strobe");
+
+  int axi_beat;
+  int axi_bursts_written;
+  int axi_responses;
+  int axi_open[4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_beat <= 0;
+      axi_bursts_written <= 0;
+      axi_responses <= 0;
+      for (int id = 0; id < 4; id++) axi_open[id] <= 0;
+    end else begin
+      if (m_axi_wvalid && m_axi_wready) begin
+        axi_beat <= m_axi_wlast ? 0 : axi_beat + 1;
+        if (m_axi_wlast) axi_bursts_written <= axi_bursts_written + 1;
+      end
+      if (m_axi_bvalid && m_axi_bready) axi_responses <= axi_responses + 1;
+      for (int id = 0; id < 4; id++) begin
+        axi_open[id] <= axi_open[id] +
+            int'(m_axi_awvalid && m_axi_awready && int'(m_axi_awid) == id) -
+            int'(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == id);
+      end
+    end
+  end
+
+  assert property (m_axi_wvalid |-> m_axi_wlast == (axi_beat == 3))
+  else $error("wlast not on the fourth beat");
+
+  assert property (m_axi_bvalid && m_axi_bready |->
+      axi_open[m_axi_bid] > 0 && axi_bursts_written > axi_responses)
+  else $error("B response without a complete write");
+
+endmodule
+
+// Ring index invariants, bound into every ring.
+module ml_host_ring_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ring_enable,
+    input logic        ring_halted,
+    input logic [15:0] ring_size,
+    input logic [15:0] ring_write,
+    input logic [15:0] ring_read,
+    input logic [15:0] ring_alloc_index,
+    input logic [ 3:0] ring_inflight
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  function automatic int ring_distance(int unsigned from, int unsigned to, int unsigned size);
+    return (to >= from) ? int'(to - from) : int'(to + size - from);
+  endfunction
+
+  // The writer never reaches the reader, counting records in flight.
+  assert property (ring_enable && !ring_halted |-> ring_distance(
+      32'(ring_read), 32'(ring_write), 32'(ring_size)
+  ) + int'(ring_inflight) <= int'(ring_size) - 1)
+  else $error("ring writer passed the reader");
+
+  assert property (ring_enable && !ring_halted |->
+      ring_alloc_index == 16'((32'(ring_write) + 32'(ring_inflight)) % 32'(ring_size)))
+  else $error("ring allocation index out of step with write index and records in flight");
+
+  assert property (ring_enable |-> ring_write < ring_size && ring_read < ring_size)
+  else $error("ring index outside the ring");
+
+endmodule
+
+// Write-one-to-clear interrupt status, an event winning over a clear.
+module ml_host_irq_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [17:0] irq_status,
+    input logic [17:0] irq_clear,
+    input logic [17:0] irq_event
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  assert property (irq_status == $past((irq_status & ~irq_clear) | irq_event) || $past(!rst_n))
+  else $error("interrupt status not set by event or cleared by write");
+
+  assert property (|irq_event |=> (irq_status & $past(irq_event)) == $past(irq_event))
+  else $error("interrupt event lost");
+
+endmodule
+
+bind ml_host ml_host_checker u_host_checker (.*);
+
+bind ml_host_ring ml_host_ring_checker u_ring_checker (.*);
+
+bind ml_host_irq ml_host_irq_checker u_irq_checker (.*);

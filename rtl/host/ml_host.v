@@ -1,0 +1,383 @@
+// Host interface: register map, channel commands, record rings and interrupt.
+module ml_host (
+    input wire clk,
+    input wire rst_n,
+
+    // AXI4-LITE SUBORDINATE
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [15:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    output wire [ 1:0] s_axil_bresp,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    input  wire [15:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+
+    // AXI4 MANAGER
+    output wire         m_axi_awvalid,
+    input  wire         m_axi_awready,
+    output wire [  1:0] m_axi_awid,
+    output wire [ 31:0] m_axi_awaddr,
+    output wire [  7:0] m_axi_awlen,
+    output wire [  2:0] m_axi_awsize,
+    output wire [  1:0] m_axi_awburst,
+    output wire [  3:0] m_axi_awcache,
+    output wire [  2:0] m_axi_awprot,
+    output wire         m_axi_wvalid,
+    input  wire         m_axi_wready,
+    output wire [127:0] m_axi_wdata,
+    output wire [ 15:0] m_axi_wstrb,
+    output wire         m_axi_wlast,
+    input  wire         m_axi_bvalid,
+    output wire         m_axi_bready,
+    input  wire [  1:0] m_axi_bid,
+    input  wire [  1:0] m_axi_bresp,
+
+    output wire irq,
+
+    // FRONT END
+    input  wire [ 31:0] fe_block,
+    input  wire         fe_block_boundary,
+    input  wire         fe_running,
+    input  wire [ 31:0] fe_start_index,
+    input  wire [ 31:0] fe_gap_count,
+    input  wire [ 31:0] fe_slip_count,
+    input  wire [ 31:0] fe_restart_count,
+    input  wire         fe_stream_event,
+    output wire [  2:0] cfg_dc_enable,
+    output wire [ 11:0] cfg_dc_shift,
+    output wire [ 23:0] cfg_gain,
+    output wire [863:0] profile_bus,
+
+    // SCHEDULERS
+    input  wire         sched_pass_start,
+    output wire [  2:0] host_cmd_valid,
+    input  wire [  2:0] host_cmd_ready,
+    output wire [347:0] host_cmd_data,
+    input  wire [  2:0] host_result_valid,
+    input  wire [134:0] host_result_data,
+    output wire [ 14:0] status_channel,
+    input  wire [ 95:0] status_word,
+    input  wire [ 95:0] sched_cmd_status,
+    input  wire [ 95:0] sched_reject_count,
+    input  wire [ 95:0] sched_overrun_count,
+    input  wire [ 95:0] sched_stale_count,
+    input  wire [  2:0] sched_reject_event,
+    input  wire [  2:0] sched_overrun_event,
+
+    // RECORD SOURCES
+    input wire [  2:0] dump_valid,
+    input wire [  5:0] dump_beat,
+    input wire [383:0] dump_data,
+    input wire [  2:0] dump_raw_log,
+    input wire         meas_record_valid,
+    input wire [  1:0] meas_record_beat,
+    input wire [127:0] meas_record_data,
+    input wire         acq_record_valid,
+    input wire [  1:0] acq_record_beat,
+    input wire [127:0] acq_record_data
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_regs.vh"
+
+  localparam integer BAND_INTAKE_RECORDS = 16;
+  localparam integer SOURCE_INTAKE_RECORDS = 2;
+  localparam integer QUEUES = 5;
+
+  // ACCESS BUS
+  wire        host_access_valid_s2;
+  wire        host_access_write_s2;
+  wire [15:0] host_access_address_s2;
+  wire [31:0] host_access_data_s2;
+  wire        host_select_global_s2;
+  wire        host_select_fe_s2;
+  wire        host_select_profile_s2;
+  wire [ 2:0] host_select_ring_s2;
+  wire        host_select_channel_s2;
+
+  wire [31:0] regs_read_data_s3;
+  wire        regs_error_s3;
+  wire [31:0] irq_read_data_s3;
+  wire [95:0] ring_read_data_s3;
+  wire [ 2:0] ring_error_s3;
+  wire [31:0] host_read_data_s3;
+  wire        host_error_s3;
+  wire        channel_done;
+  wire        channel_error;
+  wire [31:0] channel_read_data;
+
+  assign host_read_data_s3 = regs_read_data_s3 | irq_read_data_s3 | ring_read_data_s3[0+:32] |
+      ring_read_data_s3[32+:32] | ring_read_data_s3[64+:32];
+  assign host_error_s3 = regs_error_s3 || |ring_error_s3;
+
+  ml_host_axil u_axil (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_axil_awvalid        (s_axil_awvalid),
+      .s_axil_awready        (s_axil_awready),
+      .s_axil_awaddr         (s_axil_awaddr),
+      .s_axil_awprot         (s_axil_awprot),
+      .s_axil_wvalid         (s_axil_wvalid),
+      .s_axil_wready         (s_axil_wready),
+      .s_axil_wdata          (s_axil_wdata),
+      .s_axil_wstrb          (s_axil_wstrb),
+      .s_axil_bvalid         (s_axil_bvalid),
+      .s_axil_bready         (s_axil_bready),
+      .s_axil_bresp          (s_axil_bresp),
+      .s_axil_arvalid        (s_axil_arvalid),
+      .s_axil_arready        (s_axil_arready),
+      .s_axil_araddr         (s_axil_araddr),
+      .s_axil_arprot         (s_axil_arprot),
+      .s_axil_rvalid         (s_axil_rvalid),
+      .s_axil_rready         (s_axil_rready),
+      .s_axil_rdata          (s_axil_rdata),
+      .s_axil_rresp          (s_axil_rresp),
+      .host_access_valid_s2  (host_access_valid_s2),
+      .host_access_write_s2  (host_access_write_s2),
+      .host_access_address_s2(host_access_address_s2),
+      .host_access_data_s2   (host_access_data_s2),
+      .host_select_global_s2 (host_select_global_s2),
+      .host_select_fe_s2     (host_select_fe_s2),
+      .host_select_profile_s2(host_select_profile_s2),
+      .host_select_ring_s2   (host_select_ring_s2),
+      .host_select_channel_s2(host_select_channel_s2),
+      .host_read_data_s3     (host_read_data_s3),
+      .host_error_s3         (host_error_s3),
+      .channel_done          (channel_done),
+      .channel_error         (channel_error),
+      .channel_read_data     (channel_read_data)
+  );
+
+  // GLOBAL, FRONT-END AND PROFILE REGISTERS
+  wire [95:0] regs_cmd_arguments;
+  wire        regs_commit_event;
+  wire        regs_dump_drop_event;
+  wire [ 2:0] intake_drop;
+
+  ml_host_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_access_valid_s2  (host_access_valid_s2),
+      .host_access_write_s2  (host_access_write_s2),
+      .host_select_global_s2 (host_select_global_s2),
+      .host_select_fe_s2     (host_select_fe_s2),
+      .host_select_profile_s2(host_select_profile_s2),
+      .host_access_address_s2(host_access_address_s2),
+      .host_access_data_s2   (host_access_data_s2),
+      .regs_read_data_s3     (regs_read_data_s3),
+      .regs_error_s3         (regs_error_s3),
+      .fe_block              (fe_block),
+      .fe_block_boundary     (fe_block_boundary),
+      .fe_running            (fe_running),
+      .fe_start_index        (fe_start_index),
+      .fe_gap_count          (fe_gap_count),
+      .fe_slip_count         (fe_slip_count),
+      .fe_restart_count      (fe_restart_count),
+      .sched_pass_start      (sched_pass_start),
+      .sched_cmd_status      (sched_cmd_status),
+      .sched_reject_count    (sched_reject_count),
+      .sched_overrun_count   (sched_overrun_count),
+      .sched_stale_count     (sched_stale_count),
+      .intake_drop           (intake_drop),
+      .regs_cmd_arguments    (regs_cmd_arguments),
+      .regs_commit_event     (regs_commit_event),
+      .regs_dump_drop_event  (regs_dump_drop_event),
+      .cfg_dc_enable         (cfg_dc_enable),
+      .cfg_dc_shift          (cfg_dc_shift),
+      .cfg_gain              (cfg_gain),
+      .profile_bus           (profile_bus)
+  );
+
+  // CHANNEL WINDOWS
+  ml_host_channel u_channel (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_access_valid_s2  (host_access_valid_s2),
+      .host_access_write_s2  (host_access_write_s2),
+      .host_select_channel_s2(host_select_channel_s2),
+      .host_access_address_s2(host_access_address_s2),
+      .host_access_data_s2   (host_access_data_s2),
+      .regs_cmd_arguments    (regs_cmd_arguments),
+      .channel_done          (channel_done),
+      .channel_error         (channel_error),
+      .channel_read_data     (channel_read_data),
+      .host_cmd_valid        (host_cmd_valid),
+      .host_cmd_ready        (host_cmd_ready),
+      .host_cmd_data         (host_cmd_data),
+      .host_result_valid     (host_result_valid),
+      .host_result_data      (host_result_data),
+      .status_channel        (status_channel),
+      .status_word           (status_word)
+  );
+
+  // INTAKES
+  // Queues 0 to 2 take the bands' dumps for the dump ring. Queues 3 and 4
+  // take the measurement and acquisition records.
+  wire [    QUEUES-1:0] queue_valid;
+  wire [  2*QUEUES-1:0] queue_beat;
+  wire [128*QUEUES-1:0] queue_data;
+  wire [    QUEUES-1:0] queue_keep;
+  wire [    QUEUES-1:0] queue_drop;
+  wire [    QUEUES-1:0] queue_available;
+  wire [    QUEUES-1:0] queue_settled;
+  wire [    QUEUES-1:0] queue_admit;
+  wire [    QUEUES-1:0] queue_discard;
+  wire [    QUEUES-1:0] queue_read;
+  wire [           1:0] queue_read_beat;
+  wire                  queue_read_last;
+  wire [128*QUEUES-1:0] queue_read_data;
+
+  assign queue_valid = {acq_record_valid, meas_record_valid, dump_valid};
+  assign queue_beat  = {acq_record_beat, meas_record_beat, dump_beat};
+  assign queue_data  = {acq_record_data, meas_record_data, dump_data};
+  assign queue_keep  = {2'b11, dump_raw_log};
+  assign intake_drop = queue_drop[ML_BANDS-1:0];
+
+  genvar queue;
+  generate
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_intake
+      ml_host_intake #(
+          .RECORDS(queue < ML_BANDS ? BAND_INTAKE_RECORDS : SOURCE_INTAKE_RECORDS)
+      ) u_intake (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .intake_valid    (queue_valid[queue]),
+          .intake_beat     (queue_beat[queue*2+:2]),
+          .intake_data     (queue_data[queue*128+:128]),
+          .intake_keep     (queue_keep[queue]),
+          .intake_drop     (queue_drop[queue]),
+          .intake_available(queue_available[queue]),
+          .intake_settled  (queue_settled[queue]),
+          .intake_admit    (queue_admit[queue]),
+          .intake_discard  (queue_discard[queue]),
+          .intake_read     (queue_read[queue]),
+          .intake_read_beat(queue_read_beat),
+          .intake_read_last(queue_read_last),
+          .intake_read_data(queue_read_data[queue*128+:128])
+      );
+    end
+  endgenerate
+
+  // RINGS
+  wire [ 2:0] ring_open;
+  wire [ 2:0] ring_room;
+  wire [47:0] ring_alloc;
+  wire [77:0] ring_base;
+  wire [ 2:0] ring_admit;
+  wire [ 2:0] ring_refuse;
+  wire [ 2:0] ring_intake_drop;
+  wire [ 2:0] ring_response_valid;
+  wire [ 1:0] ring_response_code;
+  wire [ 2:0] ring_mark_event;
+  wire [ 2:0] ring_error_event;
+  wire [ 2:0] ring_drop_event;
+
+  assign ring_intake_drop = {queue_drop[4], queue_drop[3], 1'b0};
+
+  genvar ring;
+  generate
+    for (ring = 0; ring < ML_RINGS; ring = ring + 1) begin : g_ring
+      ml_host_ring u_ring (
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .host_access_valid_s2  (host_access_valid_s2),
+          .host_access_write_s2  (host_access_write_s2),
+          .host_select_ring_s2   (host_select_ring_s2[ring]),
+          .host_access_address_s2(host_access_address_s2),
+          .host_access_data_s2   (host_access_data_s2),
+          .ring_read_data_s3     (ring_read_data_s3[ring*32+:32]),
+          .ring_error_s3         (ring_error_s3[ring]),
+          .ring_open             (ring_open[ring]),
+          .ring_room             (ring_room[ring]),
+          .ring_alloc            (ring_alloc[ring*16+:16]),
+          .ring_base             (ring_base[ring*26+:26]),
+          .ring_admit            (ring_admit[ring]),
+          .ring_refuse           (ring_refuse[ring]),
+          .ring_intake_drop      (ring_intake_drop[ring]),
+          .ring_response_valid   (ring_response_valid[ring]),
+          .ring_response_code    (ring_response_code),
+          .ring_mark_event       (ring_mark_event[ring]),
+          .ring_error_event      (ring_error_event[ring]),
+          .ring_drop_event       (ring_drop_event[ring])
+      );
+    end
+  endgenerate
+
+  // MANAGER
+  ml_host_axim u_axim (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .queue_available    (queue_available),
+      .queue_settled      (queue_settled),
+      .queue_admit        (queue_admit),
+      .queue_discard      (queue_discard),
+      .queue_read         (queue_read),
+      .queue_read_beat    (queue_read_beat),
+      .queue_read_last    (queue_read_last),
+      .queue_read_data    (queue_read_data),
+      .ring_open          (ring_open),
+      .ring_room          (ring_room),
+      .ring_alloc         (ring_alloc),
+      .ring_base          (ring_base),
+      .ring_admit         (ring_admit),
+      .ring_refuse        (ring_refuse),
+      .ring_response_valid(ring_response_valid),
+      .ring_response_code (ring_response_code),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp)
+  );
+
+  // INTERRUPTS
+  wire [IRQ_BITS-1:0] irq_event;
+
+  assign irq_event[IRQ_RING_MARK_LSB+:ML_RINGS] = ring_mark_event;
+  assign irq_event[IRQ_RING_ERROR_LSB+:ML_RINGS] = ring_error_event;
+  assign irq_event[IRQ_RING_DROP_LSB+:ML_RINGS] = ring_drop_event;
+  assign irq_event[IRQ_OVERRUN_LSB+:ML_BANDS] = sched_overrun_event;
+  assign irq_event[IRQ_REJECT_LSB+:ML_BANDS] = sched_reject_event;
+  assign irq_event[IRQ_COMMIT_BIT] = regs_commit_event;
+  assign irq_event[IRQ_DUMP_DROP_BIT] = regs_dump_drop_event;
+  assign irq_event[IRQ_STREAM_BIT] = fe_stream_event;
+
+  ml_host_irq u_irq (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_access_valid_s2  (host_access_valid_s2),
+      .host_access_write_s2  (host_access_write_s2),
+      .host_select_global_s2 (host_select_global_s2),
+      .host_access_address_s2(host_access_address_s2),
+      .host_access_data_s2   (host_access_data_s2),
+      .irq_read_data_s3      (irq_read_data_s3),
+      .irq_event             (irq_event),
+      .irq                   (irq)
+  );
+
+endmodule
