@@ -1,0 +1,277 @@
+class ml_command;
+  bit [CMD_OP_BITS-1:0] op;
+  int channel;
+  int lane;
+  bit [31:0] data;  // WRITE value, SLEW count, START and NCO block
+  bit [31:0] arg[3];
+  bit source;  // 0 host, 1 loop processor
+  bit [ML_GENERATION_BITS-1:0] generation;
+
+  // Command word as on host_cmd_data. The data written to the channel window
+  // (WRITE value, SLEW count, START and NCO block) travels in argument 2.
+  function void from_word(bit [CMD_BITS-1:0] word);
+    arg[0] = word[CMD_ARG0_LSB+:32];
+    arg[1] = word[CMD_ARG1_LSB+:32];
+    arg[2] = word[CMD_ARG2_LSB+:32];
+    lane = int'(word[CMD_LANE_LSB+:CMD_LANE_BITS]);
+    channel = int'(word[CMD_CHANNEL_LSB+:ML_CHANNEL_BITS]);
+    op = word[CMD_OP_LSB+:CMD_OP_BITS];
+    generation = word[CMD_GENERATION_LSB+:ML_GENERATION_BITS];
+    source = word[CMD_SOURCE_BIT];
+    data = arg[2];
+  endfunction
+endclass
+
+class ml_band_model;
+  int band;
+  ml_engine_model engine;
+  ml_ctx ctx[ML_CHANNELS];
+  bit [RUN_STATE_BITS-1:0] state[ML_CHANNELS];
+  bit [ML_GENERATION_BITS-1:0] generation[ML_CHANNELS];
+  bit pending[ML_CHANNELS];
+  bit replaced[ML_CHANNELS];
+  bit disable_pending[ML_CHANNELS];
+  bit activate_due[ML_CHANNELS];
+  bit overrun_due[ML_CHANNELS];
+  bit in_engine[ML_CHANNELS];
+
+  // Slew engine, finished at once unless defer_slew is set
+  bit defer_slew;
+  bit slew_busy;
+  int slew_channel;
+  bit slew_init;
+  int unsigned slew_count;
+  bit [31:0] slew_args[3];
+
+  // Counters as in CMD_STATUS, CMD_REJECTS, STALE_DROPS and OVERRUNS
+  bit [15:0] executed;
+  bit [31:0] last_status;
+  int unsigned rejects;
+  int unsigned stale_drops;
+  int unsigned overruns;
+
+  function new(int band_index);
+    band   = band_index;
+    engine = new(band_index);
+    for (int c = 0; c < ML_CHANNELS; c++) ctx[c] = new();
+  endfunction
+
+  function bit [31:0] status_word(int c);
+    bit [31:0] word = '0;
+    word[CHST_STATE_LSB+:RUN_STATE_BITS] = state[c];
+    word[CHST_GENERATION_LSB+:ML_GENERATION_BITS] = generation[c];
+    word[CHST_PENDING_BIT] = pending[c];
+    word[CHST_DISABLE_PENDING_BIT] = disable_pending[c];
+    return word;
+  endfunction
+
+  // WRITE CHECKS
+  function bit [CMD_STATUS_BITS-1:0] check_write(int c, int l, bit [31:0] value);
+    bit configuration = (l == CTX_LANE_CFG || l == CTX_LANE_INIT0 || l == CTX_LANE_INIT1 ||
+                         l == CTX_LANE_INIT2);
+    bit correlator = (l >= 4 && l <= 7);
+    if (!configuration && !correlator) return CMD_BAD_VALUE;
+    if (configuration && state[c] != RUN_DISABLED && state[c] != RUN_PARKED) return CMD_BAD_STATE;
+    if (l == CTX_LANE_CFG) begin
+      ml_profile p = engine.profiles[value[CFG_PROFILE_LSB+:ML_PROFILE_BITS]];
+      if (value[31:CFG_USED_BITS] != 0) return CMD_BAD_VALUE;
+      if (!p.dump_period_legal(int'(value[CFG_DUMP_MS_LSB+:ML_DUMP_MS_BITS]))) return CMD_BAD_VALUE;
+      if (int'(value[CFG_DITHER_LSB+:CFG_DITHER_BITS]) > ML_DITHER_SHIFT_MAX) return CMD_BAD_VALUE;
+    end else if (correlator) begin
+      for (int half = 0; half < 2; half++) begin
+        bit [CORR_FIELD_BITS-1:0] field = value[CORR_FIELD_BITS*half+:CORR_FIELD_BITS];
+        int offset = int'(signed'(field[CORR_OFFSET_LSB+:ML_OFFSET_BITS]));
+        if (field[CORR_FIELD_BITS-1:CORR_USED_BITS] != 0) return CMD_BAD_VALUE;
+        if (offset < -ML_OFFSET_LIMIT || offset > ML_OFFSET_LIMIT) return CMD_BAD_VALUE;
+      end
+    end else begin
+      if (value[31:ML_LFSR_BITS] != 0) return CMD_BAD_VALUE;
+    end
+    return CMD_OK;
+  endfunction
+
+  // COMMANDS
+  // Returns the result word of ml_cmd.vh.
+  function bit [RESULT_BITS-1:0] command(ml_command cmd);
+    bit [CMD_STATUS_BITS-1:0] status = CMD_OK;
+    bit [31:0] read_data = '0;
+    bit [RESULT_BITS-1:0] result = '0;
+    int c = cmd.channel;
+    bit [2:0] s = state[c];
+
+    if (c >= ML_CHANNELS) begin
+      status = CMD_BAD_VALUE;
+    end else if (cmd.source && cmd.generation != generation[c]) begin
+      status = CMD_STALE;
+    end else begin
+      case (cmd.op)
+        CMD_WRITE: begin
+          status = check_write(c, cmd.lane, cmd.data);
+          if (status == CMD_OK) ctx[c].lane[cmd.lane] = cmd.data;
+        end
+        CMD_ENABLE: begin
+          if (s != RUN_DISABLED) status = CMD_BAD_STATE;
+          else begin
+            state[c] = RUN_PARKED;
+            generation[c]++;
+          end
+        end
+        CMD_DISABLE: begin
+          if (s == RUN_DISABLED) status = CMD_BAD_STATE;
+          else if (s == RUN_INITIALIZING || s == RUN_SLEWING) disable_pending[c] = 1'b1;
+          else if (s == RUN_PARKING || in_engine[c]) begin
+            state[c] = RUN_PARKING;
+            disable_pending[c] = 1'b1;
+          end else begin
+            state[c] = RUN_DISABLED;
+            generation[c]++;
+          end
+        end
+        CMD_PARK: begin
+          if (s != RUN_READY && s != RUN_ACTIVE && s != RUN_PARKED) status = CMD_BAD_STATE;
+          else if (s == RUN_ACTIVE && in_engine[c]) state[c] = RUN_PARKING;
+          else state[c] = RUN_PARKED;
+        end
+        CMD_INIT, CMD_SLEW: begin
+          if (s != RUN_PARKED) status = CMD_BAD_STATE;
+          else if (cmd.op == CMD_SLEW && cmd.data >= (1 << ML_SLEW_BITS)) status = CMD_BAD_VALUE;
+          else if (slew_busy) status = CMD_BUSY;
+          else begin
+            slew_busy = 1'b1;
+            slew_channel = c;
+            slew_init = (cmd.op == CMD_INIT);
+            slew_count = cmd.data;
+            slew_args = cmd.arg;
+            state[c] = slew_init ? RUN_INITIALIZING : RUN_SLEWING;
+            if (!defer_slew) finish_slew();
+          end
+        end
+        CMD_START: begin
+          if (s != RUN_PARKED) status = CMD_BAD_STATE;
+          else begin
+            ctx[c].lane[CTX_LANE_START] = {16'd0, cmd.data[15:0]};
+            state[c] = RUN_READY;
+          end
+        end
+        CMD_NCO: begin
+          if (s == RUN_DISABLED) status = CMD_BAD_STATE;
+          else begin
+            ctx[c].lane[CTX_LANE_PEND_CARRIER] = cmd.arg[0];
+            ctx[c].lane[CTX_LANE_PEND_CODE] = cmd.arg[1];
+            ctx[c].lane[CTX_LANE_PEND_BLOCK] = {16'd0, cmd.data[15:0]};
+            if (pending[c]) replaced[c] = 1'b1;
+            pending[c] = 1'b1;
+          end
+        end
+        CMD_CL_PHASE: status = CMD_UNSUPPORTED;
+        CMD_READ: begin
+          if (cmd.lane >= CTX_LANES) status = CMD_BAD_VALUE;
+          else read_data = ctx[c].read_lane(cmd.lane);
+        end
+        default: status = CMD_BAD_VALUE;
+      endcase
+    end
+
+    executed++;
+    if (status == CMD_STALE) stale_drops++;
+    else if (status != CMD_OK) rejects++;
+    last_status = '0;
+    last_status[CMDST_STATUS_LSB+:CMD_STATUS_BITS] = status;
+    last_status[CMDST_OP_LSB+:CMD_OP_BITS] = cmd.op;
+    last_status[CMDST_CHANNEL_LSB+:ML_CHANNEL_BITS] = ML_CHANNEL_BITS'(cmd.channel);
+    last_status[CMDST_SOURCE_BIT] = cmd.source;
+    last_status[CMDST_COUNT_LSB+:16] = executed;
+
+    result[RESULT_DATA_LSB+:32] = read_data;
+    result[RESULT_STATUS_LSB+:CMD_STATUS_BITS] = status;
+    result[RESULT_OP_LSB+:CMD_OP_BITS] = cmd.op;
+    result[RESULT_CHANNEL_LSB+:ML_CHANNEL_BITS] = ML_CHANNEL_BITS'(cmd.channel);
+    result[RESULT_SOURCE_BIT] = cmd.source;
+    return result;
+  endfunction
+
+  // SLEW ENGINE
+  function void finish_slew();
+    int c = slew_channel;
+    ml_profile p = engine.profiles[ctx[c].profile()];
+    if (!slew_busy) return;
+    if (slew_init) begin
+      ml_cgen_model::init(ctx[c], p, band, c, slew_args);
+      pending[c]  = 1'b0;
+      replaced[c] = 1'b0;
+    end else begin
+      ml_cgen_model::slew(ctx[c], p, slew_count);
+    end
+    slew_busy = 1'b0;
+    state[c]  = RUN_PARKED;
+    if (disable_pending[c]) begin
+      disable_pending[c] = 1'b0;
+      state[c] = RUN_DISABLED;
+      generation[c]++;
+    end
+  endfunction
+
+  // PASSES
+  // Ready channels whose start block has come become active.
+  function void start_pass(bit [31:0] block);
+    for (int c = 0; c < ML_CHANNELS; c++) begin
+      bit [15:0] distance = block[15:0] - ctx[c].lane[CTX_LANE_START][15:0];
+      if (state[c] == RUN_READY && !distance[15]) begin
+        state[c] = RUN_ACTIVE;
+        activate_due[c] = 1'b1;
+      end
+    end
+  endfunction
+
+  function bit run_slot(int c, bit [31:0] block, bit [7:0] samples[ML_BLOCK_SAMPLES],
+                        ref ml_dump dumps[$]);
+    ml_slot_info s = new();
+    bit promoted;
+    s.channel = c;
+    s.block = block;
+    s.activate = activate_due[c];
+    s.pending = pending[c];
+    s.replaced = replaced[c];
+    s.overrun = overrun_due[c];
+    s.generation = generation[c];
+    promoted = engine.run_slot(ctx[c], s, samples, dumps);
+    activate_due[c] = 1'b0;
+    overrun_due[c] = 1'b0;
+    if (promoted) begin
+      pending[c]  = 1'b0;
+      replaced[c] = 1'b0;
+    end
+    return promoted;
+  endfunction
+
+  // Leaves the engine. A park or disable waiting for the store completes here.
+  function void slot_stored(int c);
+    in_engine[c] = 1'b0;
+    if (state[c] == RUN_PARKING) begin
+      if (disable_pending[c]) begin
+        disable_pending[c] = 1'b0;
+        state[c] = RUN_DISABLED;
+        generation[c]++;
+      end else begin
+        state[c] = RUN_PARKED;
+      end
+    end
+  endfunction
+
+  // Whole pass with commands between passes only
+  function void pass(bit [31:0] block, bit [7:0] samples[ML_BLOCK_SAMPLES], ref ml_dump dumps[$]);
+    start_pass(block);
+    for (int c = 0; c < ML_CHANNELS; c++) begin
+      if (state[c] == RUN_ACTIVE) begin
+        void'(run_slot(c, block, samples, dumps));
+        slot_stored(c);
+      end
+    end
+  endfunction
+
+  function void drop_block();
+    overruns++;
+    for (int c = 0; c < ML_CHANNELS; c++)
+    if (state[c] == RUN_ACTIVE || state[c] == RUN_PARKING) overrun_due[c] = 1'b1;
+  endfunction
+endclass

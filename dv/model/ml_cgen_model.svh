@@ -1,0 +1,146 @@
+class ml_cgen_model;
+  static function int counter_bits(int k);
+    case (k)
+      0: return CTX_COUNT0_BITS;
+      1: return CTX_COUNT1_BITS;
+      default: return CTX_COUNT2_BITS;
+    endcase
+  endfunction
+
+  static function bit [ML_LFSR_BITS-1:0] galois_step(bit [ML_LFSR_BITS-1:0] state,
+                                                     bit [ML_LFSR_BITS-1:0] taps);
+    return state[0] ? ((state >> 1) ^ taps) : (state >> 1);
+  endfunction
+
+  static function bit [1:0] reference_code(int value);
+    case (value)
+      1: return REF_PLUS;
+      -1: return REF_MINUS;
+      default: return REF_ZERO;
+    endcase
+  endfunction
+
+  static function int reference_value(bit [1:0] code);
+    case (code)
+      REF_PLUS:  return 1;
+      REF_MINUS: return -1;
+      default:   return 0;
+    endcase
+  endfunction
+
+  // One composite chip into window entry 4
+  static function void gen_chip(ml_ctx c, ml_profile p);
+    bit [ML_WINDOW_ENTRY_BITS-1:0] entry = '0;
+    int pbit = int'(c.parity);
+    bit [19:0] mask;
+
+    for (int a = 0; a < ML_ARMS; a++) begin
+      int value = 0;
+      if (p.arm_slots[a][pbit]) begin
+        bit chip = 1'b0;
+        for (int k = 0; k < ML_LFSRS; k++) if (p.arm_select[a][k]) chip ^= c.lfsr[k][0];
+        value = chip ? -1 : 1;
+        if (p.sec_length[a] != 0 && p.sec_code[a][c.sec_index[a]]) value = -value;
+      end
+      entry[WIN_ARM0_LSB+2*a+:2] = reference_code(value);
+    end
+    entry[WIN_MS_START_BIT] = (c.gen_ms == 0);
+    c.window = {entry, c.window[ML_WINDOW_BITS-1:ML_WINDOW_ENTRY_BITS]};
+
+    for (int k = 0; k < ML_LFSRS; k++) begin
+      if (p.lfsr_slots[k][pbit]) begin
+        mask = 20'((1 << counter_bits(k)) - 1);
+        if (p.short_count[k] != 0 && ((c.count[k] + 20'd1) & mask) == p.short_count[k]) begin
+          c.lfsr[k]  = c.init_state(k);
+          c.count[k] = '0;
+        end else begin
+          c.lfsr[k]  = galois_step(c.lfsr[k], p.taps[k]);
+          c.count[k] = (c.count[k] + 20'd1) & mask;
+        end
+      end
+    end
+
+    c.gen_ms = c.gen_ms + 1'b1;
+    if (c.gen_ms == p.ms_chips) begin
+      c.gen_ms = '0;
+      for (int k = 0; k < ML_LFSRS; k++) begin
+        if (p.restart[k]) begin
+          c.lfsr[k]  = c.init_state(k);
+          c.count[k] = '0;
+        end
+      end
+      for (int a = 0; a < ML_ARMS; a++) begin
+        if (p.sec_length[a] != 0) begin
+          if (int'(c.sec_index[a]) + 1 >= int'(p.sec_length[a])) c.sec_index[a] = '0;
+          else c.sec_index[a] = c.sec_index[a] + 1'b1;
+        end
+      end
+    end
+
+    c.parity = ~c.parity;
+  endfunction
+
+  static function bit [ML_WINDOW_ENTRY_BITS-1:0] window_entry(ml_ctx c, int e);
+    return c.window[ML_WINDOW_ENTRY_BITS*e+:ML_WINDOW_ENTRY_BITS];
+  endfunction
+
+  static function int window_reference(ml_ctx c, int e, int arm);
+    bit [ML_WINDOW_ENTRY_BITS-1:0] entry = window_entry(c, e);
+    return reference_value(entry[WIN_ARM0_LSB+2*arm+:2]);
+  endfunction
+
+  // Prompt advance, returns 1 when the dump period completes
+  static function bit prompt_advance(ml_ctx c, ml_profile p);
+    bit [ML_WINDOW_ENTRY_BITS-1:0] prompt;
+    c.chip_count = c.chip_count + 1;
+    gen_chip(c, p);
+    prompt = window_entry(c, 2);
+    if (prompt[WIN_MS_START_BIT]) begin
+      c.dump_ms = c.dump_ms + 1'b1;
+      if (int'(c.dump_ms) == c.dump_period()) begin
+        c.dump_ms = '0;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // INIT, arguments are carrier phase, code fraction and chip count
+  static function void init(ml_ctx c, ml_profile p, int band, int channel, bit [31:0] args[3]);
+    for (int k = 0; k < ML_LFSRS; k++) begin
+      c.lfsr[k]  = c.init_state(k);
+      c.count[k] = '0;
+    end
+    c.gen_ms = '0;
+    c.parity = 1'b0;
+    c.sec_index[0] = '0;
+    c.sec_index[1] = '0;
+    c.window = '0;
+    for (int i = 0; i < ML_WINDOW_CHIPS; i++) gen_chip(c, p);
+
+    c.dump_ms = '0;
+    c.carrier_phase = args[0];
+    c.code_fraction = args[1];
+    c.chip_count = args[2];
+    c.carrier_cycles = '0;
+    c.carrier_rate = c.lane[CTX_LANE_PEND_CARRIER];
+    c.code_rate = c.lane[CTX_LANE_PEND_CODE];
+    c.dither = ML_DITHER_SEED ^ {25'd0, 2'(band), 5'(channel)};
+    for (int j = 0; j < ML_CORRELATORS; j++) begin
+      c.acc_i[j] = '0;
+      c.acc_q[j] = '0;
+    end
+    c.gap_count = '0;
+    c.blank_count = '0;
+    c.epoch = '0;
+    c.started = 1'b0;
+    c.late = 1'b0;
+    c.replaced = 1'b0;
+    c.overrun = 1'b0;
+    c.last_block = '0;
+  endfunction
+
+  static function void slew(ml_ctx c, ml_profile p, int unsigned chips);
+    for (int unsigned i = 0; i < chips; i++) void'(prompt_advance(c, p));
+  endfunction
+endclass

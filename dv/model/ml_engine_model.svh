@@ -1,0 +1,240 @@
+typedef bit [ML_RECORD_BITS-1:0] ml_record_t;
+
+class ml_slot_info;
+  int channel;
+  bit [31:0] block;
+  bit activate;
+  bit pending;
+  bit replaced;
+  bit overrun;
+  bit [ML_GENERATION_BITS-1:0] generation;
+endclass
+
+class ml_dump;
+  ml_record_t record;
+  bit raw_log;
+  int channel;
+  bit [31:0] block;  // block of the slot that emitted it
+endclass
+
+class ml_engine_model;
+  int band;
+  ml_profile profiles[ML_PROFILES];
+
+  function new(int band_index);
+    band = band_index;
+    for (int p = 0; p < ML_PROFILES; p++) profiles[p] = new();
+  endfunction
+
+  function void set_profile_bus(bit [ML_PROFILES*PBUS_BITS-1:0] bus);
+    for (int p = 0; p < ML_PROFILES; p++) profiles[p].from_bus(bus[PBUS_BITS*p+:PBUS_BITS]);
+  endfunction
+
+  function bit [ML_PROFILES*PBUS_BITS-1:0] profile_bus();
+    bit [ML_PROFILES*PBUS_BITS-1:0] bus;
+    for (int p = 0; p < ML_PROFILES; p++) bus[PBUS_BITS*p+:PBUS_BITS] = profiles[p].to_bus();
+    return bus;
+  endfunction
+
+  // SAMPLE HELPERS
+  static function int sample_i(bit [7:0] sample);
+    return int'(signed'(sample[7:4]));
+  endfunction
+
+  static function int sample_q(bit [7:0] sample);
+    return int'(signed'(sample[3:0]));
+  endfunction
+
+  static function bit is_gap(bit [7:0] sample);
+    return sample == 8'h81;
+  endfunction
+
+  static function bit is_blank(bit [7:0] sample);
+    return sample == 8'h80;
+  endfunction
+
+  static function bit [31:0] dither_step(bit [31:0] x);
+    x ^= x << 13;
+    x ^= x >> 17;
+    x ^= x << 5;
+    return x;
+  endfunction
+
+  static function int dither_value(bit [31:0] x, int k);
+    int u = int'(x[31:24]);
+    if (k == 0) return 0;
+    return 2 * (u >> (9 - k)) - ((1 << (k - 1)) - 1);
+  endfunction
+
+  static function int floor256(int value);
+    return value >>> 8;
+  endfunction
+
+  static function int clamp(int value, int low, int high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  // Reference of correlator j for replica position p (1/256 chip from the prompt start)
+  static function int reference(ml_ctx c, int j, int p);
+    int arm = c.corr_arm(j);
+    if (!c.corr_gated(j)) begin
+      return ml_cgen_model::window_reference(c, clamp(floor256(p), -2, 2) + 2, arm);
+    end else begin
+      int e = clamp(floor256(p + 128), -1, 2);
+      int t = p - 256 * e;
+      int g = c.gate();
+      if (t >= -g && t < g)
+        return ml_cgen_model::window_reference(
+            c, e + 2, arm
+        ) - ml_cgen_model::window_reference(
+            c, e + 1, arm
+        );
+      return 0;
+    end
+  endfunction
+
+  // References the next sample would use, without changing the context
+  static function void peek_references(ml_ctx c, output int refs[ML_CORRELATORS]);
+    int d = dither_value(dither_step(c.dither), c.dither_shift());
+    int f = int'(c.code_fraction[31:24]);
+    for (int j = 0; j < ML_CORRELATORS; j++) refs[j] = reference(c, j, f + c.corr_offset(j) + d);
+  endfunction
+
+  static function void wipe(bit [31:0] phase, int i, int q, output int y_i, output int y_q);
+    int cos_table[8] = '{2, 1, -1, -2, -2, -1, 1, 2};
+    int sin_table[8] = '{1, 2, 2, 1, -1, -2, -2, -1};
+    int index = int'(phase[31:29]);
+    y_i = i * cos_table[index] + q * sin_table[index];
+    y_q = q * cos_table[index] - i * sin_table[index];
+  endfunction
+
+  // DUMP RECORD
+  function ml_dump make_dump(ml_ctx c, ml_slot_info s, bit [15:0] block, int position);
+    ml_dump dump = new();
+    ml_record_t r = '0;
+    r[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DUMP;
+    r[REC_BAND_LSB+:ML_BAND_BITS] = ML_BAND_BITS'(band);
+    r[REC_CHANNEL_LSB+:ML_CHANNEL_BITS] = ML_CHANNEL_BITS'(s.channel);
+    r[REC_GENERATION_LSB+:ML_GENERATION_BITS] = s.generation;
+    r[DUMP_STARTED_BIT] = c.started;
+    r[DUMP_LATE_BIT] = c.late;
+    r[DUMP_REPLACED_BIT] = c.replaced;
+    r[DUMP_OVERRUN_BIT] = c.overrun;
+    r[DUMP_EPOCH_LSB+:16] = c.epoch;
+    r[DUMP_BLOCK_LSB+:16] = block;
+    r[DUMP_SAMPLE_LSB+:ML_BLOCK_SAMPLE_BITS] = ML_BLOCK_SAMPLE_BITS'(position);
+    r[DUMP_GAP_LSB+:ML_COUNT_SAT_BITS] = c.gap_count;
+    r[DUMP_BLANK_LSB+:ML_COUNT_SAT_BITS] = c.blank_count;
+    for (int k = 0; k < ML_CORRELATORS; k++) begin
+      r[DUMP_CORR_LSB+DUMP_CORR_STRIDE*k+:ML_ACC_BITS] = c.acc_i[k];
+      r[DUMP_CORR_LSB+DUMP_CORR_STRIDE*k+ML_ACC_BITS+:ML_ACC_BITS] = c.acc_q[k];
+    end
+    dump.record  = r;
+    dump.raw_log = c.raw_log();
+    dump.channel = s.channel;
+    dump.block   = s.block;
+
+    // Clear after the record is made. The started dump carries the start block,
+    // and the dumps after it are numbered from 1.
+    for (int k = 0; k < ML_CORRELATORS; k++) begin
+      c.acc_i[k] = '0;
+      c.acc_q[k] = '0;
+    end
+    c.gap_count = '0;
+    c.blank_count = '0;
+    c.epoch = c.started ? 16'd1 : c.epoch + 16'd1;
+    c.started = 1'b0;
+    c.late = 1'b0;
+    c.replaced = 1'b0;
+    c.overrun = 1'b0;
+    return dump;
+  endfunction
+
+  // SLOT START
+  // Activation also clears the late, replaced and overrun flags, because they
+  // report events of the integration that activation begins. The flags of
+  // this slot's promotion and overrun are set after it. Returns 1 when the
+  // pending rates are promoted.
+  function bit start_slot(ml_ctx c, ml_slot_info s);
+    bit promoted = 1'b0;
+    bit [15:0] block_tag = s.block[15:0];
+    bit [15:0] effective = c.lane[CTX_LANE_PEND_BLOCK][15:0];
+    bit [15:0] distance = block_tag - effective;
+
+    if (s.activate) begin
+      for (int k = 0; k < ML_CORRELATORS; k++) begin
+        c.acc_i[k] = '0;
+        c.acc_q[k] = '0;
+      end
+      c.gap_count = '0;
+      c.blank_count = '0;
+      c.late = 1'b0;
+      c.replaced = 1'b0;
+      c.overrun = 1'b0;
+      c.started = 1'b1;
+      c.epoch = block_tag;
+    end
+    if (s.pending && !distance[15]) begin
+      c.carrier_rate = c.lane[CTX_LANE_PEND_CARRIER];
+      c.code_rate = c.lane[CTX_LANE_PEND_CODE];
+      if (block_tag != effective) c.late = 1'b1;
+      if (s.replaced) c.replaced = 1'b1;
+      promoted = 1'b1;
+    end
+    if (s.overrun) c.overrun = 1'b1;
+    c.last_block = s.block[CTX_LAST_BLOCK_BITS-1:0];
+    return promoted;
+  endfunction
+
+  // ONE SAMPLE
+  // Returns 1 when the advance makes the next sample a dump epoch.
+  function bit run_sample(ml_ctx c, bit [7:0] sample);
+    ml_profile p = profiles[c.profile()];
+    int d;
+    int f;
+    bit [32:0] sum;
+
+    c.dither = dither_step(c.dither);
+    d = dither_value(c.dither, c.dither_shift());
+
+    if (is_gap(sample)) begin
+      if (c.gap_count != '1) c.gap_count = c.gap_count + 1'b1;
+    end else if (is_blank(sample)) begin
+      if (c.blank_count != '1) c.blank_count = c.blank_count + 1'b1;
+    end else begin
+      int y_i;
+      int y_q;
+      wipe(c.carrier_phase, sample_i(sample), sample_q(sample), y_i, y_q);
+      f = int'(c.code_fraction[31:24]);
+      for (int j = 0; j < ML_CORRELATORS; j++) begin
+        int r = reference(c, j, f + c.corr_offset(j) + d);
+        c.acc_i[j] = c.acc_i[j] + ML_ACC_BITS'(r * y_i);
+        c.acc_q[j] = c.acc_q[j] + ML_ACC_BITS'(r * y_q);
+      end
+    end
+
+    sum = {1'b0, c.carrier_phase} + {1'b0, c.carrier_rate};
+    c.carrier_phase = sum[31:0];
+    if (!c.carrier_rate[31] && sum[32]) c.carrier_cycles = c.carrier_cycles + 1;
+    if (c.carrier_rate[31] && !sum[32]) c.carrier_cycles = c.carrier_cycles - 1;
+
+    sum = {1'b0, c.code_fraction} + {1'b0, c.code_rate};
+    c.code_fraction = sum[31:0];
+    if (sum[32]) return ml_cgen_model::prompt_advance(c, p);
+    return 1'b0;
+  endfunction
+
+  // ONE SLOT
+  // Runs the block for one channel, appends its dumps and returns 1 on a promotion.
+  function bit run_slot(ml_ctx c, ml_slot_info s, bit [7:0] samples[ML_BLOCK_SAMPLES],
+                        ref ml_dump dumps[$]);
+    bit promoted = start_slot(c, s);
+    bit epoch_due = 1'b0;
+    for (int n = 0; n < ML_BLOCK_SAMPLES; n++) begin
+      if (epoch_due) dumps.push_back(make_dump(c, s, s.block[15:0], n));
+      epoch_due = run_sample(c, samples[n]);
+    end
+    if (epoch_due) dumps.push_back(make_dump(c, s, s.block[15:0] + 16'd1, 0));
+    return promoted;
+  endfunction
+endclass
