@@ -36,6 +36,9 @@ localparam [2:0] CMD_UNSUPPORTED = 3'd5;
 localparam integer CMD_ARG0_LSB = 0;  // 32 bits
 localparam integer CMD_ARG1_LSB = 32;  // 32 bits
 localparam integer CMD_ARG2_LSB = 64;  // 32 bits
+// The data written to a channel register travels in argument 2. Only INIT takes
+// argument 2 from CMD_ARG2.
+localparam integer CMD_DATA_LSB = 64;
 localparam integer CMD_LANE_LSB = 96;  // 6 bits, context lane for WRITE and READ
 localparam integer CMD_LANE_BITS = 6;
 localparam integer CMD_CHANNEL_LSB = 102;  // 5 bits

@@ -1,0 +1,281 @@
+Scheduler
+=========
+
+Each band has one ``ml_sched``. It owns the sample buffer, the context SRAM, the run
+states of the 24 channels and the command queue, and it drives the engine port and the
+slew port. Everything that depends on the channel lives in the context SRAM or in a few
+flags a channel, so the next channel of a pass comes from a priority encoder and no RAM
+is ever searched.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ml_sched``
+     - context SRAM (256 x 128), port arbiter, read data register, wiring
+   * - ``ml_sched_buffer``
+     - sample SRAM (256 x 32), holding register, half flags, drop decision, overrun count
+   * - ``ml_sched_seq``
+     - pass and slot sequence, channel selection, engine port, command window
+   * - ``ml_sched_chan``
+     - run state, generation, start block and flags of each channel, ``status_word``
+   * - ``ml_sched_queue``
+     - command queue of six entries in two 64 x 64 register files, four entries for the
+       host and two for the loop
+   * - ``ml_sched_cmd``
+     - command checks, lane merge and write, READ, slew load, results and counters
+   * - ``ml_sched_slew``
+     - slew engine ownership and write-back of words 3 to 9
+
+Sample buffer
+-------------
+
+Block b goes to half b mod 2 of the buffer SRAM, so tracking sample m sits in byte
+m mod 4 of word (m >> 2) mod 256. The front end fills a 32-bit holding register one
+byte every 26 cycles, and the complete word is written in the next cycle the engine does
+not read. During a slot the engine reads word w + 1 exactly when sample 4w + 2 is
+presented, and the word replaces the output register after sample 4w + 3. Reads are
+therefore at least four cycles apart and the write waits at most one cycle. We use one
+output register for this because the read phase is fixed, which saves the second word of
+a prefetch.
+
+Each half has a full flag. It is set when the last word of a block is written and
+cleared when the pass over that block ends. When the first sample of block b arrives and
+half b mod 2 is full, the whole block is dropped: none of its samples is written, the
+overrun counter increments, ``sched_overrun_event`` pulses and every active channel gets
+its overrun flag. The flag is handed to the engine as ``eng_overrun`` at the channel's
+next load. A block that completes while a pass is still running waits, and its pass
+starts as soon as the running one ends.
+
+Passes and slots
+----------------
+
+A pass starts when the last word of a block is written and no pass is running. With no
+pass running, ``sched_pass_start`` comes four cycles after the ``track_valid`` of sample
+511 of the block, which is the same cycle in every band. The cycle before
+``sched_pass_start`` activates every ready channel whose start block S satisfies
+(b - S) mod 2^16 < 2^15. In the ``sched_pass_start`` cycle the priority
+encoder picks the lowest active channel and computes its context base 10c as
+(c << 3) + (c << 1). The same selection runs in the last cycle of each slot for the
+lowest active channel above the current one.
+
+.. list-table:: Slot timeline, cycle 0 is ``eng_slot_start``
+   :header-rows: 1
+
+   * - Cycles
+     - Phase
+     - Activity
+   * - 0 to 9
+     - load
+     - context reads of words 0 to 9, one a cycle
+   * - 2 to 11
+     - load
+     - ``eng_load_valid`` for words 0 to 9 (read, SRAM output, register)
+   * - 10
+     - load
+     - buffer read of sample word 0
+   * - 12 to 523
+     - stream
+     - samples 0 to 511, one a cycle
+   * - 524 to 523 + D
+     - drain
+     - wait until ``eng_drained`` rises D cycles after the last sample (D = 6 with
+       ``ml_corr``)
+   * - 524 + D to 530 + D
+     - store
+     - ``eng_store_request`` for words 3 to 9, each written one cycle later
+   * - 531 + D
+     - last
+     - write of word 9, end of store, selection of the next channel
+
+The next slot starts at cycle 532 + D, so the slot overhead is 20 + D cycles. With the
+engine's D of 6 it is 26 cycles, and 24 channels take 24 x 538 + 1 = 12,913 cycles of
+the 13,312 of a block. The budget of 40 cycles a slot allows D up to 20.
+
+``sched_hold`` is a test input. While it is high the sequencer does not start the next
+slot and does not end the pass, so a test can hold a half for as long as it likes.
+
+Context SRAM and arbiter
+------------------------
+
+Channel c occupies words 10c to 10c + 9. The port has three users with fixed priority:
+
+1. the sequencer (slot loads and stores),
+2. the slew write-back (words 3 to 9 of the channel owned by the slew engine),
+3. the command processor (lane writes, READ, and the ten loads for INIT and SLEW).
+
+The sequencer never waits. The other two users start an access only inside the
+command window, which is open during stream cycles 0 to 500 and while the sequencer is
+idle. The idle part closes when sample 510 of a block arrives and opens again after the
+pass over that block. The window guarantees a free port for the cycle of
+the access and the two after it, which covers the three cycles of a lane write and the
+one-cycle delay of a slew store. The slew write-back and the command processor exclude
+each other: a command does not start while the slew engine stores, and the slew store
+waits while a command read is in flight.
+
+The macro has no write mask, so a lane write reads the word, merges the lane and writes
+the word two cycles later. The read data register between the SRAM and every consumer
+is shared, which is safe because the window keeps the engine off the port for those two
+cycles.
+
+Every word has one writer at a time. Commands write words 0 to 2, the engine writes
+words 3 to 9 of the channel in its slot, and the slew write-back writes words 3 to 9 of
+a channel that is initializing or slewing and so cannot be in a slot.
+
+Run states and flags
+--------------------
+
+The run state, generation, pending, replaced, overrun, disable pending and activate
+flags and the 16-bit start block of every channel are flops in ``ml_sched_chan``. All
+transitions follow the command table of the specification.
+
+- A channel is in the engine from its selection to the last cycle of its store. PARK or
+  DISABLE of such a channel moves it to parking, and the end of its store moves it to
+  parked or, with disable pending, to disabled with the generation incremented.
+- DISABLE of an initializing or slewing channel sets disable pending, and the end of the
+  slew write-back completes it.
+- ENABLE and every transition to disabled clear the pending, replaced, overrun, disable
+  pending and activate flags. INIT clears pending, replaced and overrun.
+- NCO sets pending, and sets replaced when pending was already set.
+- ``eng_promoted`` clears pending and replaced of the channel in the slot. An NCO update
+  that reached the context after the channel's load keeps pending set and only clears
+  replaced, because its rates were not loaded. This includes the case of an NCO write
+  and a promotion in the same cycle.
+
+Run states change outside the command window only, except by commands. A command checks
+the state when it starts and the check still holds when it writes.
+
+Commands
+--------
+
+The queue is a ring of six rows in two ``fakeregfile_64x64`` macros (bits 63:0 and
+115:64), which saves about 690 flops a band over a flop array. The head row is read in
+every cycle, so an entry reaches the command processor two cycles after its push and the
+next head two cycles after a pop. The host may hold four entries and the loop two, so a
+loop entry is never taken by the host. The array takes one entry a cycle, and the host
+port is not ready in a cycle in which the loop pushes. A loop command and a host command
+arriving together are therefore queued loop first. The port sets the source bit of each
+entry. The data written to a channel window travels in the argument 2 field, which INIT
+uses for its third argument.
+
+A command is checked in the following order, and the first failing check gives the
+status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Status
+   * - channel 24 or above
+     - BAD_VALUE
+   * - loop command with a generation other than the channel's
+     - STALE
+   * - CL_PHASE, or an opcode above READ
+     - UNSUPPORTED
+   * - WRITE to lane 1, 9, 10, 11 or 12 and above, READ of lane 40 and above
+     - BAD_VALUE
+   * - run state not accepted by the command table
+     - BAD_STATE
+   * - INIT or SLEW while the slew engine works
+     - BUSY
+   * - WRITE value rule, SLEW count of 2^24 or more
+     - BAD_VALUE
+
+The CFG rule uses the code period of the profile named in the written value, taken from
+``profile_bus`` in the cycle before the command executes. A code period of 0 allows
+every dump period from 1 to 20, because every d divides 0.
+
+Each command produces one result, on ``host_result_valid`` or ``loop_result_valid``
+after its last action. ``sched_cmd_status`` holds the last result with the 16-bit count
+of executed commands. STALE is counted in ``sched_stale_count``. BAD_STATE, BAD_VALUE,
+BUSY and UNSUPPORTED are rejects, counted in ``sched_reject_count`` and pulsed on
+``sched_reject_event``. All counters saturate.
+
+.. list-table:: Command execution
+   :header-rows: 1
+
+   * - Command
+     - Cycles from its start
+     - Action
+   * - ENABLE, DISABLE, PARK, rejects
+     - 1
+     - state change only
+   * - READ
+     - 3
+     - read, wait, return the lane
+   * - WRITE, START, NCO
+     - 3
+     - read, wait, merge and write, flags and state in the write cycle
+   * - INIT, SLEW
+     - 13 or more
+     - state change, ten loads in window cycles, ``slew_start`` and the result
+
+The slew engine then runs on its own. After ``slew_done`` the write-back requests words
+3 to 9 in window cycles, and the last write returns the channel to parked, or to
+disabled with disable pending. Other commands run in the meantime, and INIT or SLEW of
+another channel gets BUSY.
+
+Verification
+------------
+
+The bound checker ``ml_sched_checker`` asserts the handshakes under back-pressure, the
+queue limits, one requester on the context port, the writer of every context word, the
+buffer write in a cycle without a read and never into a held half, samples 0 to 511 in
+order in every slot, one slot per channel in each pass and at most 40 overhead cycles a
+slot.
+
+The unit testbench ``ml_sched_tb`` drives the front end with a known sample sequence and
+holds a behavioural engine and slew engine. It keeps its own model of the run states from
+the command table and a shadow of every context lane written since reset, and it checks
+every sample, load, store, result status, READ value, ``status_word`` and counter against
+them. The run brings up 24 channels, runs full passes, exercises every reject, parks and
+disables channels in mid-slot, sends about 10,000 random host and loop commands during
+traffic and holds the engine for three block times.
+
+.. list-table:: Measured slot overhead, D counted from the last sample to ``eng_drained``
+   :header-rows: 1
+
+   * - D
+     - Worst slot overhead
+     - Pass of 24 channels, ``sched_pass_start`` to the end of the last store
+   * - 1
+     - 21 cycles
+     - 12,793 cycles
+   * - 6 (``ml_corr``)
+     - 26 cycles
+     - 12,913 cycles
+   * - 20
+     - 40 cycles
+     - 13,249 cycles
+
+With D of 21 the checker reports a slot above the 40-cycle limit.
+
+Flops
+-----
+
+Yosys counts 1,278 flops in one ``ml_sched``, of which 512 have a reset. The SRAMs are one
+``fakeram7_256x32``, one ``fakeram_256x128`` and two ``fakeregfile_64x64``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Flops
+   * - start blocks, 24 x 16
+     - 384
+   * - run states, generations and flags, 24 x 12
+     - 288
+   * - command results, CMD_STATUS, reject and stale counters
+     - about 170
+   * - sample holding and output words, block numbers, overrun counter
+     - about 140
+   * - context read data register
+     - 128
+   * - sequencer and its slot registers
+     - about 95
+   * - command processor, slew control, queue pointers
+     - about 75
+
+The start blocks stay in flops because every ready channel is compared in the one cycle
+that activates the pass.
