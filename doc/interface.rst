@@ -164,7 +164,12 @@ happens for all three bands together.
   the next is read in the same slot, and ``REG_FE_SLIPS`` increments.
 
 With the exact 13:1 ratio no gap or slip occurs after the start. A gap or slip after the
-start sets interrupt status bit ``IRQ_STREAM_BIT``.
+start sets interrupt status bit ``IRQ_STREAM_BIT``. Gap slots before the start or during
+a restart are not counted and raise no interrupt. The start slot always reads one sample
+and never slips. The write side has no full flag, because it writes on every edge, and
+the slips keep the level below eight so the writer never reaches an unread entry. A
+write is seen by the reader at most three core cycles after the ``clk_sample`` edge that
+made it.
 
 Front-end chain (each band)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,7 +207,8 @@ sample m at the same core cycle.
 Settings
    The DC enable, DC shift and gain of each band are shadowed (see *Commit*). New DC
    settings apply from input sample 1024 B and the new gain from tracking sample 512 B,
-   where B is the block boundary at which the commit takes effect.
+   where B is the block boundary at which the commit takes effect. After a core reset the
+   reset values apply from input sample 0.
 
 Blanking, the notch filters, the CIC acquisition stream and the histograms are *not
 built*.
@@ -334,7 +340,13 @@ and one whose generation does not match is dropped with status STALE and counted
      - returns one context lane
 
 Statuses are OK (0), BAD_STATE (1), BAD_VALUE (2), BUSY (3), STALE (4) and UNSUPPORTED
-(5). A command in a state not listed is rejected with BAD_STATE.
+(5). A command in a state not listed is rejected with BAD_STATE. When a command breaks
+several rules, the first check in this order decides its status: STALE, UNSUPPORTED
+(CL_PHASE and the undefined opcodes 10 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
+value checks (BAD_VALUE). STALE is counted only in ``REG_STALE_DROPS`` and is not a
+reject. The loop processor uses only its reserved entries. The result of INIT and SLEW is
+given when the slew engine starts, so software waits for the parked state in
+``CH_STATUS`` before it relies on the new context.
 
 Park and disable take effect only outside the channel's slot. A channel that is in the
 engine (from the start of its context load to the end of its store) goes to parking and
@@ -342,6 +354,9 @@ reaches parked, or disabled, right after its store. A channel that is not in the
 changes state at once. A disable of an initializing or slewing channel sets the disable
 pending bit, and the channel becomes disabled, with its generation incremented, when the
 operation ends. PARK of a parked channel is accepted and does nothing.
+
+ENABLE and every move to disabled clear the channel's pending, replaced, overrun and
+disable pending bits. INIT clears the pending, replaced and overrun bits.
 
 INIT and SLEW use the band's one slew engine and are rejected with BUSY while it works on
 another channel. SLEW with N of 2^24 or more is rejected with BAD_VALUE. A WRITE is
@@ -433,8 +448,10 @@ late. The pending bit is cleared. The next dump reports late and replaced. An up
 that reaches the context after the channel was loaded for block E is therefore applied
 at block E+1 and reported late.
 
-If the pending bit is cleared by a promotion in the same cycle as a new NCO command sets
-it, the new command wins and stays pending.
+An NCO command that reaches the context after the channel was loaded is not taken by
+that load's promotion, even if the promotion clears the pending bit in the same or a later
+cycle. The new update stays pending. In the same way, an NCO command executed while an INIT of the
+same channel is in progress stays pending, and the INIT uses the rates it loaded.
 
 Init and slew
 ~~~~~~~~~~~~~
@@ -553,8 +570,8 @@ For each sample of an active channel, in order, the engine does the following.
    k = 0 and otherwise d = 2 (u >> (9 - k)) - (2^(k-1) - 1), which is zero-mean and
    spans k bits of 1/256 chip. A new value is drawn for every sample, so the dither
    averages out within a dump. The state advances on every sample, marked or not.
-2. Marked samples. A gap or blank sample increments its count (saturating at 1,023) and
-   is not accumulated.
+2. Marked samples. A gap or blank sample (exactly the two marked codes) increments its
+   count (saturating at 1,023) and is not accumulated.
 3. Carrier wipe-off. With q = carrier phase bits 31:29, C = (2, 1, -1, -2, -2, -1, 1,
    2)[q] and S = (1, 2, 2, 1, -1, -2, -2, -1)[q], the wiped sample is
    yI = I C + Q S and yQ = Q C - I S, where I and Q are the sample levels.
@@ -592,8 +609,9 @@ block. An epoch may fall on any sample of a block, including the last.
 Dumps of one channel are at least 20,460 samples apart, so at most one falls in a block.
 The engine holds two records and drains each as four 128-bit beats. It never stalls.
 
-Activation at block b clears the accumulators and counts, sets the started flag and puts
-the low 16 bits of b in the epoch field. The first dump after activation therefore
+Activation at block b clears the accumulators, counts and flags, sets the started flag
+and puts the low 16 bits of b in the epoch field. A promotion or overrun in the same slot
+is then flagged as usual. The first dump after activation therefore
 carries the partial integration from the first sample of block b, the started flag and
 the block actually started. The epoch field of later dumps counts dumps since activation,
 starting at 1.
@@ -895,7 +913,7 @@ Ring r (0 dump, 1 measurement, 2 acquisition) occupies 0x400 + 32r.
      - watermark level
 
 R_ADDR and R_SIZE return SLVERR on a write while the ring is enabled, and enabling a ring
-with R_SIZE below 2 returns SLVERR. Enabling a ring sets R_WRITE to R_READ. R_READ
+with R_SIZE below 2 or with R_READ at R_SIZE or above returns SLVERR. Enabling a ring sets R_WRITE to R_READ. R_READ
 written with a value of R_SIZE or above returns SLVERR and is ignored.
 
 Record k of a ring is written at R_ADDR + 64k. The level is (R_WRITE - R_READ) mod R_SIZE.
@@ -905,9 +923,11 @@ when the OKAY response of its record arrives. Records of one ring are written an
 committed in order.
 
 An error response (SLVERR or DECERR) halts the ring. R_WRITE stays at the failed record,
-the error bit and response are recorded and interrupt bit 3+r is set. Records in flight
-after it are not committed and count as drops, and later records are dropped and counted.
-Clearing the enable bit and setting it again restarts the ring at R_WRITE = R_READ.
+the error bit and response are recorded and interrupt bit 3+r is set. The failed record
+itself is not counted as a drop. Records in flight after it are not committed and count as
+drops, and later records are dropped and counted. Clearing the enable bit and setting it
+again restarts the ring at R_WRITE = R_READ. Records still in flight from before the
+restart are counted as drops when their responses arrive.
 
 Records reach a ring in the order they are produced within one source. The dump ring
 takes the three bands' dumps, and their interleaving across bands is free. Only dumps of

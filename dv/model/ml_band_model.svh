@@ -42,6 +42,7 @@ class ml_band_model;
   bit slew_init;
   int unsigned slew_count;
   bit [31:0] slew_args[3];
+  bit [31:0] slew_rates[2];  // pending rates as loaded by an INIT
 
   // Counters as in CMD_STATUS, CMD_REJECTS, STALE_DROPS and OVERRUNS
   bit [15:0] executed;
@@ -63,6 +64,14 @@ class ml_band_model;
     word[CHST_PENDING_BIT] = pending[c];
     word[CHST_DISABLE_PENDING_BIT] = disable_pending[c];
     return word;
+  endfunction
+
+  // ENABLE and every move to disabled start the channel without pending events
+  function void clear_events(int c);
+    pending[c] = 1'b0;
+    replaced[c] = 1'b0;
+    overrun_due[c] = 1'b0;
+    disable_pending[c] = 1'b0;
   endfunction
 
   // WRITE CHECKS
@@ -114,6 +123,7 @@ class ml_band_model;
           else begin
             state[c] = RUN_PARKED;
             generation[c]++;
+            clear_events(c);
           end
         end
         CMD_DISABLE: begin
@@ -125,6 +135,7 @@ class ml_band_model;
           end else begin
             state[c] = RUN_DISABLED;
             generation[c]++;
+            clear_events(c);
           end
         end
         CMD_PARK: begin
@@ -134,8 +145,8 @@ class ml_band_model;
         end
         CMD_INIT, CMD_SLEW: begin
           if (s != RUN_PARKED) status = CMD_BAD_STATE;
-          else if (cmd.op == CMD_SLEW && cmd.data >= (1 << ML_SLEW_BITS)) status = CMD_BAD_VALUE;
           else if (slew_busy) status = CMD_BUSY;
+          else if (cmd.op == CMD_SLEW && cmd.data >= (1 << ML_SLEW_BITS)) status = CMD_BAD_VALUE;
           else begin
             slew_busy = 1'b1;
             slew_channel = c;
@@ -143,6 +154,15 @@ class ml_band_model;
             slew_count = cmd.data;
             slew_args = cmd.arg;
             state[c] = slew_init ? RUN_INITIALIZING : RUN_SLEWING;
+            if (slew_init) begin
+              // INIT loads the pending rates when it starts, and an NCO update that
+              // comes while it runs stays pending.
+              slew_rates[0] = ctx[c].lane[CTX_LANE_PEND_CARRIER];
+              slew_rates[1] = ctx[c].lane[CTX_LANE_PEND_CODE];
+              pending[c] = 1'b0;
+              replaced[c] = 1'b0;
+              overrun_due[c] = 1'b0;
+            end
             if (!defer_slew) finish_slew();
           end
         end
@@ -168,7 +188,7 @@ class ml_band_model;
           if (cmd.lane >= CTX_LANES) status = CMD_BAD_VALUE;
           else read_data = ctx[c].read_lane(cmd.lane);
         end
-        default: status = CMD_BAD_VALUE;
+        default: status = CMD_UNSUPPORTED;
       endcase
     end
 
@@ -196,9 +216,13 @@ class ml_band_model;
     ml_profile p = engine.profiles[ctx[c].profile()];
     if (!slew_busy) return;
     if (slew_init) begin
+      bit [31:0] carrier = ctx[c].lane[CTX_LANE_PEND_CARRIER];
+      bit [31:0] code = ctx[c].lane[CTX_LANE_PEND_CODE];
+      ctx[c].lane[CTX_LANE_PEND_CARRIER] = slew_rates[0];
+      ctx[c].lane[CTX_LANE_PEND_CODE] = slew_rates[1];
       ml_cgen_model::init(ctx[c], p, band, c, slew_args);
-      pending[c]  = 1'b0;
-      replaced[c] = 1'b0;
+      ctx[c].lane[CTX_LANE_PEND_CARRIER] = carrier;
+      ctx[c].lane[CTX_LANE_PEND_CODE] = code;
     end else begin
       ml_cgen_model::slew(ctx[c], p, slew_count);
     end
@@ -208,6 +232,7 @@ class ml_band_model;
       disable_pending[c] = 1'b0;
       state[c] = RUN_DISABLED;
       generation[c]++;
+      clear_events(c);
     end
   endfunction
 
@@ -252,6 +277,7 @@ class ml_band_model;
         disable_pending[c] = 1'b0;
         state[c] = RUN_DISABLED;
         generation[c]++;
+        clear_events(c);
       end else begin
         state[c] = RUN_PARKED;
       end
