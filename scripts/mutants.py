@@ -102,7 +102,7 @@ def read_table():
 def draw(args):
     rows = read_table()
     taken = {(r[3], r[6]) for r in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(r[0][1:]) for r in rows], default=0) + 1
     added = []
     for unit in args.units:
         prefixes, test = UNITS[unit]
