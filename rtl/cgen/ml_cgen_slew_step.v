@@ -1,0 +1,301 @@
+// Up to eight prompt advances of a parked channel in one cycle, combinational.
+module ml_cgen_slew_step (
+    input  wire [215:0] step_profile,
+    input  wire [ 80:0] step_init,
+    input  wire [  3:0] step_chips,            // 0 to 8 composite chips
+    input  wire         step_advance,          // 1 for prompt advances, 0 for the INIT fill
+    input  wire [  4:0] step_dump_period,
+    input  wire [ 80:0] step_lfsr_in,
+    input  wire [ 19:0] step_distance0_in,
+    input  wire [ 13:0] step_distance1_in,
+    input  wire [ 12:0] step_distance2_in,
+    input  wire [ 13:0] step_ms_distance_in,   // chips left before the millisecond end
+    input  wire [ 13:0] step_ms_chip_in,
+    input  wire         step_parity_in,
+    input  wire [  4:0] step_sec_index0_in,
+    input  wire [  4:0] step_sec_index1_in,
+    input  wire [ 24:0] step_window_in,
+    input  wire [  4:0] step_dump_ms_in,
+    output wire [ 80:0] step_lfsr_out,
+    output wire [ 19:0] step_distance0_out,
+    output wire [ 13:0] step_distance1_out,
+    output wire [ 12:0] step_distance2_out,
+    output wire [ 13:0] step_ms_distance_out,
+    output wire [ 13:0] step_ms_chip_out,
+    output wire         step_parity_out,
+    output wire [  4:0] step_sec_index0_out,
+    output wire [  4:0] step_sec_index1_out,
+    output wire [ 24:0] step_window_out,
+    output wire [  4:0] step_dump_ms_out
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_ctx.vh"
+  `include "ml_profile.vh"
+
+  localparam integer STEPS = ML_SLEW_CHIPS_PER_CYCLE;
+  localparam integer STEP_COUNT_BITS = 4;
+  localparam integer NEAR_BITS = 3;
+  localparam integer SLOT_BITS = 2;
+  localparam integer SELECT_BITS = 3;
+  localparam integer SEC_SPAN = 1 << ML_SEC_INDEX_BITS;
+  localparam integer OLD_ENTRIES = ML_WINDOW_CHIPS;
+  localparam integer CHAIN_ENTRIES = OLD_ENTRIES + STEPS;
+  localparam integer CHAIN_BITS = CHAIN_ENTRIES * ML_WINDOW_ENTRY_BITS;
+  localparam integer PROMPT_ENTRY = 2;
+
+  integer enable_step;
+  integer end_step;
+  integer chain_step;
+  integer mark_step;
+
+  // PROFILE FIELDS
+  wire [CTX_COUNT0_BITS-1:0] short0 = step_profile[PBUS_SHORT0_LSB+:CTX_COUNT0_BITS];
+  wire [CTX_COUNT1_BITS-1:0] short1 = step_profile[PBUS_SHORT1_LSB+:CTX_COUNT1_BITS];
+  wire [CTX_COUNT2_BITS-1:0] short2 = step_profile[PBUS_SHORT2_LSB+:CTX_COUNT2_BITS];
+  wire [SLOT_BITS*ML_LFSRS-1:0] lfsr_slots = step_profile[PBUS_CLOCK_LSB+:SLOT_BITS*ML_LFSRS];
+  wire [ML_LFSRS-1:0] restart = step_profile[PBUS_CLOCK_LSB+SLOT_BITS*ML_LFSRS+:ML_LFSRS];
+  wire [SELECT_BITS-1:0] select0 = step_profile[PBUS_ARM_LSB+:SELECT_BITS];
+  wire [SLOT_BITS-1:0] arm_slots0 = step_profile[PBUS_ARM_LSB+SELECT_BITS+:SLOT_BITS];
+  wire [SELECT_BITS-1:0] select1 = step_profile[PBUS_ARM_LSB+SELECT_BITS+SLOT_BITS+:SELECT_BITS];
+  wire [SLOT_BITS-1:0] arm_slots1 = step_profile[PBUS_ARM_LSB+2*SELECT_BITS+SLOT_BITS+:SLOT_BITS];
+  wire [ML_MS_CHIP_BITS-1:0] ms_chips = step_profile[PBUS_MS_CHIPS_LSB+:ML_MS_CHIP_BITS];
+  wire [ML_SEC_BITS-1:0] sec_code0 = step_profile[PBUS_SEC0_LSB+:ML_SEC_BITS];
+  wire [ML_SEC_INDEX_BITS-1:0] sec_length0 = step_profile[PBUS_SEC0_LENGTH_LSB+:ML_SEC_INDEX_BITS];
+  wire [ML_SEC_BITS-1:0] sec_code1 = step_profile[PBUS_SEC1_LSB+:ML_SEC_BITS];
+  wire [ML_SEC_INDEX_BITS-1:0] sec_length1 = step_profile[PBUS_SEC1_LENGTH_LSB+:ML_SEC_INDEX_BITS];
+
+  wire unused_profile = &{1'b0, step_profile[PBUS_PERIOD_MS_LSB+:ML_DUMP_MS_BITS]};
+
+  // SUB-STEPS TAKEN
+  reg [STEPS-1:0] chip_on;
+
+  always @(*) begin
+    for (enable_step = 0; enable_step < STEPS; enable_step = enable_step + 1)
+    chip_on[enable_step] = (enable_step < step_chips);
+  end
+
+  // MILLISECOND END
+  // At most one millisecond ends in a cycle of eight chips. Shorter
+  // milliseconds are run one chip a cycle by the controller.
+  wire ms_near = (step_ms_distance_in[ML_MS_CHIP_BITS-1:NEAR_BITS] == 0);
+  reg [STEPS-1:0] ms_end;
+
+  always @(*) begin
+    for (end_step = 0; end_step < STEPS; end_step = end_step + 1) begin
+      ms_end[end_step] = chip_on[end_step] && ms_near &&
+          (step_ms_distance_in[NEAR_BITS-1:0] == end_step[NEAR_BITS-1:0]);
+    end
+  end
+
+  wire ms_ended = |ms_end;
+
+  // Chips after the end of the millisecond, in this cycle
+  wire [STEP_COUNT_BITS-1:0] ms_back = step_chips - {1'b0, step_ms_distance_in[NEAR_BITS-1:0]};
+  wire [STEP_COUNT_BITS-1:0] chips_after = ms_back - 1'b1;
+
+  wire [ML_MS_CHIP_BITS-1:0] ms_distance_end = minus_small(ms_chips, ms_back);
+  wire [ML_MS_CHIP_BITS-1:0] ms_distance_run = minus_small(step_ms_distance_in, step_chips);
+  wire [ML_MS_CHIP_BITS-1:0] ms_chip_end = {
+    {(ML_MS_CHIP_BITS - STEP_COUNT_BITS) {1'b0}}, chips_after
+  };
+  wire [ML_MS_CHIP_BITS-1:0] ms_chip_run = plus_small(step_ms_chip_in, step_chips);
+
+  assign step_ms_distance_out = ms_ended ? ms_distance_end : ms_distance_run;
+  assign step_ms_chip_out = ms_ended ? ms_chip_end : ms_chip_run;
+
+  // Add or subtract 0 to 8. The upper bits are stepped in parallel and picked
+  // by the carry out of the low bits, to keep the carry chain short.
+  function [ML_MS_CHIP_BITS-1:0] minus_small;
+    input [ML_MS_CHIP_BITS-1:0] value;
+    input [STEP_COUNT_BITS-1:0] amount;
+    reg [STEP_COUNT_BITS:0] low;
+    begin
+      low = {1'b0, value[STEP_COUNT_BITS-1:0]} - {1'b0, amount};
+      minus_small = {
+        low[STEP_COUNT_BITS] ? value[ML_MS_CHIP_BITS-1:STEP_COUNT_BITS] - 1'b1 :
+            value[ML_MS_CHIP_BITS-1:STEP_COUNT_BITS],
+        low[STEP_COUNT_BITS-1:0]
+      };
+    end
+  endfunction
+
+  function [ML_MS_CHIP_BITS-1:0] plus_small;
+    input [ML_MS_CHIP_BITS-1:0] value;
+    input [STEP_COUNT_BITS-1:0] amount;
+    reg [STEP_COUNT_BITS:0] low;
+    begin
+      low = {1'b0, value[STEP_COUNT_BITS-1:0]} + {1'b0, amount};
+      plus_small = {
+        low[STEP_COUNT_BITS] ? value[ML_MS_CHIP_BITS-1:STEP_COUNT_BITS] + 1'b1 :
+            value[ML_MS_CHIP_BITS-1:STEP_COUNT_BITS],
+        low[STEP_COUNT_BITS-1:0]
+      };
+    end
+  endfunction
+
+  // LFSRS
+  wire [ML_LFSR_BITS-1:0] lfsr_next0;
+  wire [ML_LFSR_BITS-1:0] lfsr_next1;
+  wire [ML_LFSR_BITS-1:0] lfsr_next2;
+  wire [STEPS-1:0] lfsr_out0;
+  wire [STEPS-1:0] lfsr_out1;
+  wire [STEPS-1:0] lfsr_out2;
+
+  ml_cgen_slew_lfsr #(
+      .COUNT_BITS(CTX_COUNT0_BITS)
+  ) u_lfsr0 (
+      .lfsr_state        (step_lfsr_in[0*ML_LFSR_BITS+:ML_LFSR_BITS]),
+      .lfsr_taps         (step_profile[PBUS_TAPS0_LSB+:ML_LFSR_BITS]),
+      .lfsr_init         (step_init[0*ML_LFSR_BITS+:ML_LFSR_BITS]),
+      .lfsr_short        (short0),
+      .lfsr_distance     (step_distance0_in),
+      .lfsr_slots        (lfsr_slots[0*SLOT_BITS+:SLOT_BITS]),
+      .lfsr_restart      (restart[0]),
+      .lfsr_parity       (step_parity_in),
+      .lfsr_chip_on      (chip_on),
+      .lfsr_ms_end       (ms_end),
+      .lfsr_outputs      (lfsr_out0),
+      .lfsr_state_next   (lfsr_next0),
+      .lfsr_distance_next(step_distance0_out)
+  );
+
+  ml_cgen_slew_lfsr #(
+      .COUNT_BITS(CTX_COUNT1_BITS)
+  ) u_lfsr1 (
+      .lfsr_state        (step_lfsr_in[1*ML_LFSR_BITS+:ML_LFSR_BITS]),
+      .lfsr_taps         (step_profile[PBUS_TAPS1_LSB+:ML_LFSR_BITS]),
+      .lfsr_init         (step_init[1*ML_LFSR_BITS+:ML_LFSR_BITS]),
+      .lfsr_short        (short1),
+      .lfsr_distance     (step_distance1_in),
+      .lfsr_slots        (lfsr_slots[1*SLOT_BITS+:SLOT_BITS]),
+      .lfsr_restart      (restart[1]),
+      .lfsr_parity       (step_parity_in),
+      .lfsr_chip_on      (chip_on),
+      .lfsr_ms_end       (ms_end),
+      .lfsr_outputs      (lfsr_out1),
+      .lfsr_state_next   (lfsr_next1),
+      .lfsr_distance_next(step_distance1_out)
+  );
+
+  ml_cgen_slew_lfsr #(
+      .COUNT_BITS(CTX_COUNT2_BITS)
+  ) u_lfsr2 (
+      .lfsr_state        (step_lfsr_in[2*ML_LFSR_BITS+:ML_LFSR_BITS]),
+      .lfsr_taps         (step_profile[PBUS_TAPS2_LSB+:ML_LFSR_BITS]),
+      .lfsr_init         (step_init[2*ML_LFSR_BITS+:ML_LFSR_BITS]),
+      .lfsr_short        (short2),
+      .lfsr_distance     (step_distance2_in),
+      .lfsr_slots        (lfsr_slots[2*SLOT_BITS+:SLOT_BITS]),
+      .lfsr_restart      (restart[2]),
+      .lfsr_parity       (step_parity_in),
+      .lfsr_chip_on      (chip_on),
+      .lfsr_ms_end       (ms_end),
+      .lfsr_outputs      (lfsr_out2),
+      .lfsr_state_next   (lfsr_next2),
+      .lfsr_distance_next(step_distance2_out)
+  );
+
+  assign step_lfsr_out = {lfsr_next2, lfsr_next1, lfsr_next0};
+
+  // SECONDARY INDICES
+  // An index past the code reads as 0, which only a corrupt context can reach.
+  wire [SEC_SPAN-1:0] sec_word0 = {{(SEC_SPAN - ML_SEC_BITS) {1'b0}}, sec_code0};
+  wire [SEC_SPAN-1:0] sec_word1 = {{(SEC_SPAN - ML_SEC_BITS) {1'b0}}, sec_code1};
+  wire sec_on0 = (sec_length0 != 0);
+  wire sec_on1 = (sec_length1 != 0);
+  wire [ML_SEC_INDEX_BITS-1:0] sec_wrap0 =
+      (step_sec_index0_in == sec_length0 - 1'b1) ? {ML_SEC_INDEX_BITS{1'b0}} :
+      step_sec_index0_in + 1'b1;
+  wire [ML_SEC_INDEX_BITS-1:0] sec_wrap1 =
+      (step_sec_index1_in == sec_length1 - 1'b1) ? {ML_SEC_INDEX_BITS{1'b0}} :
+      step_sec_index1_in + 1'b1;
+  wire [ML_SEC_INDEX_BITS-1:0] sec_next0 = sec_on0 ? sec_wrap0 : step_sec_index0_in;
+  wire [ML_SEC_INDEX_BITS-1:0] sec_next1 = sec_on1 ? sec_wrap1 : step_sec_index1_in;
+  wire flip_now0 = sec_on0 && sec_word0[step_sec_index0_in];
+  wire flip_now1 = sec_on1 && sec_word1[step_sec_index1_in];
+  wire flip_next0 = sec_on0 && sec_word0[sec_next0];
+  wire flip_next1 = sec_on1 && sec_word1[sec_next1];
+
+  assign step_sec_index0_out = ms_ended ? sec_next0 : step_sec_index0_in;
+  assign step_sec_index1_out = ms_ended ? sec_next1 : step_sec_index1_in;
+
+  // GENERATED CHIPS
+  // A count at or above ms_chips runs on to the wrap of its 14 bits without a
+  // millisecond end, and the chip after that wrap still carries the mark.
+  wire ms_top = &step_ms_chip_in[ML_MS_CHIP_BITS-1:NEAR_BITS];
+
+  reg [STEPS*ML_WINDOW_ENTRY_BITS-1:0] generated;
+  reg [ML_LFSRS-1:0] bits;
+  reg parity;
+  reg after_end;
+  reg ms_start;
+  reg minus0;
+  reg minus1;
+  reg [1:0] ref0;
+  reg [1:0] ref1;
+
+  always @(*) begin
+    after_end = 1'b0;
+    ms_start  = (step_ms_chip_in == {ML_MS_CHIP_BITS{1'b0}});
+    for (chain_step = 0; chain_step < STEPS; chain_step = chain_step + 1) begin
+      bits = {lfsr_out2[chain_step], lfsr_out1[chain_step], lfsr_out0[chain_step]};
+      parity = step_parity_in ^ chain_step[0];
+      minus0 = (^(bits & select0)) ^ (after_end ? flip_next0 : flip_now0);
+      minus1 = (^(bits & select1)) ^ (after_end ? flip_next1 : flip_now1);
+      ref0 = !arm_slots0[parity] ? REF_ZERO : (minus0 ? REF_MINUS : REF_PLUS);
+      ref1 = !arm_slots1[parity] ? REF_ZERO : (minus1 ? REF_MINUS : REF_PLUS);
+      generated[chain_step*ML_WINDOW_ENTRY_BITS+:ML_WINDOW_ENTRY_BITS] = {ms_start, ref1, ref0};
+      after_end = after_end || ms_end[chain_step];
+      ms_start = ms_end[chain_step] || (!after_end && ms_top &&
+          ({1'b0, step_ms_chip_in[NEAR_BITS-1:0]} + chain_step[STEP_COUNT_BITS-1:0] + 1'b1 ==
+           STEPS[STEP_COUNT_BITS-1:0]));
+    end
+  end
+
+  // WINDOW
+  // The old window followed by the new chips, oldest first. After k chips the
+  // window is entries k to k + 4 of this chain.
+  wire [CHAIN_BITS-1:0] chain = {generated, step_window_in};
+
+  assign step_window_out = chain[step_chips*ML_WINDOW_ENTRY_BITS+:ML_WINDOW_BITS];
+  assign step_parity_out = step_parity_in ^ step_chips[0];
+
+  // DUMP MILLISECOND COUNT
+  // The prompt after sub-step k is chain entry k + 3. The two old entries can
+  // carry any marks, but the generated ones hold at most one mark in a cycle.
+  localparam integer MARK_OLD3 = (PROMPT_ENTRY + 1) * ML_WINDOW_ENTRY_BITS + WIN_MS_START_BIT;
+  localparam integer MARK_OLD4 = (PROMPT_ENTRY + 2) * ML_WINDOW_ENTRY_BITS + WIN_MS_START_BIT;
+
+  reg mark_new;
+
+  always @(*) begin
+    mark_new = 1'b0;
+    for (mark_step = PROMPT_ENTRY; mark_step < STEPS; mark_step = mark_step + 1) begin
+      mark_new = mark_new || (chip_on[mark_step] &&
+          generated[(mark_step-PROMPT_ENTRY)*ML_WINDOW_ENTRY_BITS+WIN_MS_START_BIT]);
+    end
+  end
+
+  wire mark_old3 = step_advance && chip_on[0] && step_window_in[MARK_OLD3];
+  wire mark_old4 = step_advance && chip_on[1] && step_window_in[MARK_OLD4];
+  wire mark_gen = step_advance && mark_new;
+
+  function [ML_DUMP_MS_BITS-1:0] dump_increment;
+    input [ML_DUMP_MS_BITS-1:0] count;
+    input [ML_DUMP_MS_BITS-1:0] period;
+    input mark;
+    begin
+      if (!mark) dump_increment = count;
+      else if (count + 1'b1 == period) dump_increment = {ML_DUMP_MS_BITS{1'b0}};
+      else dump_increment = count + 1'b1;
+    end
+  endfunction
+
+  wire [ML_DUMP_MS_BITS-1:0] period = step_dump_period;
+  wire [ML_DUMP_MS_BITS-1:0] dump_ms_old3 = dump_increment(step_dump_ms_in, period, mark_old3);
+  wire [ML_DUMP_MS_BITS-1:0] dump_ms_old4 = dump_increment(dump_ms_old3, period, mark_old4);
+
+  assign step_dump_ms_out = dump_increment(dump_ms_old4, period, mark_gen);
+
+endmodule
