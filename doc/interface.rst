@@ -475,8 +475,10 @@ count (``REG_CMD_ARG2``) as they were when the INIT was written.
 SLEW N (the data written to ``CH_SLEW``, bits 23:0) advances the prompt of a parked
 channel by N chips exactly as N prompt advances without samples would (see *Engine*),
 including every short cycle, millisecond restart and dump millisecond count, and adds N
-to the integrated chip count. It runs at 8 chips a cycle. The channel is parked again
-when the result is written back.
+to the integrated chip count. It runs at 8 chips a cycle when ``ms_chips`` and every
+short-cycle count of a clocked LFSR are 0 or at least 8, which holds for every GPS
+profile, and at one chip a cycle otherwise. INIT and SLEW use the profile as it was
+when they started. The channel is parked again when the result is written back.
 
 CL phase requests (*not built*)
    A CL_PHASE request names a CL phase j of 0 to 74 (bits 6:0) and the CM epoch count at
@@ -524,6 +526,11 @@ slot parity P and generator millisecond count M, is made as follows.
    bit set takes its initial state and counter 0 (overriding step 3), and each secondary
    index with a non-zero length increments modulo the length.
 5. P toggles.
+
+The generator millisecond count, the short-cycle counters and the secondary indices wrap
+at their field widths. A secondary index past bit 19 reads 0. A generator millisecond
+count at or above ``ms_chips`` (possible only after a profile change) runs on to its
+14-bit wrap without a millisecond end.
 
 Window entry 2 is the prompt chip, entries 0 and 1 are the two chips before it and 3 and 4
 the two after. References are coded 00 for 0, 01 for +1 and 11 for -1, and 10 reads

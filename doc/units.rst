@@ -208,8 +208,8 @@ Engine port
 For each channel of a pass the scheduler runs one slot.
 
 1. ``eng_slot_start`` is a one-cycle pulse. ``eng_channel``, ``eng_block`` (32),
-   ``eng_activate``, ``eng_pending``, ``eng_replaced`` and ``eng_overrun`` are valid with
-   it and held until the next slot start. ``eng_activate`` marks the channel's first
+   ``eng_generation`` (4), ``eng_activate``, ``eng_pending``, ``eng_replaced`` and
+   ``eng_overrun`` are valid with it and held until the next slot start. ``eng_activate`` marks the channel's first
    block after activation.
 2. Words 0 to 9 follow in order on ``eng_load_valid``, ``eng_load_index`` (4) and
    ``eng_load_data`` (128), at most one a cycle.
@@ -233,16 +233,19 @@ Slew port
 For INIT and SLEW the scheduler loads words 0 to 9 of the channel on
 ``slew_load_valid``, ``slew_load_index`` and ``slew_load_data``, then pulses
 ``slew_start`` with ``slew_init`` (1 for INIT), ``slew_channel`` (5), ``slew_count`` (24)
-and ``slew_args`` (96, arguments 0 to 2 from bit 0 up). The slew engine raises
-``slew_busy`` from ``slew_start`` until ``slew_done``, a one-cycle pulse. The scheduler
-then requests words 3 to 9 with ``slew_store_request`` and ``slew_store_index`` and
-writes ``slew_store_data``, valid the cycle after each request, back to the context.
+and ``slew_args`` (96, arguments 0 to 2 from bit 0 up). ``slew_busy`` is high from the
+cycle after ``slew_start`` up to and including the cycle of ``slew_done``, a one-cycle
+pulse. No word is loaded while the engine is busy. From the cycle after ``slew_done`` the
+scheduler requests words 3 to 9 with ``slew_store_request`` and ``slew_store_index``,
+never in the cycle of a load or of ``slew_start``, and writes ``slew_store_data``, the
+word as it was in the request cycle, back to the context. The slew engine copies the
+channel's profile at ``slew_start``, so a commit during a slew does not affect it.
 
 ml_corr
 -------
 
 One per band (parameter ``BAND``), with ``ml_cgen`` inside it. It takes the engine port
-and ``profile_bus`` and drives ``eng_store_data``, ``eng_drained``, ``eng_promoted`` and
+(including ``eng_generation``) and ``profile_bus`` and drives ``eng_store_data``, ``eng_drained``, ``eng_promoted`` and
 the dump outputs.
 
 ml_cgen_slew
