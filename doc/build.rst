@@ -1,0 +1,139 @@
+Build and test
+==============
+
+Every target runs from the repository root and writes only below ``build/``. We use
+Verilator 5.052, slang, Yosys with its built-in ``read_slang``, GNU make and bash. CI
+runs ``.ci/run``, which checks that these tools are present, installs missing Debian
+packages (make, g++, perl, python3, coreutils) and then runs ``make ci``.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``--lint-only -Wall`` and slang with warnings as errors on the shipped
+       build
+   * - ``make test``
+     - every test in ``dv/tests/tests.list``, built with Verilator and run in parallel
+   * - ``make test TESTS="a b"``
+     - only the named tests
+   * - ``make elab``
+     - Yosys elaboration of the shipped build with the structural checks below
+   * - ``make ci``
+     - lint, test and elab in that order, stopping at the first failure
+   * - ``make clean``
+     - removes ``build/tests`` and ``build/elab``
+
+File lists
+----------
+
+Paths in a file list are relative to the repository root.
+
+- ``rtl/ml_baseband.f`` is the shipped RTL with ``+incdir+rtl/include``. Library
+  modules come first, then the units, then the top.
+- ``dv/sim/ml_macros.f`` holds our simulation models of the ASAP7 SRAM macros. Tests and
+  lint add it to the RTL list.
+- ``syn/ml_macro_stubs.v`` declares the same macros as black boxes for Yosys.
+
+Tests
+-----
+
+A line of ``dv/tests/tests.list`` gives the test name, the testbench top, its file list,
+any plusargs and, last, the word ``known`` for a test listed as a known issue. Lines
+starting with ``#`` are comments. Tests that share a top and file list share one build.
+
+Every test carries ``+seed=N``. The runner passes the same N to ``+verilator+seed``, so
+``$urandom`` and the random initial value of every register are reproducible, and a
+missing seed means N = 1. ``+ml_ram_seed=N`` changes the power-up contents of the RAMs.
+
+A test passes only when it exits with status 0, prints ``TEST PASSED``, and its log
+contains none of ``TEST FAILED``, ``%Error``, ``%Fatal`` or ``ASSERTION``. A failed
+build, a crash and a time-out are failures. Known tests run and are reported on their
+own line, but never fail the target. The last line of the output is ``N passed, N
+failed`` over the other tests, and the target fails when one of them fails or when no
+test ran. Logs are in ``build/tests/logs``.
+
+The runner reads these environment variables:
+
+- ``JOBS``, parallel runs and compile jobs (default: ``nproc``)
+- ``BUILDS``, testbenches built at once (default 3)
+- ``TEST_TIMEOUT``, seconds per run (default 900)
+- ``VERILATOR_FLAGS``, extra build options, for example ``--trace-fst``
+
+Testbenches are built with ``--timing --assert``, ``--x-assign unique`` and
+``--x-initial unique``, and are run with ``+verilator+rand+reset+2``. Registers without a
+reset therefore start from random values.
+
+Elaboration
+-----------
+
+Yosys reads the shipped build with ``read_slang`` and the macro stubs, then runs
+``hierarchy -check`` and ``proc``. The target fails on any latch cell left after
+``proc``, and, after ``flatten``, on any logic loop, undriven bit or conflicting driver
+reported by ``check -assert``. The summary line gives the flop bits, the bits held in
+flop arrays and the number of SRAM macros.
+
+RAM wrappers
+------------
+
+``ml_ram_sp`` and ``ml_ram_1r1w`` take ``WIDTH`` and ``DEPTH``. A shape that matches a
+macro always uses it, in simulation and in synthesis. Any other shape of 4,096 bits or
+less is built from flops inside the wrapper, and a larger one stops elaboration with a
+missing module named ``ml_ram_sp_shape_not_supported`` or
+``ml_ram_1r1w_shape_not_supported``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wrapper
+     - DEPTH x WIDTH
+     - Macro
+   * - ``ml_ram_sp``
+     - 256 x 32, 256 x 34, 256 x 256, 128 x 64, 64 x 256, 2048 x 39
+     - ``fakeram7_<DEPTH>x<WIDTH>``
+   * - ``ml_ram_sp``
+     - 256 x 128, 256 x 64, 512 x 8
+     - ``fakeram_<DEPTH>x<WIDTH>``
+   * - ``ml_ram_1r1w``
+     - 128 x 64, 64 x 64, 32 x 46
+     - ``fakeregfile_<DEPTH>x<WIDTH>``
+
+Both wrappers behave as the macros do:
+
+- read data appears in the cycle after the read and stays valid until the next
+  edge
+- there is no write mask, and ``ram_write`` of ``ml_ram_sp`` has no effect while
+  ``ram_enable`` is low
+- a read of the address being written returns the old contents, which on
+  ``ml_ram_sp`` means a write cycle also returns the old word
+- after a cycle without a read (``ram_enable`` or ``ram_read_enable`` low) the output is
+  undefined, and the simulation drives random bits so that a design relying on a held
+  output fails
+- the contents at power-up are undefined, and the simulation fills them with random
+  words
+
+The register-file macros are connected by the pins of the platform LEF and Liberty,
+which have separate read and write ports (``rclk``, ``raddr_in``, ``ren_in``,
+``rdata_out``, ``wclk``, ``waddr_in``, ``wen_in``, ``wdata_in``, ``wmask_in``). Both
+clocks are tied to the wrapper clock, both enables are taken as active high and the
+write mask is held at all ones. The platform's behavioural Verilog of these cells has a
+single address port and does not match its LEF, so we do not use it.
+
+Synchronizers
+-------------
+
+``ml_sync`` has ``WIDTH``, ``STAGES`` (at least 2) and ``RESET_VALUE``. Every bit is
+synchronized on its own, so a bus must be Gray coded or otherwise change one bit at a
+time. ``ml_reset_sync`` asserts ``rst_sync_n`` as soon as ``rst_async_n`` falls and
+releases it on the second rising clock edge after ``rst_async_n`` rises. It needs no
+test-mode bypass.
+
+Lint waivers
+------------
+
+Verilator waivers live only in ``rtl/lint_waivers.vlt``, each with the reason above it.
+slang runs without waivers.
