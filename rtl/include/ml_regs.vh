@@ -76,8 +76,8 @@ localparam [15:0] REG_TIME_BASE = 16'h0900;
 
 // CHANNEL WINDOWS
 localparam [15:0] REG_CHANNEL_BASE = 16'h8000;
-localparam integer CHANNEL_BAND_STRIDE = 16'h2000;
-localparam integer CHANNEL_STRIDE = 16'h0100;
+localparam integer CHANNEL_BAND_STRIDE = 32'h2000;
+localparam integer CHANNEL_STRIDE = 32'h0100;
 localparam [7:0] CH_LANE_OFFSET = 8'h00;  // lanes 0 to 39, 4 bytes each
 localparam [7:0] CH_STATUS_OFFSET = 8'hC0;
 localparam [7:0] CH_ENABLE_OFFSET = 8'hC4;
