@@ -10,6 +10,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
+WAIVERS = "dv/mutants/waivers.tsv"
 HEADER = [
     "# Deliberate test bugs. Each row is applied to a copy of the repository and never",
     "# to the product. Columns: id, unit, class, file, line, test, old text, new text.",
@@ -158,7 +159,16 @@ def run_one(row, root):
 
 def run(args):
     rows = [r for r in read_table() if not args.only or r[0] in args.only]
-    waived = dict(w.split(":", 1) for w in args.waive)
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for text in handle:
+                if text.strip() and not text.startswith("#"):
+                    ident, reason = text.rstrip("\n").split("\t", 1)
+                    waived[ident] = reason
+    if len(waived) > 2:
+        print("mutants: more than two waivers")
+        return 1
     root = os.path.abspath("build/mutants")
     os.makedirs(root, exist_ok=True)
     failures = 0
@@ -184,7 +194,6 @@ def main():
     draw_parser.add_argument("--seed", default="mylonite")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("only", nargs="*")
-    run_parser.add_argument("--waive", action="append", default=[])
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -5,6 +5,8 @@ module ml_corr_checker (
     input logic         eng_slot_start,
     input logic [  4:0] eng_channel,
     input logic         eng_activate,
+    input logic         eng_pending,
+    input logic         corr_promote,
     input logic         eng_load_valid,
     input logic [  3:0] eng_load_index,
     input logic [127:0] eng_load_data,
@@ -37,6 +39,7 @@ module ml_corr_checker (
   localparam int Channels = 32;
   localparam longint MaxProduct = 48;  // reference 2 times |I C + Q S| of 24
   localparam int MaxIntegration = 409_200;  // 20 ms at 20.46 Msps
+  localparam logic [3:0] PendingWord = 4'd2;
   localparam logic [3:0] PhaseWord = 4'd3;
   localparam logic [3:0] FirstAccWord = 4'd6;
 
@@ -150,6 +153,24 @@ module ml_corr_checker (
   ) |-> dump_beat == 2'd0)
   else $error("dump record does not start with beat 0");
 
+  // PROMOTION
+  // The promotion flag is set only by a word 2 load of the current slot while
+  // an update is pending, and never survives into the next slot.
+  logic promotion_allowed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      promotion_allowed <= 1'b0;
+    end else if (eng_slot_start) begin
+      promotion_allowed <= 1'b0;
+    end else if (eng_load_valid && eng_load_index == PendingWord && eng_pending) begin
+      promotion_allowed <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) corr_promote |-> promotion_allowed)
+  else $error("promotion flag set without a pending update loaded in this slot");
+
   // ACCUMULATOR HEADROOM
   // The product is recovered from the new and old sums. A channel's sample
   // count is known from its activation or its first dump on.
@@ -213,6 +234,8 @@ bind ml_corr ml_corr_checker u_corr_checker (
     .eng_slot_start     (eng_slot_start),
     .eng_channel        (eng_channel),
     .eng_activate       (eng_activate),
+    .eng_pending        (eng_pending),
+    .corr_promote       (corr_promote),
     .eng_load_valid     (eng_load_valid),
     .eng_load_index     (eng_load_index),
     .eng_load_data      (eng_load_data),

@@ -9,3 +9,4 @@ dv/model/ml_model_pkg.sv
 dv/unit/engine/ml_eng_if.sv
 dv/unit/engine/ml_corr_tb_pkg.sv
 dv/unit/engine/ml_corr_tb.sv
+dv/sva/ml_corr_checker.sv

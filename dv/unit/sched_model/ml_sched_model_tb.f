@@ -8,3 +8,4 @@ dv/model/ml_model_pkg.sv
 dv/unit/sched_model/ml_sched_model_if.sv
 dv/unit/sched_model/ml_sched_model_pkg.sv
 dv/unit/sched_model/ml_sched_model_tb.sv
+dv/sva/ml_sched_checker.sv

@@ -11,3 +11,4 @@ dv/unit/engine/ml_corr_tb_pkg.sv
 dv/unit/slew_model/ml_slew_if.sv
 dv/unit/slew_model/ml_slew_model_tb_pkg.sv
 dv/unit/slew_model/ml_cgen_slew_model_tb.sv
+dv/sva/ml_cgen_slew_checker.sv
