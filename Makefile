@@ -8,12 +8,14 @@ FILELIST := rtl/ml_baseband.f
 # Space-separated test names, empty for every test in dv/tests/tests.list
 TESTS ?=
 
-.PHONY: ci lint test elab clean
+.PHONY: ci lint test elab mutants full-sky-long synth clean
 
+# The test summary comes last, so it is the closing line of a CI run.
 ci:
 	$(MAKE) lint
-	$(MAKE) test
 	$(MAKE) elab
+	$(MAKE) mutants
+	$(MAKE) test
 
 lint:
 	scripts/lint.sh $(FILELIST) $(TOP)
@@ -23,6 +25,20 @@ test:
 
 elab:
 	scripts/elab.sh $(FILELIST) $(TOP)
+
+# Deliberate one-line RTL faults from dv/mutants/mutants.tsv, each applied to a
+# copy of the repository and run against its catching test
+mutants:
+	python3 scripts/mutants.py run
+
+# The full-sky acceptance run over 40 ms of signal, outside CI
+full-sky-long:
+	TEST_LIST=dv/tests/long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
+synth:
+	$(MAKE) -C syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/build/syn NUM_CORES=$$(nproc) synth floorplan
 
 clean:
 	rm -rf build/tests build/elab

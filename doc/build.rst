@@ -23,8 +23,13 @@ Targets
      - only the named tests
    * - ``make elab``
      - Yosys elaboration of the shipped build with the structural checks below
+   * - ``make mutants``
+     - every row of ``dv/mutants/mutants.tsv`` applied to a copy of the repository and
+       run against its catching test (see *Mutants*)
    * - ``make ci``
-     - lint, test and elab in that order, stopping at the first failure
+     - lint, elab, mutants and test in that order, stopping at the first failure
+   * - ``make synth``
+     - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
    * - ``make clean``
      - removes ``build/tests`` and ``build/elab``
 
@@ -137,3 +142,19 @@ Lint waivers
 
 Verilator waivers live only in ``rtl/lint_waivers.vlt``, each with the reason above it.
 slang runs without waivers.
+
+Mutants
+-------
+
+The mutants are deliberate test bugs. ``scripts/mutants.py draw UNIT...`` draws lines
+with ``shuf`` across a unit's RTL, takes each line's fault from a fixed list of
+operators, keeps about half of them in control logic, and appends the rows to
+``dv/mutants/mutants.tsv``. The table is committed before any run, and later draws only
+add rows. A row leaves the table only when its fault does not build or its line is gone.
+
+``make mutants`` copies the repository once for each row, applies the fault to the copy,
+and runs the row's test with the test runner. A row passes when the test fails, which
+includes an assertion or the testbench's cycle watchdog. A build error or a run that
+passes is a failure. A surviving fault needs a new test, or one of at most two waivers
+in ``dv/mutants/waivers.tsv``, each with its reason.
+

@@ -1,0 +1,122 @@
+localparam real SAMPLE_RATE = 40.92e6;
+localparam real TWO_PI = 6.283185307179586;
+localparam real BAND_CARRIER[ML_BANDS] = '{1575.42e6, 1227.60e6, 1176.45e6};
+
+class ml_satellite;
+  ml_kind_e    kind;
+  int          prn;
+  ml_code_gen  code;
+  real         amplitude                    = 1.0;  // level units before quantization
+  real         doppler                      = 0.0;  // Hz
+  real         doppler_rate                 = 0.0;  // Hz/s
+  real         doppler_jerk                 = 0.0;  // Hz/s^2
+  real         carrier_cycles               = 0.0;
+  real         chip_fraction                = 0.0;
+  real         carrier_frequency;
+  real         chip_rate;
+  int          references        [ML_ARMS];
+  bit          ms_start;
+  int          data_sign                    = 1;
+  int unsigned chips_per_symbol;
+  int unsigned symbol_chips                 = 0;
+  ml_random    random;
+
+  function new(ml_kind_e kind, int prn, int band, longint unsigned seed);
+    bit [26:0] init[ML_LFSRS];
+    ml_profile profile = new(kind);
+    this.kind = kind;
+    this.prn  = prn;
+    satellite_init(kind, prn, init);
+    code = new(profile, init);
+    carrier_frequency = BAND_CARRIER[band];
+    chip_rate = real'(profile.ms_chips) * 1000.0;
+    chips_per_symbol = profile.ms_chips * (kind == KIND_L5 ? 10 : 20);
+    random = new(seed);
+    next_chip();
+  endfunction
+
+  function void next_chip();
+    code.next_chip(references, ms_start);
+    if (symbol_chips == 0) data_sign = random.chance(50) ? 1 : -1;
+    symbol_chips = (symbol_chips + 1) % chips_per_symbol;
+  endfunction
+
+  // Start later in the code, by whole chips
+  function void delay_chips(int unsigned chips);
+    repeat (chips) next_chip();
+  endfunction
+
+  function void contribute(ref real sum_i, ref real sum_q);
+    real data, pilot, base_i, base_q, angle, cosine, sine;
+    data  = real'(references[ML_ARM_DATA] * data_sign);
+    pilot = real'(references[ML_ARM_PILOT]);
+    if (kind == KIND_L5) begin
+      base_i = data;
+      base_q = pilot;
+    end else begin
+      base_i = data + pilot;
+      base_q = 0.0;
+    end
+    angle  = TWO_PI * carrier_cycles;
+    cosine = $cos(angle);
+    sine   = $sin(angle);
+    sum_i += amplitude * (base_i * cosine - base_q * sine);
+    sum_q += amplitude * (base_i * sine + base_q * cosine);
+  endfunction
+
+  function void advance(real dt);
+    carrier_cycles += doppler * dt;
+    carrier_cycles -= $floor(carrier_cycles);
+    chip_fraction += chip_rate * (1.0 + doppler / carrier_frequency) * dt;
+    while (chip_fraction >= 1.0) begin
+      chip_fraction -= 1.0;
+      next_chip();
+    end
+    doppler += doppler_rate * dt;
+    doppler_rate += doppler_jerk * dt;
+  endfunction
+endclass
+
+class ml_rf_gen;
+  ml_satellite satellites     [ML_BANDS][$];
+  real         noise_sigma    [ML_BANDS]     = '{3.0, 3.0, 3.0};
+  real         dc_offset      [ML_BANDS]     = '{0.0, 0.0, 0.0};
+  ml_random    random;
+  int unsigned samples                       = 0;
+  bit          identical_bands               = 0;  // L1 samples copied to L2 and L5
+
+  function new(longint unsigned seed);
+    random = new(seed);
+  endfunction
+
+  function void add(int band, ml_satellite satellite);
+    satellites[band].push_back(satellite);
+  endfunction
+
+  static function bit [3:0] quantize(real level);
+    int code = int'($floor(level / 2.0));
+    if (code > 7) code = 7;
+    if (code < -8) code = -8;
+    return 4'(code);
+  endfunction
+
+  // Codes of the next sample, band b in codes[2b] (I) and codes[2b+1] (Q)
+  function void next(output bit [3:0] codes[2*ML_BANDS]);
+    real noise_i, noise_q;
+    for (int band = 0; band < ML_BANDS; band++) begin
+      real sum_i = dc_offset[band], sum_q = dc_offset[band];
+      if (band > 0 && identical_bands) begin
+        codes[2*band]   = codes[0];
+        codes[2*band+1] = codes[1];
+        continue;
+      end
+      noise_i = noise_sigma[band] * random.gaussian();
+      noise_q = noise_sigma[band] * random.gaussian();
+      foreach (satellites[band][index]) satellites[band][index].contribute(sum_i, sum_q);
+      codes[2*band]   = quantize(sum_i + noise_i);
+      codes[2*band+1] = quantize(sum_q + noise_q);
+      foreach (satellites[band][index]) satellites[band][index].advance(1.0 / SAMPLE_RATE);
+    end
+    samples++;
+  endfunction
+endclass

@@ -1,0 +1,93 @@
+// COMMON STEPS
+task automatic bring_up(int seed);
+  wait (!rst_core_n && !rst_sample_n);
+  repeat (20) @(negedge clk_core);
+  repeat (seed % ML_SLOT_CYCLES) @(negedge clk_core);
+  release_core_reset();
+  repeat (3) @(negedge clk_core);
+  release_sample_reset();
+  wait_stream_running();
+endtask
+
+task automatic wait_stream_running();
+  bit [31:0] status;
+  int unsigned polls = 0;
+  do begin
+    firmware.wait_cycles(50);
+    firmware.read(REG_STATUS, status);
+    polls++;
+  end while (!status[STATUS_RUNNING_BIT] && polls < 100);
+  check(status[STATUS_RUNNING_BIT], "sample stream never started");
+endtask
+
+task automatic expect_response(bit is_write, bit [15:0] address, bit [1:0] expected,
+                               bit [31:0] data = 32'h5A5A_A5A5, bit [3:0] strobe = 4'hF);
+  bit [ 1:0] response;
+  bit [31:0] value;
+  if (is_write) axil.write(address, data, response, strobe);
+  else axil.read(address, value, response);
+  check_equal($sformatf("%s response at 0x%04h", is_write ? "write" : "read", address), response,
+              expected);
+endtask
+
+task automatic expect_slverr(bit [15:0] address);
+  expect_response(1, address, ML_AXI_RESP_SLVERR);
+  expect_response(0, address, ML_AXI_RESP_SLVERR);
+endtask
+
+task automatic read_irq(output bit [31:0] status);
+  firmware.read(REG_IRQ_STATUS, status);
+endtask
+
+task automatic expect_irq_bit(int bit_number, bit expected, string what);
+  bit [31:0] status;
+  read_irq(status);
+  check_equal($sformatf("IRQ_STATUS bit %0d (%s)", bit_number, what), status[bit_number], expected);
+endtask
+
+task automatic clear_irq(bit [31:0] mask);
+  firmware.write(REG_IRQ_STATUS, mask);
+endtask
+
+// irq must follow IRQ_STATUS AND IRQ_ENABLE while no event arrives
+task automatic check_irq_line(string what);
+  bit [31:0] status, enable;
+  firmware.read(REG_IRQ_STATUS, status);
+  firmware.read(REG_IRQ_ENABLE, enable);
+  firmware.wait_cycles(4);
+  check_equal($sformatf("irq line (%s)", what), irq, (status & enable) != 0);
+endtask
+
+task automatic command_count(int band, output bit [15:0] count);
+  bit [31:0] value;
+  firmware.read(REG_CMD_STATUS + 16'(4 * band), value);
+  count = value[CMDST_COUNT_LSB+:16];
+endtask
+
+// Code and carrier rates for a satellite's nominal chip rate and Doppler
+function automatic bit [31:0] code_rate_word(ml_kind_e kind, int band, real doppler);
+  ml_profile profile = new(kind);
+  real rate = real'(profile.ms_chips) * 1000.0 * (1.0 + doppler / BAND_CARRIER[band]);
+  return 32'(longint'(rate / 20.46e6 * 4294967296.0));
+endfunction
+
+function automatic bit [31:0] carrier_rate_word(real doppler);
+  return 32'(longint'(doppler / 20.46e6 * 4294967296.0));
+endfunction
+
+`include "ml_tb_host_tests.svh"
+`include "ml_tb_track_tests.svh"
+
+task automatic run_test(string name, int seed);
+  case (name)
+    "host_regs": test_host_regs(seed);
+    "host_commit": test_host_commit(seed);
+    "host_rings": test_host_rings(seed);
+    "reset_core": test_reset_core(seed);
+    "reset_sample": test_reset_sample(seed);
+    "band_alignment": test_band_alignment(seed);
+    "full_sky": test_full_sky(seed);
+    "commands": test_commands(seed);
+    default: fail($sformatf("no test named %s", name));
+  endcase
+endtask
