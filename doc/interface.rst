@@ -425,7 +425,8 @@ which for an active channel is the value at the end of its last slot.
      - accumulators and counters (``ml_ctx.vh``)
 
 The exact bit positions of the engine-owned words are given in ``ml_ctx.vh``. The dither
-state, window and counters there are internal and may be read for debug.
+state, window and counters there are internal and may be read for debug. The last-block
+field of word 9 holds bits 14:0 of the block of the channel's latest slot.
 
 The dump period rule: with period_ms the profile's code period in milliseconds, a dump
 period of d milliseconds is legal when 1 <= d <= 20 and d divides period_ms or period_ms
@@ -893,7 +894,7 @@ Ring r (0 dump, 1 measurement, 2 acquisition) occupies 0x400 + 32r.
    * - +0x04
      - R_SIZE
      - RW
-     - ring size in records, 2 to 65,535
+     - ring size in records, bits 15:0, 2 to 65,535
    * - +0x08
      - R_WRITE
      - RO
@@ -917,7 +918,7 @@ Ring r (0 dump, 1 measurement, 2 acquisition) occupies 0x400 + 32r.
    * - +0x1C
      - R_MARK
      - RW
-     - watermark level
+     - watermark level, bits 15:0
 
 R_ADDR and R_SIZE return SLVERR on a write while the ring is enabled, and enabling a ring
 with R_SIZE below 2 or with R_READ at R_SIZE or above returns SLVERR. Enabling a ring sets R_WRITE to R_READ. R_READ

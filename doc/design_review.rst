@@ -1,0 +1,142 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written by reviewers who had no part in
+it. They worked concrete cases through the plan and reported only faults they could show.
+A second reading of the plan against the requirements added four cases (S1 to S4). Each
+row gives the failing case, its severity, the fix and the test or run that covers it.
+Tests are named as in ``dv/tests/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - The loop processor posts a job or command into a full queue, or emits to a halted
+       ring. A blocking handshake waits for milliseconds, the cycle limit trips and every
+       loop stops.
+     - high
+     - Loop instructions never block and return accepted or refused. Each band's command
+       queue reserves entries for the loop. A halted ring drops and counts.
+     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts). The loop side is not yet written (loop processor not built).
+   * - R2
+     - L5 with a 1,023-chip dump period dumps every four blocks. Updates written eight
+       blocks ahead replace each other, and in a 72-dump burst the mailbox is still full
+       at the next dump.
+     - high
+     - Dump periods from 1 ms to 20 ms of code on every signal, others rejected, so dumps
+       of one channel are at least 20,460 samples apart. One pending update and a
+       one-entry mailbox then suffice, and a replaced update is reported.
+     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected). The burst of 72 dumps into the loop mailbox is not yet written (loop processor not built).
+   * - R3
+     - A channel parked in mid-slot and slewed at once has its slew overwritten by the
+       engine's slot-end store. A start block that passes during a long slew never
+       matches an equality compare.
+     - high
+     - Run states with parking. Park takes effect after the slot store. Init and slew
+       only when parked. Start at the first block at or after the start block by a
+       16-bit modular compare, reported in the first dump.
+     - ``sched_park_slew``, ``top_commands``
+   * - R4
+     - Nothing initializes a new channel's engine-owned words. After a core reset the
+       first dumps come from unknown SRAM and a slew is relative to an unknown state.
+     - high
+     - INIT writes every engine-owned word from configuration and its arguments, zeroes
+       accumulators and counters and clears the pending bits.
+     - ``top_reset_core`` (channels started on leftover and random context after a core reset, every dump bit exact)
+   * - R5
+     - A CL state computed for phase j is ready after its CM epoch and is installed a CM
+       period late, 10,230 chips off.
+     - medium
+     - The request names its CM epoch. The state is installed only at that epoch, and a
+       late one is discarded and reported.
+     - not yet written (CL phase requests not built)
+   * - R6
+     - A channel is disabled and reloaded while an old dump waits for the loop. The old
+       loop writes the old satellite's rates into the new track.
+     - high
+     - A 4-bit generation per channel, incremented on enable and disable, carried by
+       dumps, mailbox entries, loop commands and symbols. Stale items are dropped and
+       counted.
+     - ``top_commands`` (disable and re-enable, generation checked in the dumps), ``sched_random1`` (stale loop commands dropped and counted). Stale mailbox entries and symbols are not yet written (loop processor not built).
+   * - R7
+     - A sample-domain reset loses samples. Blocks, time and PPS shift by the lost time
+       and channels return tens of chips off.
+     - high
+     - The core takes a sample every 13 cycles from a free-running slot counter. An
+       empty FIFO gives a gap sample and time keeps following the core clock. Dumps
+       count gap samples.
+     - ``top_reset_sample``, ``fe_seed1`` to ``fe_seed3``
+   * - R8
+     - 20.46 Msps is a multiple of every chip rate. Near zero code Doppler the replica
+       moves in whole-sample steps, the discriminators become staircases and the gated
+       correlator misses its multipath budget.
+     - medium
+     - Replica dither, zero-mean and up to one sample. S2 changed it from one value per
+       integration to one value per sample.
+     - ``engine_long`` (dither smoothing check)
+   * - R9
+     - L5 at 2.046 Msps is five chips a sample, so an aided L5 search locates the code
+       only to 2.5 chips, beyond the engine's window.
+     - medium
+     - Aided L5 snapshots come from the 20.46 Msps stream with ten segments summed over
+       1 ms.
+     - not yet written (acquisition not built)
+   * - R10
+     - 200 acquisition trials at about five million RTL cycles each do not fit the CI
+       time.
+     - medium
+     - A bit-exact acquisition and FFT model, trials on the two units' RTL in parallel, a
+       fixed subset in CI and the full set as a release target.
+     - not yet written (acquisition not built)
+   * - R11
+     - A 26-bit accumulator overflows on a 20 ms gated integration at the largest
+       product.
+     - low
+     - 27-bit accumulators.
+     - ``engine_long`` (20 ms at the largest product, gated and point), the accumulator headroom assertion in ``ml_corr_checker``
+   * - R12
+     - A block overrun was found only when the new block completed, after it had
+       overwritten the buffer the engine was reading.
+     - medium
+     - The front end writes a buffer half only after the engine released it and
+       otherwise drops the whole block.
+     - ``sched_hold``, ``sched_seed1``
+   * - S1
+     - Each band had its own input FIFO and pointer synchronizer. After a reset one band
+       could start reading one slot later than another and stay one 40.92 MHz sample
+       (7.3 m) late, a bias that changes at every reset.
+     - high
+     - One input FIFO carries the three bands' samples, so every read, gap and slip is
+       common to the three bands by construction.
+     - ``top_band_align`` (identical dumps on the three bands before and after a sample-domain reset), the common-pacing assertions in ``ml_fe_input_checker``
+   * - S2
+     - With one dither value per integration, L2C at 20 ms and near-zero code Doppler
+       moves every replica edge by a whole sample or not at all, so the code error is
+       about 2.5 times its thermal value.
+     - medium
+     - A new dither value for every sample from a xorshift generator kept in the
+       context, so the dither averages out within each dump. The per-dump dither report
+       is gone.
+     - ``engine_long`` (with a new dither value each sample the early-minus-late output over a 20 ms dump is monotonic with no whole-sample steps, and with the dither off it is one step)
+   * - S3
+     - A soft value lost by a refused emit or an aborted routine makes the symbol path
+       count the next value in its place. Every later bit boundary moves by 1 ms and
+       L2C symbol pairs swap.
+     - high
+     - Soft values carry their dump's epoch. The symbol path places them by epoch and
+       inserts a zero-confidence value for a missing one.
+     - not yet written (loop processor and symbol path not built)
+   * - S4
+     - CL phase requests were accepted only for parked channels, but the CM-to-CL
+       handover needs them on an active channel, and the result had no owner there.
+     - medium
+     - Parked-only applies to init and slew. CL requests are accepted on active
+       channels, and the result waits in a pending entry owned by the slew engine,
+       tagged with generation and epoch, which the engine installs.
+     - not yet written (CL phase requests not built)

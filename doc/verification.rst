@@ -1,0 +1,513 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model, at unit level and at the top.
+
+Reference model and engine tests
+--------------------------------
+
+The reference model (``dv/model/ml_model_pkg.sv``) is a set of plain SystemVerilog
+classes written from the interface specification alone. It works on transactions, not
+cycles: one input slot, one command, one slot of 512 samples or one engine pass at a
+time. The classes are:
+
+- ``ml_profile`` for the code profiles, converting between the profile registers and
+  the ``profile_bus`` slice.
+- ``ml_ctx`` for a channel context, with ``pack`` and ``unpack`` at the ``ml_ctx.vh``
+  positions, so that a test can load and compare raw words.
+- ``ml_cgen_model`` for the code generator, INIT and SLEW.
+- ``ml_engine_model`` for one slot of the engine: dither, wipe-off, replicas,
+  accumulation, NCO advance, promotion, activation, dump epochs and dump records.
+- ``ml_fe_model`` for the front-end chain of each band, given one sample triple or gap
+  per input slot, with settings applied from a given block.
+- ``ml_band_model`` for the run states, commands, generations, activation and passes of
+  one band.
+
+The usage is summarized at the top of the package. ``ml_test_profiles`` holds test
+profiles of the four signal kinds. Their polynomials have the lengths of the real
+codes, and the self-test checks that each is of maximal length.
+
+Where the model found the specification open, the specification was completed and the
+model follows it: activation clears the flags, the first dump carries the start block,
+commands are checked in a fixed order, and a command's data travels in argument 2.
+Two readings remain the model's own.
+
+- The last-block field of word 9 holds bits 14:0 of the block of the channel's latest
+  slot.
+- The dump millisecond count ends a period when it equals the dump period.
+
+Engine testbench
+~~~~~~~~~~~~~~~~
+
+``ml_corr_tb`` (``dv/unit/engine``) drives ``ml_corr`` as the scheduler would. It keeps
+the ten words of every channel in its own array, starts each slot with the channel's
+flags, loads words 0 to 9, sends the 512 samples with random idle cycles, waits for
+``eng_drained`` and requests words 3 to 9. The next slot may start in the data cycle of
+the last request. Before each slot the model runs on a copy of the same context. Every
+stored word, every ``eng_promoted`` pulse and every dump record with its raw-log bit is
+compared bit for bit, and the scheduler's copy then takes the stored words, as the
+scheduler would. A mismatch is reported with the seed, channel, block and the fields
+that differ.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``engine_random1`` to ``3``
+     - 24 channels of random profile over 120 blocks. Random dump periods, dither shifts,
+       gate widths, raw logging, correlator offsets, arms and kinds. Code rates of 1 to
+       16 times the chip rate, carrier rates from small to full scale. Contexts come
+       from INIT and a slew, some near the CM and CL short cycles. During the run we
+       issue NCO updates (on time, late and replaced), rewrite correlator lanes, drop
+       blocks, and park and reactivate channels. Samples are uniform, RF-like, full
+       scale, or RF-like with runs of gap and blank codes. The three seeds leave 20 %,
+       60 % and no cycles idle between loads and samples.
+   * - ``engine_directed``
+     - Epochs on sample 511 and on the advance of sample 511 (dump labelled with
+       position 0 of the next block), on C/A and L5. Promotions at a CM symbol edge:
+       on time after a replaced update, late, and in the activation slot of an L2
+       detect channel. Carrier rates stepped through zero and to both extremes with
+       the phase near its wrap. Gap and blank runs long enough to saturate both
+       counts. Overrun flags, and offsets of -512 and 512 on gated correlators.
+       The test also checks that each case produced the intended dump.
+   * - ``engine_long``
+     - Two full-scale 20 ms integrations on a square-wave code (test profile in slot
+       3), with samples of the sign that gives the largest product every sample. The
+       accumulators must equal 42 (gated) and 21 (point) times 409,200 samples, which
+       reaches bit 24. The same run holds the dither check below.
+
+The dither check sweeps the code fraction of a noiseless C/A signal at zero code Doppler
+over one sample (12.2/256 chip in 11 steps) and forms early minus late (offsets +128 and
+-128) from the first 20 ms dump. Every sweep point starts from the same dither state.
+With dither shift 8 the discriminator must be monotonic, change at almost every step, and
+no step may exceed 35 % of the whole-sample step. With dither shift 0 it must change at
+exactly one point, by the whole-sample step. The first result shows that a new dither
+value for every sample removes the staircase, which one value per dump could not do.
+
+Slew engine and model self-test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ml_cgen_slew_model_tb`` (``dv/unit/slew_model``) loads a channel into
+``ml_cgen_slew``, runs INIT or SLEW, and compares words 3 to 9 with the model. Each of
+the 24 channels is initialized over garbage engine words and slewed by 0, small and
+random counts and across the profile's boundaries: the L5 XB restart at 10,230 and the
+XA short cycle, the CM short cycle, the CL short cycle on two channels, and 20 ms of
+C/A. A final slew uses the largest count. It also checks that ``slew_busy`` stays high
+until ``slew_done`` and that a slew of N chips takes at most N/8 + 64 cycles.
+
+``ml_model_tb`` checks the model on its own: polynomial lengths, the C/A period and the
+L5 secondary codes, the XA and CM short cycles, the INIT window, the dump period table,
+word packing, one hand-computed sample, the dither range, the front end on constant
+inputs and a sequence of commands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Run time
+   * - ``model_selftest``
+     - 1
+     - 1 s
+   * - ``engine_random1`` to ``3``
+     - 1, 2, 3
+     - 20 s each
+   * - ``engine_directed``
+     - 1
+     - 5 s
+   * - ``engine_long``
+     - 1
+     - 2 min
+   * - ``slew_model1``, ``slew_model2``
+     - 1, 2
+     - 40 s each
+
+Not covered at unit level:
+
+- The front-end model is checked only against hand-computed values, not against
+  ``ml_fe``. The top-level tests compare it with the design.
+- The band model is checked only by the self-test and the top-level tests.
+- Dumps closer than 512 samples apart, which the specification excludes, and a dump
+  millisecond count above the dump period are never generated.
+- The CL phase request is not built and not tested.
+
+Top-level environment and tests
+-------------------------------
+
+The top-level testbench (``ml_tb_top``) holds one ``ml_baseband`` and drives it the way
+a chip and its firmware would. Every test runs the full design from reset with the RAMs
+filled with random words, and every expected value comes from the specification or from
+the reference model.
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
+
+``clk_core`` runs at 531.96 MHz (period 1,879.84 ps). ``clk_sample`` is generated from
+``clk_core`` itself: it rises a fixed delay after every 13th rising core edge and falls
+six core edges later, so the ratio is exact. The seed chooses which of the 13 core edges
+and a delay of 100 to 900 ps, and both can be set with ``+sample_phase_cycle`` and
+``+sample_phase_ps``. A check fails the run if one sample period differs from 13 core
+periods.
+
+Resets are asserted and released a quarter core period after a falling core edge, so a
+release never coincides with either clock edge. The testbench counts rising
+``clk_sample`` edges and records the count at every rise of ``rst_core_n AND
+rst_sample_n``. It also keeps the six RF codes present at every sample edge. With
+``REG_FE_START`` read after the stream starts, input slot n at or after the start holds
+the codes of edge e + 2 + (n - FE_START), where e is the recorded count. This is the
+sample stream the model is given.
+
+Components
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class or file
+     - Role
+   * - ``ml_axil_driver``
+     - AXI4-Lite manager with random delays on AW, W and AR and random ``bready`` and
+       ``rready``, one access at a time. A split write holds the address or data phase
+       back to prove that the subordinate waits for both.
+   * - ``ml_axi_memory``
+     - Memory behind the AXI4 manager. Random ``awready`` and ``wready``, B responses in
+       order after a random delay, an error response injected on a chosen burst,
+       ``stall`` to hold every ready low. It checks burst fields, strobes, ``wlast``,
+       stable payloads while waiting, silence during core reset, and that no burst
+       writes a committed record not yet read.
+   * - ``ml_ring_reader``
+     - Reads records between ``R_READ`` and ``R_WRITE`` from memory as firmware does and
+       advances ``R_READ``. While paused it still marks committed records as protected.
+   * - ``ml_rf_gen``, ``ml_satellite``
+     - Per band up to 24 satellites with code, 50 or 100 sps data signs, Doppler with
+       rate and jerk, Gaussian noise and 4-bit quantization to the code c of level
+       2c + 1. L5 puts I5 and Q5 in quadrature, C/A and L2C are BPSK.
+   * - ``ml_code_gen``, ``ml_profile``
+     - Composite chip generator written from the specification, used by the RF
+       generator. The same profile objects give the register images programmed into
+       the design, so the RF and the engine share polynomials and initial states.
+   * - ``ml_firmware``
+     - Register helpers: profiles and commit, channel enable, lane writes, INIT, SLEW,
+       START, NCO, PARK, DISABLE. Each command waits for its own result in
+       ``CMD_STATUS`` and checks status, opcode, channel and count, and every command is
+       logged with the block number read before and after it.
+   * - ``ml_tb_expect.svh``
+     - Model harness. After the run it replays the recorded input slots through the
+       model's front end and passes, applies each logged command before the pass over
+       the block read after it, and compares every dump bit for bit.
+   * - ``ml_regs_check.c``
+     - DPI-C table of the names in ``ml_baseband_regs.h`` with their values, and the
+       header's record field helpers. ``top_host_regs`` compares both with the include
+       files.
+
+Commands are placed by block number only, so the tests make every outcome independent of
+where inside a block a command lands: start blocks are at least two blocks ahead, NCO
+updates on active channels name a block three ahead, and late updates are given to
+channels that are still waiting for their start block. A park or disable of an active
+channel can meet the channel before or after its slot. For these the test reads the
+parked context back into the model and declares a window of blocks in which the last
+dump may be present or absent. INIT and SLEW are held open in the model until the
+testbench has seen the channel parked or disabled again, so BUSY and the disable pending
+bit are modelled as the design shows them.
+
+Test codes
+~~~~~~~~~~
+
+The tests use polynomials of their own, given as Galois masks T of the step
+s >> 1 XOR (s[0] ? T : 0). Each was checked for maximal length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Stages
+     - Mask
+     - Use
+   * - G1, G2
+     - 10
+     - 0x204, 0x20D
+     - C/A and the detect profile, G1 from all ones, G2 from a state per satellite
+   * - CM
+     - 27
+     - 0x4000013
+     - short cycle 10,230 on even chips
+   * - CL
+     - 27
+     - 0x4000094
+     - short cycle 767,250 on odd chips
+   * - XA
+     - 13
+     - 0x101A
+     - short cycle 8,190, restart every 10,230 chips
+   * - XB
+     - 13
+     - 0x1045
+     - natural 8,191, restart every 10,230 chips, separate states for I5 and Q5
+
+The secondary codes are NH10 and NH20. Profiles 0 to 3 are C/A, L2C, L2 detect and L5.
+
+Tests
+~~~~~
+
+Every test has a fixed seed in ``dv/tests/tests.list`` and prints ``TEST PASSED`` only
+when it made checks and none failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``env_selftest``
+     - Code periods and balance of every test polynomial, composite periods of each arm
+       (C/A 1,023, L2C 20,460, L5 102,300 and 204,600 chips), CL short cycle, chip
+       slots of L2C, quantizer, RF statistics, the AXI4-Lite driver against a register
+       file and the memory model against a record writer with an error response.
+   * - ``top_host_regs``
+     - Header against the map, ID and VERSION, reset value and read-back of every RW
+       register, SLVERR for undefined addresses, partial strobes, channels 24 to 31, band
+       3, reserved pages and dynamic lanes (no command is queued), read-only and
+       write-only registers, configuration lanes of a disabled channel, IRQ status,
+       enable, W1C and the ``irq`` line.
+   * - ``top_host_commit``
+     - Shadow read-back, commit pending until the next block boundary and clear after
+       it, merged requests, interrupt bit 15 and no commit without a request.
+   * - ``top_host_rings``
+     - Full ring (drop, count, no overwrite), watermark and drop interrupts, refused
+       writes of ``R_ADDR``, ``R_SIZE`` and ``R_READ``, refused enable, wrap, error
+       response (halt, sticky error, response code, drops, restart), memory stall and
+       slow memory. Every dump is accounted for by its epoch: the missing ones must equal
+       ``R_DROPS`` plus ``DUMP_DROPS`` plus the failed record. The dumps that arrive are
+       compared with the model.
+   * - ``top_reset_core``
+     - Core reset with a dump in flight, an AXI4-Lite read in the first cycle after
+       release, reset values of registers, rings and channels, restart of BLOCK and
+       FE_START, then channels started on leftover and random context and every dump
+       compared with the model.
+   * - ``top_reset_sample``
+     - Sample-domain reset in mid-traffic with DC removal off: AXI4-Lite reads during
+       and right after it, BLOCK keeps counting, FE_RESTARTS 2, FE_START moves on,
+       channels stay active, gaps appear in the dumps and every dump matches the model.
+   * - ``top_band_align``
+     - The same C/A signal on all three bands, tracked by the same channel settings on
+       each band, gives dumps identical in every bit but the band field, before and
+       after a sample-domain reset. Dumps are also compared with the model.
+   * - ``top_commands``
+     - Rejected commands with their status, count and interrupt, BUSY while the slew
+       engine works, disable while slewing, late and replaced NCO updates, park inside
+       the slot followed by a slew whose result is checked lane by lane and whose start
+       block passes during the slew, and disable and re-enable with the generation
+       checked in the dumps.
+   * - ``top_full_sky``
+     - 24 channels a band on their legal kinds with random dump periods, offsets,
+       kinds, dither and gates, NCO updates ahead of their block, every dump compared
+       bit for bit with the model, no overrun, no drop, no gap or slip.
+
+CI runs ``top_full_sky`` for 4 ms of traffic after the channels start, with dump periods
+of 1 to 4 ms (1 to 5 ms on L2C). The full run lasts 40 ms with every legal dump period,
+and is started with ``+run_ms=40`` outside CI. With seed 8 it compares 521 dumps and
+takes about 14 minutes.
+
+The testbench build takes 4 to 7 minutes on 8 cores and is shared by the top-level
+tests. Simulation runs at 20 to 50 us of chip time a second, depending on load. Wall
+times measured with the eight top-level tests running at once on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Chip time
+     - Wall time
+   * - ``env_selftest``
+     - 1
+     - 6 us
+     - 2 s
+   * - ``top_host_regs``
+     - 1
+     - 15 us
+     - 1 s
+   * - ``top_host_commit``
+     - 2
+     - 3 ms
+     - 91 s
+   * - ``top_host_rings``
+     - 3
+     - 7 ms
+     - 158 s
+   * - ``top_reset_core``
+     - 4
+     - 4 ms
+     - 116 s
+   * - ``top_reset_sample``
+     - 5
+     - 3 ms
+     - 104 s
+   * - ``top_band_align``
+     - 6
+     - 3 ms
+     - 94 s
+   * - ``top_commands``
+     - 7
+     - 4 ms
+     - 125 s
+   * - ``top_full_sky``
+     - 8
+     - 4.3 ms
+     - 138 s
+
+Not covered
+~~~~~~~~~~~
+
+- The ``irq`` line is compared with the status registers only at quiet moments.
+- The exact slot of the FIFO flush after a sample-domain reset is taken from the gap
+  count of the dumps, because the specification does not fix it. ``FE_GAPS`` after such
+  a reset is reported but not checked.
+- Correlator lane writes on active channels are not compared with the model, because
+  the block at which they apply is chosen by the hardware.
+- The blank code, ``pps`` beyond being held low and ``event_in`` are not exercised.
+- The channels' initial code phases are random, so they do not line up with their
+  satellites and no correlation peak is checked. The dumps are checked bit for bit only.
+- Dumps dropped at the host intake (``DUMP_DROPS``, interrupt 16) are never provoked.
+  A stalled memory fills the ring's admission limit first, so records are dropped by the
+  ring instead.
+- Gaps and slips after the start (``FE_GAPS``, ``FE_SLIPS``, interrupt 17) and block
+  overruns cannot occur with the exact clock ratio and the pass budget, so the top tests
+  only check that they stay at zero.
+
+Test plan
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cover point
+     - Where
+   * - Front end
+     - first sample at edge e + 2, FE_START, no gap or slip at 13:1, DC on and off, gain
+       commit at a block boundary
+     - all top tests, ``top_reset_sample``
+   * - Front end
+     - gap and slip counting when the clock ratio breaks
+     - not covered at the top (the ratio is exact by construction)
+   * - Scheduler
+     - activation by modular start compare, start block passed during a slew, park and
+       disable inside and outside the slot, queue full with back-pressure on writes
+     - ``top_commands``, ``top_full_sky``
+   * - Scheduler
+     - block overrun
+     - unit level only, the budget makes it unreachable at the top
+   * - Engine
+     - every profile, point and gated correlators, offsets to plus and minus 512, dither
+       0 to 8, Doppler through zero, epochs on any sample of a block
+     - ``top_full_sky``
+   * - Commands
+     - every opcode and status, BUSY, disable pending, late and replaced NCO
+     - ``top_commands``
+   * - Host
+     - register map, strobes, SLVERR, W1C, interrupts, commit
+     - ``top_host_regs``, ``top_host_commit``
+   * - Rings
+     - full, wrap, watermark, error response and restart, back-pressure, intake drops
+     - ``top_host_rings``
+   * - Resets
+     - core reset under traffic, sample reset under traffic, access right after release
+     - ``top_reset_core``, ``top_reset_sample``
+   * - Loop processor (not built)
+     - stale generation dropped, loop command queued first on a tie, cycle limit abort,
+       mailbox emptied by disable
+     - to be added with the unit
+   * - Symbol path (not built)
+     - soft values placed by epoch, a missing epoch gives one erased symbol and no shift
+       of later bits
+     - to be added with the unit
+   * - CL phase (not built)
+     - request on an active channel installed at its CM epoch, late state discarded and
+       reported, UNSUPPORTED in this release
+     - ``top_commands`` checks UNSUPPORTED
+   * - Acquisition (not built)
+     - snapshot, Doppler bins, peak search against the model, ring records of type 6
+     - to be added with the unit
+
+Scheduler unit tests
+--------------------
+
+The scheduler testbench (``dv/unit/sched_model``, top ``ml_sched_model_tb``) holds one
+``ml_sched`` of band 1 and plays every unit around it against ``ml_band_model``. One clocked
+loop samples all outputs at each edge and then drives the next cycle, so the order of the
+checks never depends on the simulator.
+
+- The sample source drives ``track_valid`` every 26 cycles with random levels and a few
+  gap and blank codes, and keeps every sample it wrote.
+- The engine stub checks each slot against the model: the slot fields and that they stay
+  held, words 0 to 9 in order with the model's context, samples 0 to 511 of the pass block
+  in order, ``eng_sample_last``, and store requests 3 to 9 only after ``eng_drained``. It
+  pulses ``eng_promoted`` in the cycle after word 2, as ``ml_corr`` does, and raises
+  ``eng_drained`` six cycles after the last sample (``+drain=N`` changes this). Its store
+  data is the model engine run on the loaded words, and random words at other times.
+- The slew stub checks the ten loaded words and the start fields, holds ``slew_busy``
+  for a random time (at least N/8 cycles for SLEW), returns the model's INIT or SLEW
+  result and then updates the model.
+- Host and loop commands go through one expected queue, the loop first when both are
+  taken in the same cycle. Every result is compared with the model, and so are
+  ``CMD_STATUS``, the reject, stale and overrun counters, their pulses and the
+  ``CH_STATUS`` of a random channel every cycle.
+- Passes are followed from ``sched_pass_start``. The bench expects active channels in
+  ascending order over the oldest complete block, and predicts a drop when the first
+  sample of a block arrives while its half is held.
+
+The execution cycle of a command cannot be seen at the ports. Commands are therefore
+presented only while a slot streams samples 16 to 350, or between passes more than 150
+cycles before a block ends, and an INIT completes only while no command is in flight. A
+``CH_STATUS`` or counter comparison is skipped within 12 cycles of an event of its
+channel. Words 3 to 9 of a channel are compared only after its first INIT, because the
+SRAM powers up with random contents. Every test prepares all 24 channels first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Checks
+   * - ``sched_random1``, ``sched_random2``
+     - 1, 2
+     - 4,000 random host and loop commands over 24 channels and the undefined channels,
+       with illegal lanes, values, states and opcodes, stale generations, overlapping INIT
+       and SLEW, and NCO updates that promote, come late or replace. Then a burst that
+       fills the host part while loop commands still enter, 20 same-cycle pairs on one
+       lane read back afterwards, a park and a disable inside a slot, and a READ of every
+       lane of every channel. The test fails if any status or event was not seen.
+   * - ``sched_park_slew``
+     - 3
+     - PARK in the middle of a slot shows parking in ``CH_STATUS`` and parks after the
+       store, whose words read back. DISABLE in a slot shows disable pending and ends
+       disabled. A 250,000-chip SLEW runs across a block boundary, and START with the
+       block already passed activates at the next pass.
+   * - ``sched_hold``
+     - 4
+     - ``sched_hold`` stops a pass over block b after two of six slots until block b+2
+       has begun. The last three slots still stream block b unchanged, block b+2 is
+       dropped, counted and pulsed once, b+1 and b+3 are processed, and each of the six
+       channels sees ``eng_overrun`` in its next slot.
+   * - ``sched_full_load``
+     - 5
+     - 24 active channels with NCO updates and READs for four full passes. Every slot and
+       pass in every test is checked against 40 cycles of overhead and 13,248 cycles.
+
+With the engine's drain of six cycles the slot overhead is 26 cycles and a full pass
+takes 12,912 cycles. The overhead is 20 cycles plus the drain, so a drain of 20 cycles
+reaches exactly 40 and 13,248.
+
+The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
+the undefined opcodes 10 to 15, and the model answers BAD_VALUE
+(``dv/tests/cases/sched_unknown_opcode.txt``). With that one difference removed, seeds 1
+to 16 pass.
+
+Not covered by these tests:
+
+- A command whose execution meets a slot boundary, a promotion or a pass start, because
+  the bench keeps commands away from those cycles.
+- An NCO to a channel while its INIT is queued or running. The specification does not
+  say whether INIT takes the rates before or after such an update.
+- Reset during traffic and a change of ``profile_bus`` while channels run.
