@@ -47,46 +47,46 @@ module ml_band #(
   `include "ml_sizes.vh"
 
   // TRACKING SAMPLES
-  wire                               track_valid;
-  wire [         ML_SAMPLE_BITS-1:0] track_sample;
-  wire [          ML_INDEX_BITS-1:0] track_index;
+  wire                            track_valid;
+  wire [      ML_SAMPLE_BITS-1:0] track_sample;
+  wire [       ML_INDEX_BITS-1:0] track_index;
 
   // ENGINE PORT
-  wire                               eng_slot_start;
-  wire [        ML_CHANNEL_BITS-1:0] eng_channel;
-  wire [          ML_INDEX_BITS-1:0] eng_block;
-  wire [     ML_GENERATION_BITS-1:0] eng_generation;
-  wire                               eng_activate;
-  wire                               eng_pending;
-  wire                               eng_replaced;
-  wire                               eng_overrun;
-  wire                               eng_load_valid;
-  wire [      ML_CTX_INDEX_BITS-1:0] eng_load_index;
-  wire [       ML_CTX_WORD_BITS-1:0] eng_load_data;
-  wire                               eng_sample_valid;
-  wire [         ML_SAMPLE_BITS-1:0] eng_sample_data;
-  wire [   ML_BLOCK_SAMPLE_BITS-1:0] eng_sample_index;
-  wire                               eng_sample_last;
-  wire                               eng_drained;
-  wire                               eng_store_request;
-  wire [      ML_CTX_INDEX_BITS-1:0] eng_store_index;
-  wire [       ML_CTX_WORD_BITS-1:0] eng_store_data;
-  wire                               eng_promoted;
+  wire                            eng_slot_start;
+  wire [     ML_CHANNEL_BITS-1:0] eng_channel;
+  wire [       ML_INDEX_BITS-1:0] eng_block;
+  wire [  ML_GENERATION_BITS-1:0] eng_generation;
+  wire                            eng_activate;
+  wire                            eng_pending;
+  wire                            eng_replaced;
+  wire                            eng_overrun;
+  wire                            eng_load_valid;
+  wire [   ML_CTX_INDEX_BITS-1:0] eng_load_index;
+  wire [    ML_CTX_WORD_BITS-1:0] eng_load_data;
+  wire                            eng_sample_valid;
+  wire [      ML_SAMPLE_BITS-1:0] eng_sample_data;
+  wire [ML_BLOCK_SAMPLE_BITS-1:0] eng_sample_index;
+  wire                            eng_sample_last;
+  wire                            eng_drained;
+  wire                            eng_store_request;
+  wire [   ML_CTX_INDEX_BITS-1:0] eng_store_index;
+  wire [    ML_CTX_WORD_BITS-1:0] eng_store_data;
+  wire                            eng_promoted;
 
   // SLEW PORT
-  wire                               slew_load_valid;
-  wire [      ML_CTX_INDEX_BITS-1:0] slew_load_index;
-  wire [       ML_CTX_WORD_BITS-1:0] slew_load_data;
-  wire                               slew_start;
-  wire                               slew_init;
-  wire [        ML_CHANNEL_BITS-1:0] slew_channel;
-  wire [            ML_SLEW_BITS-1:0] slew_count;
-  wire [                       95:0] slew_args;
-  wire                               slew_busy;
-  wire                               slew_done;
-  wire                               slew_store_request;
-  wire [      ML_CTX_INDEX_BITS-1:0] slew_store_index;
-  wire [       ML_CTX_WORD_BITS-1:0] slew_store_data;
+  wire                            slew_load_valid;
+  wire [   ML_CTX_INDEX_BITS-1:0] slew_load_index;
+  wire [    ML_CTX_WORD_BITS-1:0] slew_load_data;
+  wire                            slew_start;
+  wire                            slew_init;
+  wire [     ML_CHANNEL_BITS-1:0] slew_channel;
+  wire [        ML_SLEW_BITS-1:0] slew_count;
+  wire [                    95:0] slew_args;
+  wire                            slew_busy;
+  wire                            slew_done;
+  wire                            slew_store_request;
+  wire [   ML_CTX_INDEX_BITS-1:0] slew_store_index;
+  wire [    ML_CTX_WORD_BITS-1:0] slew_store_data;
 
   // FRONT END
   ml_fe u_fe (

@@ -75,7 +75,7 @@ module ml_baseband (
   // SHARED INPUT STAGE
   wire [     ML_SLOT_PHASE_BITS-1:0] fe_slot_phase;
   wire                               fe_input_valid;
-  wire [  ML_BANDS*ML_SAMPLE_BITS-1:0] fe_input_data;
+  wire [ML_BANDS*ML_SAMPLE_BITS-1:0] fe_input_data;
   wire                               fe_input_gap;
   wire [          ML_INDEX_BITS-1:0] fe_input_index;
   wire [          ML_INDEX_BITS-1:0] fe_block;
@@ -118,12 +118,12 @@ module ml_baseband (
   wire [                ML_BANDS-1:0] cfg_dc_enable;
   wire [              ML_BANDS*4-1:0] cfg_dc_shift;
   wire [              ML_BANDS*8-1:0] cfg_gain;
-  wire [           ProfileBusBits-1:0] profile_bus;
+  wire [          ProfileBusBits-1:0] profile_bus;
   wire [                ML_BANDS-1:0] host_cmd_valid;
   wire [                ML_BANDS-1:0] host_cmd_ready;
-  wire [         ML_BANDS*CMD_BITS-1:0] host_cmd_data;
+  wire [       ML_BANDS*CMD_BITS-1:0] host_cmd_data;
   wire [                ML_BANDS-1:0] host_result_valid;
-  wire [      ML_BANDS*RESULT_BITS-1:0] host_result_data;
+  wire [    ML_BANDS*RESULT_BITS-1:0] host_result_data;
   wire [ML_BANDS*ML_CHANNEL_BITS-1:0] status_channel;
   wire [             ML_BANDS*32-1:0] status_word;
   wire [             ML_BANDS*32-1:0] sched_cmd_status;
@@ -135,11 +135,11 @@ module ml_baseband (
   wire [                ML_BANDS-1:0] sched_pass_start;
   wire [                ML_BANDS-1:0] dump_valid;
   wire [              ML_BANDS*2-1:0] dump_beat;
-  wire [     ML_BANDS*ML_BEAT_BITS-1:0] dump_data;
+  wire [   ML_BANDS*ML_BEAT_BITS-1:0] dump_data;
   wire [                ML_BANDS-1:0] dump_raw_log;
   wire [                ML_BANDS-1:0] loop_cmd_ready;
   wire [                ML_BANDS-1:0] loop_result_valid;
-  wire [      ML_BANDS*RESULT_BITS-1:0] loop_result_data;
+  wire [    ML_BANDS*RESULT_BITS-1:0] loop_result_data;
 
   // BANDS
   genvar band;
