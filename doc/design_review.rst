@@ -32,7 +32,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - Dump periods from 1 ms to 20 ms of code on every signal, others rejected, so dumps
        of one channel are at least 20,460 samples apart. One pending update and a
        one-entry mailbox then suffice, and a replaced update is reported.
-     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected). The burst of 72 dumps into the loop mailbox is not yet written (loop processor not built).
+     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected), ``top_dump_burst`` (72 channels with 1 ms periods dump in one block three times, every dump reaches the ring bit exact with no drop or overrun). The same burst into the loop mailbox is not yet written (loop processor not built).
    * - R3
      - A channel parked in mid-slot and slewed at once has its slew overwritten by the
        engine's slot-end store. A start block that passes during a long slew never

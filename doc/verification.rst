@@ -302,6 +302,13 @@ when it made checks and none failed.
      - 24 channels a band on their legal kinds with random dump periods, offsets,
        kinds, dither and gates, NCO updates ahead of their block, every dump compared
        bit for bit with the model, no overrun, no drop, no gap or slip.
+   * - ``top_dump_burst``
+     - All 72 channels with a 1 ms dump period and raw logging, started at one block with
+       the same code fraction, chip count and nominal code rate, dump in the same block
+       every millisecond. Three bursts go through a ring of 128 records. Each burst must
+       hold exactly 72 dumps with one block number and the epoch fields of each channel
+       must count on from its start. Every dump must match the model, and ``OVERRUNS``,
+       ``DUMP_DROPS`` and ``R_DROPS`` must stay 0.
 
 CI runs ``top_full_sky`` for 4 ms of traffic after the channels start, with dump periods
 of 1 to 4 ms (1 to 5 ms on L2C). The full run lasts 40 ms with every legal dump period,

@@ -77,6 +77,7 @@ endfunction
 
 `include "ml_tb_host_tests.svh"
 `include "ml_tb_track_tests.svh"
+`include "ml_tb_burst_test.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -87,6 +88,7 @@ task automatic run_test(string name, int seed);
     "reset_sample": test_reset_sample(seed);
     "band_alignment": test_band_alignment(seed);
     "full_sky": test_full_sky(seed);
+    "dump_burst": test_dump_burst(seed);
     "commands": test_commands(seed);
     default: fail($sformatf("no test named %s", name));
   endcase
