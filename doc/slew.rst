@@ -101,9 +101,18 @@ Eight-chip datapath
 ``ml_cgen_slew_step`` takes the chip count of the cycle (0 to 8) and produces the whole
 next code state. One ``ml_cgen_slew_lfsr`` per LFSR chains eight Galois steps, each of
 which holds, steps or reloads the register. The only loop-carried logic is this chain and
-the window shift behind it. Every decision that steers the chain comes from flops and a
-few decoded bits.
+the window shift behind it.
 
+Every decision that steers the chain is made one cycle ahead and registered. While a
+cycle runs, the step also works out the schedule of the next one from the next chip
+count, parity and distances (the values about to be written to their registers). In the
+setup state the same logic takes the distances formed there, so the first step cycle is
+ready without an extra cycle. The schedule is 0 whenever the next chip count is 0, which
+keeps it at 0 outside the step state.
+
+- The sub-step enables are a thermometer code of the chip count. The window shift is
+  picked by a one-hot select made from them, so the chips that leave the LFSR chains last
+  pass a single OR gate.
 - Slot parity is constant over a full cycle, because eight is even. The clocks before each
   sub-step therefore depend only on the parity and the slot mask.
 - A short-cycle reload is due at clock d of the cycle when the distance is d and below 8.
@@ -124,8 +133,8 @@ This works because no millisecond and no short cycle ends twice in eight chips. 
 with ``ms_chips`` from 1 to 7, or a clocked LFSR with a short-cycle count from 1 to 7, is
 run at one chip a cycle instead. No signal of this block needs that.
 
-Precomputed distances
-~~~~~~~~~~~~~~~~~~~~~
+Step registers
+~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +153,16 @@ Precomputed distances
      - chips still to take
    * - ``slew_chips_s1``
      - 4
-     - chips of the next cycle, 0 outside the step state
+     - chips of the cycle, 0 outside the step state
+   * - ``slew_chip_on_s1``
+     - 8
+     - sub-steps taken in the cycle
+   * - ``slew_ms_end_s1``
+     - 8
+     - sub-step that ends the millisecond, at most one
+   * - ``slew_clocked_s1``, ``slew_reload_s1``
+     - 3 x 8, 3 x 8
+     - sub-steps that clock or reload each LFSR
 
 After a reload or restart a distance restarts from L_k - 1 less the clocks that followed
 it in the cycle, otherwise it drops by the clocks of the cycle. Each update subtracts at
@@ -169,17 +187,37 @@ Registers and timing
      - 152
    * - distances, remaining and chip counts
      - 89
+   * - sub-step schedule
+     - 64
    * - state, store select and flags
      - 11
    * - total, one band
-     - 1,359
+     - 1,423
 
-Synthesis of one band gives 1,361 flops. After gate sizing at the slow corner with no wire
-load, the worst path closes at 1.88 ns with about 10 ps to spare. It starts at the
-millisecond distance or the chip count, runs through the end and reload decisions and the
-eight-step LFSR chain, and ends in the window. There is little margin left for wires. If
-placement needs more, the eight sub-step enables can be registered in place of the chip
-count, which takes the decode out of the path.
+We measure timing on ``ml_cgen_slew`` alone with the OpenROAD flow on the ASAP7 slow
+corner (RVT, SS libraries). The flow runs hierarchical Yosys synthesis without ABC and
+the floorplan stage with its gate sizing and buffering, with ideal clocks and no wires.
+The constraints hold only the core clock on ``clk`` at 1,879.8 ps, with input and output
+delays of 30 % of the period. Synthesis gives 1,430 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Version
+     - Worst slack
+     - Worst path
+   * - enables decoded from the chip count
+     - -85 ps
+     - chip count, enable and millisecond end decode, LFSR 2 chain, window
+   * - registered schedule
+     - +255 ps
+     - LFSR 0 clocks, distance update, next reload decision
+
+With the schedule registered, the LFSR chains start at flops and the window closes with
+more margin than the distance loop. The distance loop runs from the registered clocks
+through the popcount and the small subtraction to the near test of the next distance.
+If placement and wires need more, the near test can be formed from the borrow and the
+upper bits before the subtraction finishes.
 
 Verification
 ------------

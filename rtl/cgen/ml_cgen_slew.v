@@ -33,6 +33,7 @@ module ml_cgen_slew #(
   localparam integer STEP_COUNT_BITS = 4;
   localparam integer FILL_CHIPS = 5;  // INIT puts the prompt on chip 2
   localparam integer SLOT_BITS = 2;
+  localparam integer STEPS = ML_SLEW_CHIPS_PER_CYCLE;
   localparam [ML_BAND_BITS-1:0] BAND_CODE = BAND[ML_BAND_BITS-1:0];
 
   // Bit offsets of the configuration lanes inside their words
@@ -68,6 +69,12 @@ module ml_cgen_slew #(
   reg slew_fast_s1;  // eight chips a cycle allowed
   reg [ML_SLEW_BITS-1:0] slew_remaining_s1;
   reg [STEP_COUNT_BITS-1:0] slew_chips_s1;  // 0 outside the step state
+
+  // SCHEDULE OF THE CYCLE
+  reg [STEPS-1:0] slew_chip_on_s1;
+  reg [STEPS-1:0] slew_ms_end_s1;
+  reg [ML_LFSRS*STEPS-1:0] slew_clocked_s1;
+  reg [ML_LFSRS*STEPS-1:0] slew_reload_s1;
 
   // CONFIGURATION FROM WORDS 0 AND 2
   reg [ML_PROFILE_BITS-1:0] slew_profile_select_s1;
@@ -134,10 +141,12 @@ module ml_cgen_slew #(
   wire fast2 = (short2 == 0) || (short2[CTX_COUNT2_BITS-1:FAST_MIN_BITS] != 0) ||
       (lfsr_slots[2*SLOT_BITS+:SLOT_BITS] == 0);
 
-  // CHIPS THIS CYCLE
-  // The count for the next cycle is registered, so the eight sub-step enables
-  // come straight from flops. The upper bits of the remaining count are
-  // decremented in parallel and picked by the borrow out of the low bits.
+  // CHIPS OF THE NEXT CYCLE
+  // The upper bits of the remaining count are decremented in parallel and
+  // picked by the borrow out of the low bits.
+  wire slew_setup = (slew_state_s1 == STATE_SETUP);
+  wire slew_step = (slew_state_s1 == STATE_STEP);
+
   wire [  STEP_COUNT_BITS:0] remaining_low =
       {1'b0, slew_remaining_s1[STEP_COUNT_BITS-1:0]} - {1'b0, slew_chips_s1};
   wire [ML_SLEW_BITS-1:0] remaining_next = {
@@ -145,17 +154,13 @@ module ml_cgen_slew #(
         slew_remaining_s1[ML_SLEW_BITS-1:STEP_COUNT_BITS],
     remaining_low[STEP_COUNT_BITS-1:0]
   };
-  wire [   ML_SLEW_BITS-1:0] remaining_base =
-      (slew_state_s1 == STATE_SETUP) ? slew_remaining_s1 : remaining_next;
-  wire                       fast_base =
-      (slew_state_s1 == STATE_SETUP) ? fast_ms && fast0 && fast1 && fast2 : slew_fast_s1;
+  wire [ML_SLEW_BITS-1:0] remaining_base = slew_setup ? slew_remaining_s1 : remaining_next;
+  wire fast_base = slew_setup ? fast_ms && fast0 && fast1 && fast2 : slew_fast_s1;
   wire [STEP_COUNT_BITS-1:0] chips_next =
       (remaining_base == {ML_SLEW_BITS{1'b0}}) ? {STEP_COUNT_BITS{1'b0}} :
       !fast_base ? {{(STEP_COUNT_BITS - 1) {1'b0}}, 1'b1} :
       (remaining_base[ML_SLEW_BITS-1:FAST_MIN_BITS] != 0) ?
       ML_SLEW_CHIPS_PER_CYCLE[STEP_COUNT_BITS-1:0] : {1'b0, remaining_base[FAST_MIN_BITS-1:0]};
-  // The count is 0 outside the step state, so it drives the step ungated.
-  wire [STEP_COUNT_BITS-1:0] step_chips = slew_chips_s1;
   wire step_last = (remaining_next == {ML_SLEW_BITS{1'b0}});
 
   // EIGHT-CHIP STEP
@@ -170,35 +175,62 @@ module ml_cgen_slew #(
   wire [ML_SEC_INDEX_BITS-1:0] step_sec_index1;
   wire [ML_WINDOW_BITS-1:0] step_window;
   wire [ML_DUMP_MS_BITS-1:0] step_dump_ms;
+  wire [STEPS-1:0] plan_chip_on;
+  wire [STEPS-1:0] plan_ms_end;
+  wire [ML_LFSRS*STEPS-1:0] plan_clocked;
+  wire [ML_LFSRS*STEPS-1:0] plan_reload;
 
+  // Step state at the start of the next cycle
+  wire [CTX_COUNT0_BITS-1:0] distance0_next = slew_setup ? short0 - count0 - 1'b1 : step_distance0;
+  wire [CTX_COUNT1_BITS-1:0] distance1_next = slew_setup ? short1 - count1 - 1'b1 : step_distance1;
+  wire [CTX_COUNT2_BITS-1:0] distance2_next = slew_setup ? short2 - count2 - 1'b1 : step_distance2;
+  wire [ML_MS_CHIP_BITS-1:0] ms_distance_next =
+      slew_setup ? ms_chips - ms_chip - 1'b1 : step_ms_distance;
+  wire parity_next = slew_setup ? slew_acc0_s1[PARITY_BIT] : step_parity;
+
+  // The count and the schedule are 0 outside the step state, so they drive the step ungated.
   ml_cgen_slew_step u_step (
-      .step_profile        (profile),
-      .step_init           (slew_initial_s1),
-      .step_chips          (step_chips),
-      .step_advance        (!slew_fill_s1),
-      .step_dump_period    (slew_dump_period_s1),
-      .step_lfsr_in        (slew_code_s1[CTX_LFSR0_LSB+:INIT_BITS]),
-      .step_distance0_in   (slew_distance0_s1),
-      .step_distance1_in   (slew_distance1_s1),
-      .step_distance2_in   (slew_distance2_s1),
-      .step_ms_distance_in (slew_ms_distance_s1),
-      .step_ms_chip_in     (ms_chip),
-      .step_parity_in      (slew_acc0_s1[PARITY_BIT]),
-      .step_sec_index0_in  (slew_acc0_s1[SEC0_LSB+:ML_SEC_INDEX_BITS]),
-      .step_sec_index1_in  (slew_acc3_s1[SEC1_LSB+:ML_SEC_INDEX_BITS]),
-      .step_window_in      (slew_rate_s1[WINDOW_LSB+:ML_WINDOW_BITS]),
-      .step_dump_ms_in     (slew_rate_s1[DUMP_MS_LSB+:ML_DUMP_MS_BITS]),
-      .step_lfsr_out       (step_lfsr),
-      .step_distance0_out  (step_distance0),
-      .step_distance1_out  (step_distance1),
-      .step_distance2_out  (step_distance2),
-      .step_ms_distance_out(step_ms_distance),
-      .step_ms_chip_out    (step_ms_chip),
-      .step_parity_out     (step_parity),
-      .step_sec_index0_out (step_sec_index0),
-      .step_sec_index1_out (step_sec_index1),
-      .step_window_out     (step_window),
-      .step_dump_ms_out    (step_dump_ms)
+      .step_profile         (profile),
+      .step_init            (slew_initial_s1),
+      .step_chips           (slew_chips_s1),
+      .step_chip_on         (slew_chip_on_s1),
+      .step_ms_end          (slew_ms_end_s1),
+      .step_clocked         (slew_clocked_s1),
+      .step_reload          (slew_reload_s1),
+      .step_advance         (!slew_fill_s1),
+      .step_dump_period     (slew_dump_period_s1),
+      .step_lfsr_in         (slew_code_s1[CTX_LFSR0_LSB+:INIT_BITS]),
+      .step_distance0_in    (slew_distance0_s1),
+      .step_distance1_in    (slew_distance1_s1),
+      .step_distance2_in    (slew_distance2_s1),
+      .step_ms_distance_in  (slew_ms_distance_s1),
+      .step_ms_chip_in      (ms_chip),
+      .step_parity_in       (slew_acc0_s1[PARITY_BIT]),
+      .step_sec_index0_in   (slew_acc0_s1[SEC0_LSB+:ML_SEC_INDEX_BITS]),
+      .step_sec_index1_in   (slew_acc3_s1[SEC1_LSB+:ML_SEC_INDEX_BITS]),
+      .step_window_in       (slew_rate_s1[WINDOW_LSB+:ML_WINDOW_BITS]),
+      .step_dump_ms_in      (slew_rate_s1[DUMP_MS_LSB+:ML_DUMP_MS_BITS]),
+      .step_plan_chips      (chips_next),
+      .step_plan_parity     (parity_next),
+      .step_plan_distance0  (distance0_next),
+      .step_plan_distance1  (distance1_next),
+      .step_plan_distance2  (distance2_next),
+      .step_plan_ms_distance(ms_distance_next),
+      .step_lfsr_out        (step_lfsr),
+      .step_distance0_out   (step_distance0),
+      .step_distance1_out   (step_distance1),
+      .step_distance2_out   (step_distance2),
+      .step_ms_distance_out (step_ms_distance),
+      .step_ms_chip_out     (step_ms_chip),
+      .step_parity_out      (step_parity),
+      .step_sec_index0_out  (step_sec_index0),
+      .step_sec_index1_out  (step_sec_index1),
+      .step_window_out      (step_window),
+      .step_dump_ms_out     (step_dump_ms),
+      .step_plan_chip_on    (plan_chip_on),
+      .step_plan_ms_end     (plan_ms_end),
+      .step_plan_clocked    (plan_clocked),
+      .step_plan_reload     (plan_reload)
   );
 
   // SEQUENCE
@@ -209,6 +241,10 @@ module ml_cgen_slew #(
       slew_fast_s1 <= 1'b0;
       slew_remaining_s1 <= {ML_SLEW_BITS{1'b0}};
       slew_chips_s1 <= {STEP_COUNT_BITS{1'b0}};
+      slew_chip_on_s1 <= {STEPS{1'b0}};
+      slew_ms_end_s1 <= {STEPS{1'b0}};
+      slew_clocked_s1 <= {(ML_LFSRS * STEPS) {1'b0}};
+      slew_reload_s1 <= {(ML_LFSRS * STEPS) {1'b0}};
     end else begin
       case (slew_state_s1)
         STATE_IDLE: begin
@@ -221,15 +257,20 @@ module ml_cgen_slew #(
         STATE_SETUP: begin
           slew_state_s1 <= (slew_remaining_s1 == 0) ? STATE_FINISH : STATE_STEP;
           slew_fast_s1  <= fast_base;
-          slew_chips_s1 <= chips_next;
         end
         STATE_STEP: begin
           if (step_last) slew_state_s1 <= STATE_FINISH;
           slew_remaining_s1 <= remaining_next;
-          slew_chips_s1 <= chips_next;
         end
         default: slew_state_s1 <= STATE_IDLE;
       endcase
+      if (slew_setup || slew_step) begin
+        slew_chips_s1   <= chips_next;
+        slew_chip_on_s1 <= plan_chip_on;
+        slew_ms_end_s1  <= plan_ms_end;
+        slew_clocked_s1 <= plan_clocked;
+        slew_reload_s1  <= plan_reload;
+      end
     end
   end
 
@@ -250,16 +291,11 @@ module ml_cgen_slew #(
 
   // STEP STATE
   always @(posedge clk) begin
-    if (slew_state_s1 == STATE_SETUP) begin
-      slew_distance0_s1   <= short0 - count0 - 1'b1;
-      slew_distance1_s1   <= short1 - count1 - 1'b1;
-      slew_distance2_s1   <= short2 - count2 - 1'b1;
-      slew_ms_distance_s1 <= ms_chips - ms_chip - 1'b1;
-    end else if (slew_state_s1 == STATE_STEP) begin
-      slew_distance0_s1   <= step_distance0;
-      slew_distance1_s1   <= step_distance1;
-      slew_distance2_s1   <= step_distance2;
-      slew_ms_distance_s1 <= step_ms_distance;
+    if (slew_setup || slew_step) begin
+      slew_distance0_s1   <= distance0_next;
+      slew_distance1_s1   <= distance1_next;
+      slew_distance2_s1   <= distance2_next;
+      slew_ms_distance_s1 <= ms_distance_next;
     end
   end
 

@@ -5,14 +5,20 @@ module ml_cgen_slew_lfsr #(
     input  wire [          26:0] lfsr_state,
     input  wire [          26:0] lfsr_taps,
     input  wire [          26:0] lfsr_init,
-    input  wire [COUNT_BITS-1:0] lfsr_short,         // short-cycle count, 0 for none
-    input  wire [COUNT_BITS-1:0] lfsr_distance,      // clocks left before the reload clock
+    input  wire [COUNT_BITS-1:0] lfsr_short,          // short-cycle count, 0 for none
+    input  wire [COUNT_BITS-1:0] lfsr_distance,       // clocks left before the reload clock
     input  wire [           1:0] lfsr_slots,
     input  wire                  lfsr_restart,
-    input  wire                  lfsr_parity,        // slot parity of sub-step 0
-    input  wire [           7:0] lfsr_chip_on,       // sub-steps taken this cycle
-    input  wire [           7:0] lfsr_ms_end,        // sub-step that ends a millisecond
-    output reg  [           7:0] lfsr_outputs,       // output bit of each sub-step
+    input  wire [           7:0] lfsr_clocked,        // clocks of this cycle
+    input  wire [           7:0] lfsr_reload,         // reloads of this cycle
+    input  wire [           7:0] lfsr_ms_end,         // sub-step that ends a millisecond
+    input  wire [COUNT_BITS-1:0] lfsr_plan_distance,  // distance at the start of the next cycle
+    input  wire                  lfsr_plan_parity,    // slot parity of the next sub-step 0
+    input  wire [           7:0] lfsr_plan_chip_on,
+    input  wire [           7:0] lfsr_plan_ms_end,
+    output reg  [           7:0] lfsr_plan_clocked,
+    output reg  [           7:0] lfsr_plan_reload,
+    output reg  [           7:0] lfsr_outputs,        // output bit of each sub-step
     output reg  [          26:0] lfsr_state_next,
     output wire [COUNT_BITS-1:0] lfsr_distance_next
 );
@@ -23,47 +29,72 @@ module ml_cgen_slew_lfsr #(
   localparam integer STEP_COUNT_BITS = 4;  // 0 to 8 clocks
   localparam integer NEAR_BITS = 3;  // a distance below 8 can hit this cycle
 
-  integer                       clock_step;
+  integer                       plan_step;
   integer                       count_step;
+  integer                       clock_step;
 
-  // CLOCK SCHEDULE
-  // The clocks before each sub-step depend only on the parity and the slot
-  // mask, so the reload compares settle long before the state chain needs them.
-  reg     [          STEPS-1:0] slotted;
-  reg     [          STEPS-1:0] clocked;
-  reg     [          STEPS-1:0] reload;
-  reg     [STEP_COUNT_BITS-1:0] slot_index;
-  reg     [STEP_COUNT_BITS-1:0] clocks;
-  reg     [STEP_COUNT_BITS-1:0] restart_slots;  // clocks up to the restart
-  reg     [STEP_COUNT_BITS-1:0] after_restart;
-  reg                           restarted;
-  reg                           short_hit;
+  // NEXT CYCLE SCHEDULE
+  // The clocks and reloads of the next cycle are decided here and registered
+  // by the controller, so the state chain below starts from flops. The clocks
+  // before each sub-step depend only on the parity and the slot mask.
+  reg     [          STEPS-1:0] plan_slotted;
+  reg     [STEP_COUNT_BITS-1:0] plan_slot_index;
+  reg                           plan_restarted;
+  reg                           plan_short_hit;
 
   wire                          short_on = (lfsr_short != {COUNT_BITS{1'b0}});
-  wire                          near = (lfsr_distance[COUNT_BITS-1:NEAR_BITS] == 0);
+  wire                          plan_near = (lfsr_plan_distance[COUNT_BITS-1:NEAR_BITS] == 0);
 
   always @(*) begin
-    slot_index    = {STEP_COUNT_BITS{1'b0}};
-    clocks        = {STEP_COUNT_BITS{1'b0}};
-    restarted     = 1'b0;
-    restart_slots = {STEP_COUNT_BITS{1'b0}};
-    for (clock_step = 0; clock_step < STEPS; clock_step = clock_step + 1) begin
-      slotted[clock_step] = lfsr_slots[lfsr_parity^clock_step[0]];
-      clocked[clock_step] = lfsr_chip_on[clock_step] && slotted[clock_step];
+    plan_restarted = 1'b0;
+    for (plan_step = 0; plan_step < STEPS; plan_step = plan_step + 1)
+    plan_slotted[plan_step] = lfsr_slots[lfsr_plan_parity^plan_step[0]];
+    for (plan_step = 0; plan_step < STEPS; plan_step = plan_step + 1) begin
+      lfsr_plan_clocked[plan_step] = lfsr_plan_chip_on[plan_step] && plan_slotted[plan_step];
+      plan_slot_index = count_ones(plan_slotted & ~({STEPS{1'b1}} << plan_step));
 
       // A restart sets the counter to 0, after which the old distance is stale.
       // The next short-cycle reload is then at least eight clocks away.
-      short_hit = clocked[clock_step] && short_on && near && !restarted &&
-          (lfsr_distance[NEAR_BITS-1:0] == slot_index[NEAR_BITS-1:0]);
-      reload[clock_step] = short_hit || (lfsr_ms_end[clock_step] && lfsr_restart);
-      restarted = restarted || (lfsr_ms_end[clock_step] && lfsr_restart);
-
-      slot_index = slot_index + {{(STEP_COUNT_BITS - 1) {1'b0}}, slotted[clock_step]};
-      clocks = clocks + {{(STEP_COUNT_BITS - 1) {1'b0}}, clocked[clock_step]};
-      if (lfsr_ms_end[clock_step]) restart_slots = slot_index;
+      plan_short_hit = lfsr_plan_clocked[plan_step] && short_on && plan_near && !plan_restarted &&
+          ({1'b0, lfsr_plan_distance[NEAR_BITS-1:0]} == plan_slot_index);
+      lfsr_plan_reload[plan_step] = plan_short_hit || (lfsr_plan_ms_end[plan_step] && lfsr_restart);
+      plan_restarted = plan_restarted || (lfsr_plan_ms_end[plan_step] && lfsr_restart);
     end
-    after_restart = clocks - restart_slots;
   end
+
+  // CLOCK COUNTS
+  // Every sub-step up to the millisecond end is taken, so the clocks after a
+  // restart are the clocks of the sub-steps behind it.
+  reg [STEPS-1:0] after_end;
+
+  always @(*) begin
+    after_end[0] = 1'b0;
+    for (clock_step = 1; clock_step < STEPS; clock_step = clock_step + 1)
+    after_end[clock_step] = after_end[clock_step-1] || lfsr_ms_end[clock_step-1];
+  end
+
+  wire [STEP_COUNT_BITS-1:0] clocks = count_ones(lfsr_clocked);
+  wire [STEP_COUNT_BITS-1:0] after_restart = count_ones(lfsr_clocked & after_end);
+
+  // Balanced adder tree, to keep the counts off a serial carry path
+  function [STEP_COUNT_BITS-1:0] count_ones;
+    input [STEPS-1:0] bits;
+    reg [1:0] pair0;
+    reg [1:0] pair1;
+    reg [1:0] pair2;
+    reg [1:0] pair3;
+    reg [2:0] half0;
+    reg [2:0] half1;
+    begin
+      pair0 = {1'b0, bits[0]} + {1'b0, bits[1]};
+      pair1 = {1'b0, bits[2]} + {1'b0, bits[3]};
+      pair2 = {1'b0, bits[4]} + {1'b0, bits[5]};
+      pair3 = {1'b0, bits[6]} + {1'b0, bits[7]};
+      half0 = {1'b0, pair0} + {1'b0, pair1};
+      half1 = {1'b0, pair2} + {1'b0, pair3};
+      count_ones = {1'b0, half0} + {1'b0, half1};
+    end
+  endfunction
 
   // STATE CHAIN
   reg [ML_LFSR_BITS-1:0] feedback;
@@ -73,8 +104,8 @@ module ml_cgen_slew_lfsr #(
     for (count_step = 0; count_step < STEPS; count_step = count_step + 1) begin
       lfsr_outputs[count_step] = lfsr_state_next[0];
       feedback = lfsr_state_next[0] ? lfsr_taps : {ML_LFSR_BITS{1'b0}};
-      if (reload[count_step]) lfsr_state_next = lfsr_init;
-      else if (clocked[count_step]) lfsr_state_next = (lfsr_state_next >> 1) ^ feedback;
+      if (lfsr_reload[count_step]) lfsr_state_next = lfsr_init;
+      else if (lfsr_clocked[count_step]) lfsr_state_next = (lfsr_state_next >> 1) ^ feedback;
     end
   end
 
@@ -87,6 +118,7 @@ module ml_cgen_slew_lfsr #(
   wire [STEP_COUNT_BITS-1:0] back_restart = after_restart + 1'b1;
   wire [STEP_COUNT_BITS-1:0] back_short = clocks - {1'b0, lfsr_distance[NEAR_BITS-1:0]};
   wire restart_now = lfsr_restart && (lfsr_ms_end != {STEPS{1'b0}});
+  wire near = (lfsr_distance[COUNT_BITS-1:NEAR_BITS] == 0);
   wire short_now = short_on && near && ({1'b0, lfsr_distance[NEAR_BITS-1:0]} < clocks);
   wire [STEP_COUNT_BITS-1:0] back = restart_now ? back_restart : back_short;
 

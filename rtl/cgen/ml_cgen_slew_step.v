@@ -2,20 +2,30 @@
 module ml_cgen_slew_step (
     input  wire [215:0] step_profile,
     input  wire [ 80:0] step_init,
-    input  wire [  3:0] step_chips,            // 0 to 8 composite chips
-    input  wire         step_advance,          // 1 for prompt advances, 0 for the INIT fill
+    input  wire [  3:0] step_chips,             // 0 to 8 composite chips
+    input  wire [  7:0] step_chip_on,           // sub-steps taken
+    input  wire [  7:0] step_ms_end,            // sub-step that ends a millisecond
+    input  wire [ 23:0] step_clocked,           // LFSR clocks, eight per LFSR
+    input  wire [ 23:0] step_reload,            // LFSR reloads, eight per LFSR
+    input  wire         step_advance,           // 1 for prompt advances, 0 for the INIT fill
     input  wire [  4:0] step_dump_period,
     input  wire [ 80:0] step_lfsr_in,
     input  wire [ 19:0] step_distance0_in,
     input  wire [ 13:0] step_distance1_in,
     input  wire [ 12:0] step_distance2_in,
-    input  wire [ 13:0] step_ms_distance_in,   // chips left before the millisecond end
+    input  wire [ 13:0] step_ms_distance_in,    // chips left before the millisecond end
     input  wire [ 13:0] step_ms_chip_in,
     input  wire         step_parity_in,
     input  wire [  4:0] step_sec_index0_in,
     input  wire [  4:0] step_sec_index1_in,
     input  wire [ 24:0] step_window_in,
     input  wire [  4:0] step_dump_ms_in,
+    input  wire [  3:0] step_plan_chips,        // chips of the next cycle
+    input  wire         step_plan_parity,
+    input  wire [ 19:0] step_plan_distance0,
+    input  wire [ 13:0] step_plan_distance1,
+    input  wire [ 12:0] step_plan_distance2,
+    input  wire [ 13:0] step_plan_ms_distance,
     output wire [ 80:0] step_lfsr_out,
     output wire [ 19:0] step_distance0_out,
     output wire [ 13:0] step_distance1_out,
@@ -26,7 +36,11 @@ module ml_cgen_slew_step (
     output wire [  4:0] step_sec_index0_out,
     output wire [  4:0] step_sec_index1_out,
     output wire [ 24:0] step_window_out,
-    output wire [  4:0] step_dump_ms_out
+    output wire [  4:0] step_dump_ms_out,
+    output reg  [  7:0] step_plan_chip_on,
+    output reg  [  7:0] step_plan_ms_end,
+    output wire [ 23:0] step_plan_clocked,
+    output wire [ 23:0] step_plan_reload
 );
 
   `include "ml_sizes.vh"
@@ -44,9 +58,9 @@ module ml_cgen_slew_step (
   localparam integer CHAIN_BITS = CHAIN_ENTRIES * ML_WINDOW_ENTRY_BITS;
   localparam integer PROMPT_ENTRY = 2;
 
-  integer enable_step;
-  integer end_step;
+  integer plan_step;
   integer chain_step;
+  integer shift_step;
   integer mark_step;
 
   // PROFILE FIELDS
@@ -67,27 +81,24 @@ module ml_cgen_slew_step (
 
   wire unused_profile = &{1'b0, step_profile[PBUS_PERIOD_MS_LSB+:ML_DUMP_MS_BITS]};
 
-  // SUB-STEPS TAKEN
-  reg [STEPS-1:0] chip_on;
+  // NEXT CYCLE SCHEDULE
+  // The sub-step enables and the millisecond end of the next cycle are decided
+  // one cycle ahead and registered by the controller, so no compare sits in
+  // front of the LFSR chains. At most one millisecond ends in a cycle of eight
+  // chips, because shorter milliseconds are run one chip a cycle.
+  wire plan_ms_near = (step_plan_ms_distance[ML_MS_CHIP_BITS-1:NEAR_BITS] == 0);
 
   always @(*) begin
-    for (enable_step = 0; enable_step < STEPS; enable_step = enable_step + 1)
-    chip_on[enable_step] = (enable_step < step_chips);
-  end
-
-  // MILLISECOND END
-  // At most one millisecond ends in a cycle of eight chips. Shorter
-  // milliseconds are run one chip a cycle by the controller.
-  wire ms_near = (step_ms_distance_in[ML_MS_CHIP_BITS-1:NEAR_BITS] == 0);
-  reg [STEPS-1:0] ms_end;
-
-  always @(*) begin
-    for (end_step = 0; end_step < STEPS; end_step = end_step + 1) begin
-      ms_end[end_step] = chip_on[end_step] && ms_near &&
-          (step_ms_distance_in[NEAR_BITS-1:0] == end_step[NEAR_BITS-1:0]);
+    for (plan_step = 0; plan_step < STEPS; plan_step = plan_step + 1) begin
+      step_plan_chip_on[plan_step] = (plan_step < step_plan_chips);
+      step_plan_ms_end[plan_step] = step_plan_chip_on[plan_step] && plan_ms_near &&
+          (step_plan_ms_distance[NEAR_BITS-1:0] == plan_step[NEAR_BITS-1:0]);
     end
   end
 
+  // MILLISECOND END
+  wire [STEPS-1:0] chip_on = step_chip_on;
+  wire [STEPS-1:0] ms_end = step_ms_end;
   wire ms_ended = |ms_end;
 
   // Chips after the end of the millisecond, in this cycle
@@ -152,9 +163,15 @@ module ml_cgen_slew_step (
       .lfsr_distance     (step_distance0_in),
       .lfsr_slots        (lfsr_slots[0*SLOT_BITS+:SLOT_BITS]),
       .lfsr_restart      (restart[0]),
-      .lfsr_parity       (step_parity_in),
-      .lfsr_chip_on      (chip_on),
+      .lfsr_clocked      (step_clocked[0*STEPS+:STEPS]),
+      .lfsr_reload       (step_reload[0*STEPS+:STEPS]),
       .lfsr_ms_end       (ms_end),
+      .lfsr_plan_distance(step_plan_distance0),
+      .lfsr_plan_parity  (step_plan_parity),
+      .lfsr_plan_chip_on (step_plan_chip_on),
+      .lfsr_plan_ms_end  (step_plan_ms_end),
+      .lfsr_plan_clocked (step_plan_clocked[0*STEPS+:STEPS]),
+      .lfsr_plan_reload  (step_plan_reload[0*STEPS+:STEPS]),
       .lfsr_outputs      (lfsr_out0),
       .lfsr_state_next   (lfsr_next0),
       .lfsr_distance_next(step_distance0_out)
@@ -170,9 +187,15 @@ module ml_cgen_slew_step (
       .lfsr_distance     (step_distance1_in),
       .lfsr_slots        (lfsr_slots[1*SLOT_BITS+:SLOT_BITS]),
       .lfsr_restart      (restart[1]),
-      .lfsr_parity       (step_parity_in),
-      .lfsr_chip_on      (chip_on),
+      .lfsr_clocked      (step_clocked[1*STEPS+:STEPS]),
+      .lfsr_reload       (step_reload[1*STEPS+:STEPS]),
       .lfsr_ms_end       (ms_end),
+      .lfsr_plan_distance(step_plan_distance1),
+      .lfsr_plan_parity  (step_plan_parity),
+      .lfsr_plan_chip_on (step_plan_chip_on),
+      .lfsr_plan_ms_end  (step_plan_ms_end),
+      .lfsr_plan_clocked (step_plan_clocked[1*STEPS+:STEPS]),
+      .lfsr_plan_reload  (step_plan_reload[1*STEPS+:STEPS]),
       .lfsr_outputs      (lfsr_out1),
       .lfsr_state_next   (lfsr_next1),
       .lfsr_distance_next(step_distance1_out)
@@ -188,9 +211,15 @@ module ml_cgen_slew_step (
       .lfsr_distance     (step_distance2_in),
       .lfsr_slots        (lfsr_slots[2*SLOT_BITS+:SLOT_BITS]),
       .lfsr_restart      (restart[2]),
-      .lfsr_parity       (step_parity_in),
-      .lfsr_chip_on      (chip_on),
+      .lfsr_clocked      (step_clocked[2*STEPS+:STEPS]),
+      .lfsr_reload       (step_reload[2*STEPS+:STEPS]),
       .lfsr_ms_end       (ms_end),
+      .lfsr_plan_distance(step_plan_distance2),
+      .lfsr_plan_parity  (step_plan_parity),
+      .lfsr_plan_chip_on (step_plan_chip_on),
+      .lfsr_plan_ms_end  (step_plan_ms_end),
+      .lfsr_plan_clocked (step_plan_clocked[2*STEPS+:STEPS]),
+      .lfsr_plan_reload  (step_plan_reload[2*STEPS+:STEPS]),
       .lfsr_outputs      (lfsr_out2),
       .lfsr_state_next   (lfsr_next2),
       .lfsr_distance_next(step_distance2_out)
@@ -255,10 +284,22 @@ module ml_cgen_slew_step (
 
   // WINDOW
   // The old window followed by the new chips, oldest first. After k chips the
-  // window is entries k to k + 4 of this chain.
+  // window is entries k to k + 4 of this chain. The shift is a one-hot select
+  // from the registered enables, merged in order of k, so the last chips out
+  // of the LFSR chains pass a single OR gate.
   wire [CHAIN_BITS-1:0] chain = {generated, step_window_in};
+  wire [STEPS:0] shift_hot = {chip_on, 1'b1} & ~{1'b0, chip_on};
+  reg [ML_WINDOW_BITS-1:0] window_next;
 
-  assign step_window_out = chain[step_chips*ML_WINDOW_ENTRY_BITS+:ML_WINDOW_BITS];
+  always @(*) begin
+    window_next = {ML_WINDOW_BITS{1'b0}};
+    for (shift_step = 0; shift_step <= STEPS; shift_step = shift_step + 1) begin
+      window_next = window_next | ({ML_WINDOW_BITS{shift_hot[shift_step]}} &
+          chain[shift_step*ML_WINDOW_ENTRY_BITS+:ML_WINDOW_BITS]);
+    end
+  end
+
+  assign step_window_out = window_next;
   assign step_parity_out = step_parity_in ^ step_chips[0];
 
   // DUMP MILLISECOND COUNT
