@@ -39,6 +39,9 @@ full-sky-long:
 synth:
 	$(MAKE) -C syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  WORK_HOME=$(CURDIR)/build/syn NUM_CORES=$$(nproc) synth floorplan
+	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  RESULTS_DIR=$(CURDIR)/build/syn/results/asap7/ml_baseband/base \
+	  openroad -no_init -exit syn/report_timing.tcl | grep -v WARNING | tee build/syn/timing.txt
 
 clean:
 	rm -rf build/tests build/elab
