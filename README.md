@@ -99,7 +99,7 @@ Measured gaps and weaknesses:
   reset recovery paths fail there by 421 ps because the reset nets are not buffered before
   placement. Placement, the clock and reset trees, routing, the fast corner and hold
   (`make pnr`) and the gate-level simulation of the netlist have not been run.
-- CI takes about 20 minutes against the aim of ten, mostly the 4 to 7 minute build of the
+- CI takes 13 to 19 minutes against the aim of ten, mostly the 4 to 7 minute build of the
   top-level testbench and the mutant builds.
 - The scheduler uses 1,278 flops a band against the plan's 500 and the host 4,080,
   within the block's total budget.
