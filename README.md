@@ -75,8 +75,8 @@ with `read_slang`, Verible and the OpenROAD flow scripts come with the machine i
 | 72 dumps in one block, three bursts, no drop | every dump bit exact | 216 of 216 | `make test TESTS=top_dump_burst` |
 
 The synthesis figures come from the stock OpenROAD flow on the whole block (`make
-synth`), which stops after the floorplan. Placement, routing and sign-off timing (`make
-pnr`) have not been run.
+synth`), which stops after the floorplan. Placement, routing and sign-off timing have not
+been run.
 
 ## Known issues
 
@@ -98,7 +98,8 @@ Measured gaps and weaknesses:
 - Timing is known only after synthesis and floorplan, with ideal clocks and no wires. The
   reset recovery paths fail there by 421 ps because the reset nets are not buffered before
   placement. Placement, the clock and reset trees, routing, the fast corner and hold
-  (`make pnr`) and the gate-level simulation of the netlist have not been run.
+  and the gate-level simulation of the netlist have not been run, and there is no `make
+  pnr` target yet.
 - CI takes 13 to 19 minutes against the aim of ten, mostly the 4 to 7 minute build of the
   top-level testbench and the mutant builds.
 - The scheduler uses 1,278 flops a band against the plan's 500 and the host 4,080,
