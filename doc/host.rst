@@ -22,8 +22,10 @@ with the synchronized core reset.
      - IRQ_STATUS, IRQ_ENABLE, ``irq``
    * - ``ml_host_channel``
      - channel windows, commands, lane reads, CH_STATUS
+   * - ``ml_host_units``
+     - unit register bus to the unit pages, answer collection and time-out
    * - ``ml_host_intake``
-     - record intake of one source (five instances)
+     - record intake of one source (seven instances)
    * - ``ml_host_ring``
      - registers, indices and response accounting of one ring (three instances)
    * - ``ml_host_axim``
@@ -89,10 +91,13 @@ Record intake
 Every source writes four beats a record and cannot wait. The intake decides on the first
 beat and keeps the decision for the rest of the record.
 
-- A dump without ``dump_raw_log`` is ignored (the loop mailbox is not built).
+- A dump without ``dump_raw_log`` is ignored here. The loop processor takes every dump
+  from the engines' ports on its own.
 - A record that finds the intake full is dropped. For the bands this counts in
-  DUMP_DROPS and sets interrupt bit 16. For the measurement and acquisition sources it
-  counts in the ring's R_DROPS and sets bit 6 + r.
+  DUMP_DROPS and sets interrupt bit 16. For the other sources it counts in the ring's
+  R_DROPS and sets bit 6 + r.
+- ``*_record_ready`` is the intake's not-full flag, so a source that looks at it before
+  its first beat is never dropped here.
 
 Each intake keeps three record pointers. Records are written at the write pointer,
 admitted or refused at the decide pointer and released at the free pointer once their
@@ -108,19 +113,18 @@ last beat has been read for the bus. Each beat is split over two 64-bit arrays b
    * - dump, each band
      - 16
      - two ``fakeregfile_64x64``
-   * - measurement, acquisition
-     - 2
-     - flop arrays in the wrapper, 1,024 bits each
+   * - measurement, acquisition, loop status, symbol path
+     - 16
+     - two ``fakeregfile_64x64``
 
-The measurement and acquisition sources are tied off at the top until their units
-exist. Their intakes and rings are complete, so only the intake depth will need a look
-when the sources arrive (a latch writes 24 records).
+Every intake has the shape of the register file, so none costs flops. The loop
+processor's and the symbol path's records share the dump ring with the bands' dumps.
 
 Manager
 -------
 
 The manager decides on one record every other cycle. In the select cycle it picks, round
-robin, one of the five intakes that holds an undecided record. The record is admitted if
+robin, one of the seven intakes that holds an undecided record. The record is admitted if
 its ring is enabled, not halted and has room, and if the issue queue has space and fewer
 than eight records are outstanding. Otherwise the record is refused, dropped and counted
 in R_DROPS with interrupt bit 6 + r. A refusal waits until every admitted record of that
@@ -188,11 +192,8 @@ Yosys after ``proc`` and ``flatten`` counts 4,080 flop bits and six
      - about 570
    * - intake pointers
      - about 70
-   * - read registers of the two unused source intakes
-     - 256
-
-The two source intakes add 2,048 bits of flop arrays. While their inputs are tied off,
-nothing writes them and synthesis removes them with their read registers.
+   * - unit register bus (request, address, data, answer and time-out)
+     - about 100
 
 Ports
 -----

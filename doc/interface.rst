@@ -818,6 +818,16 @@ by its event and cleared by writing 1 to it.
      - dump dropped at the host intake
    * - 17
      - stream gap or slip after the start
+   * - 20:18
+     - loop processor events (see *Loop processor*)
+   * - 22:21
+     - acquisition events (see *Acquisition*)
+   * - 24:23
+     - symbol path events (see *Symbol path*)
+   * - 26:25
+     - time base events (see *Time base and measurements*)
+   * - 29:27
+     - front-end unit event of band b (see *Front-end unit page*)
 
 Front-end page (shadowed)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1001,8 +1011,16 @@ command is queued, so it can wait while the queue is full. A lane read returns o
 READ command has executed. Command arguments are taken from CMD_ARG0 to CMD_ARG2 when
 the command is queued.
 
-The loop, symbol, acquisition and time pages at 0x600, 0x700, 0x800 and 0x900 are
-reserved for units that are *not built* and return SLVERR.
+Unit pages
+~~~~~~~~~~
+
+The front-end unit page (band b at 0x300 + 0x40 b), the loop page at 0x600, the symbol
+page at 0x700, the acquisition page at 0x800 and the time page at 0x900 are served by
+their units. Each page is described with its unit. The rules of the register map hold
+there too. An access to a unit page is answered by the unit within 64 core cycles. If a
+unit does not answer in that time the access returns SLVERR and a later answer is
+ignored, so a unit can never hang the AXI4-Lite port. Addresses 0x3C0 to 0x3FF return
+SLVERR.
 
 Records
 -------

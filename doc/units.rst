@@ -193,6 +193,10 @@ its slew port drives ``ml_cgen_slew``.
      - in
      - 1
      - test input that stretches the pass while high, tied low in ``ml_baseband``
+   * - ``chan_event_valid``, ``chan_event_channel``, ``chan_event_generation``
+     - out
+     - 1, 5, 4
+     - one event for each change of a channel's generation, see *Generation events*
    * - engine port
      - 
      - 
@@ -261,3 +265,56 @@ ml_host
 the command, result, status and counter ports of ``ml_sched`` and the dump outputs of
 ``ml_corr`` (band ports are concatenated, band b at the b-th slice). It drives the active
 front-end settings and ``profile_bus``. It takes ``sched_pass_start`` of band 0.
+
+Shared unit ports
+-----------------
+
+Unit register bus
+~~~~~~~~~~~~~~~~~
+
+``ml_host`` serves one AXI4-Lite access at a time. For an address in a unit page it
+pulses that unit's request (``fe_reg_request`` for band b, ``loop_reg_request``,
+``sym_reg_request``, ``acq_reg_request`` or ``time_reg_request``) for one cycle, with
+``ureg_write``, ``ureg_address`` (16 bits, the full byte address with bits 1:0 zero) and
+``ureg_write_data`` (32 bits). These are valid only in the request cycle. The unit answers
+with a one-cycle ``*_reg_done`` pulse one to 64 cycles later, with ``*_reg_error`` (SLVERR)
+and ``*_reg_read_data`` (zero for a write) valid in the same cycle. Every request gets
+exactly one answer, including addresses in the page that the unit does not define.
+
+Record sources
+~~~~~~~~~~~~~~
+
+A source delivers a 512-bit record as four beats on ``*_record_valid``,
+``*_record_beat`` and ``*_record_data`` (128 bits), in beat order, not necessarily on
+consecutive cycles and never interleaved with another record of the same source. There is
+no back-pressure. ``*_record_ready`` is high while the source's intake can take one more
+record. A record whose first beat arrives while it is low is dropped and counted by its
+ring. The sources are the three engines' dumps, ``loop_record`` and ``sym_record`` for
+the dump ring, ``meas_record`` for the measurement ring and ``acq_record`` for the
+acquisition ring. Every intake holds 16 records.
+
+Generation events
+~~~~~~~~~~~~~~~~~
+
+Each ``ml_sched`` reports every change of a channel's generation (ENABLE, and every move
+to disabled) on ``chan_event_valid``, ``chan_event_channel`` and
+``chan_event_generation``, the new generation. Because up to three channels of a band can
+change in one cycle, changes are marked and sent one a cycle, lowest channel first, each
+with the generation current when it is sent. The event follows the change by at most 25
+cycles. The loop processor and the symbol path keep their own copies of the generations
+from these events.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+Units drive one-cycle event pulses that ``ml_host`` sets in IRQ_STATUS:
+``loop_irq_event`` (3 bits), ``acq_irq_event`` (2), ``sym_irq_event`` (2),
+``time_irq_event`` (2) and ``fe_irq_event`` (one a band). ``loop_stale_event`` and
+``sym_stale_event`` each add one to STALE_DROPS.
+
+Settings commit
+~~~~~~~~~~~~~~~
+
+``cfg_apply`` from ``ml_host`` is high in the ``fe_block_boundary`` cycle in which a
+pending commit takes effect. A unit with shadowed settings copies them at the edge that
+ends that cycle.

@@ -146,8 +146,12 @@ def run_one(row, root):
     result = subprocess.run(["scripts/run_tests.sh", test], cwd=copy, env=env,
                             capture_output=True, text=True)
     output = result.stdout + result.stderr
-    if "build failed" in output:
+    # A build error or a wall-clock time-out is no kill. The testbenches' own
+    # cycle watchdogs print TEST FAILED and count as one.
+    if "build failed" in output or "missing binary" in output:
         verdict = "build error"
+    elif "time-out after" in output:
+        verdict = "time-out"
     elif result.returncode != 0:
         verdict = "killed"
     else:

@@ -2,7 +2,7 @@
 set -euo pipefail
 
 test_list=${TEST_LIST:-dv/tests/tests.list}
-build_root=build/tests
+build_root=${BUILD_ROOT:-build/tests}
 log_dir=$build_root/logs
 jobs=${JOBS:-$(nproc)}
 timeout_seconds=${TEST_TIMEOUT:-900}

@@ -24,6 +24,10 @@ typedef struct {
 static const header_entry header_entries[] = {
 #ifdef ML_HEADER_PRESENT
     {"ML_REG_ID", ML_REG_ID},
+    {"ML_IRQ_LOOP_LSB", ML_IRQ_LOOP_LSB},
+    {"ML_IRQ_ACQ_LSB", ML_IRQ_ACQ_LSB},
+    {"ML_IRQ_SYMBOL_LSB", ML_IRQ_SYMBOL_LSB},
+    {"ML_IRQ_TIME_LSB", ML_IRQ_TIME_LSB},
     {"ML_REG_VERSION", ML_REG_VERSION},
     {"ML_REG_CTRL", ML_REG_CTRL},
     {"ML_REG_STATUS", ML_REG_STATUS},

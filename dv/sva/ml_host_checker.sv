@@ -195,9 +195,9 @@ endmodule
 module ml_host_irq_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic [17:0] irq_status,
-    input logic [17:0] irq_clear,
-    input logic [17:0] irq_event
+    input logic [29:0] irq_status,
+    input logic [29:0] irq_clear,
+    input logic [29:0] irq_event
 );
 
   default clocking @(posedge clk);
@@ -218,3 +218,53 @@ bind ml_host ml_host_checker u_host_checker (.*);
 bind ml_host_ring ml_host_ring_checker u_ring_checker (.*);
 
 bind ml_host_irq ml_host_irq_checker u_irq_checker (.*);
+
+// One unit access at a time, each answered exactly once.
+module ml_host_units_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       unit_start,
+    input logic       unit_waiting,
+    input logic       unit_done,
+    input logic [2:0] fe_reg_request,
+    input logic       loop_reg_request,
+    input logic       sym_reg_request,
+    input logic       acq_reg_request,
+    input logic       time_reg_request,
+    input logic [2:0] fe_reg_done,
+    input logic       loop_reg_done,
+    input logic       sym_reg_done,
+    input logic       acq_reg_done,
+    input logic       time_reg_done
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire [6:0] requests = {
+    time_reg_request, acq_reg_request, sym_reg_request, loop_reg_request, fe_reg_request
+  };
+  wire [6:0] answers = {time_reg_done, acq_reg_done, sym_reg_done, loop_reg_done, fe_reg_done};
+
+  assert property ($onehot0(requests))
+  else $error("more than one unit request in a cycle");
+
+  assert property ($onehot0(answers))
+  else $error("more than one unit answer in a cycle");
+
+  assert property (unit_start |-> !unit_waiting)
+  else $error("unit access started while one is open");
+
+  assert property (|requests |-> unit_waiting)
+  else $error("unit request outside an access");
+
+  assert property (unit_done |-> !unit_waiting)
+  else $error("unit access answered twice");
+
+  cover property (unit_waiting && |answers);
+
+endmodule
+
+bind ml_host_units ml_host_units_checker u_units_checker (.*);

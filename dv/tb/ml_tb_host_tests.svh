@@ -87,7 +87,15 @@ task automatic test_host_regs(int seed);
   bit early;
   bit [15:0] read_only[5] = '{REG_ID, REG_VERSION, REG_FE_START, REG_FE_RESTARTS, REG_DUMP_DROPS};
   bit [15:0] undefined[7] = '{16'h001C, 16'h003C, 16'h004C, 16'h005C, 16'h006C, 16'h0078, 16'h00FC};
-  bit [15:0] reserved_pages[4] = '{REG_LOOP_BASE, REG_SYMBOL_BASE, REG_ACQ_BASE, REG_TIME_BASE};
+  bit [15:0] unit_pages[7] = '{
+      REG_FE_UNIT_BASE,
+      REG_FE_UNIT_BASE + 16'(FE_UNIT_STRIDE),
+      REG_FE_UNIT_BASE + 16'(2 * FE_UNIT_STRIDE),
+      REG_LOOP_BASE,
+      REG_SYMBOL_BASE,
+      REG_ACQ_BASE,
+      REG_TIME_BASE
+  };
 
   check_header_map();
   bring_up(seed);
@@ -197,17 +205,20 @@ task automatic test_host_regs(int seed);
   for (int profile = 0; profile < ML_PROFILES; profile++)
     for (int index = PROF_USED_REGS; index < PROFILE_REGS; index++)
       expect_slverr(REG_PROFILE_BASE + 16'(PROFILE_STRIDE * profile + 4 * index));
-  expect_slverr(16'h0300);
+  expect_slverr(16'h02FC);
   expect_slverr(ring_address(3, RING_ADDR_OFFSET));
   expect_slverr(16'h05FC);
 
-  // RESERVED PAGES
-  foreach (reserved_pages[index]) begin
-    bit [15:0] page = reserved_pages[index];
-    expect_slverr(page);
-    expect_slverr(page + 16'h0004);
-    expect_slverr(page + 16'(4 * random.range(2, 63)));
+  // UNIT PAGES
+  // Each unit page answers at its first register and refuses its last word.
+  foreach (unit_pages[index]) begin
+    bit [15:0] page = unit_pages[index];
+    bit [15:0] last = page + (index < ML_BANDS ? 16'(FE_UNIT_STRIDE - 4) : 16'h00FC);
+    expect_response(0, page, ML_AXI_RESP_OKAY);
+    expect_slverr(last);
   end
+  expect_slverr(REG_FE_UNIT_BASE + 16'(ML_BANDS * FE_UNIT_STRIDE));
+  expect_slverr(REG_FE_UNIT_BASE + 16'h00FC);
   expect_slverr(16'h0A00);
   expect_slverr(16'h7FFC);
 

@@ -59,6 +59,7 @@ module ml_host (
     output wire [ 11:0] cfg_dc_shift,
     output wire [ 23:0] cfg_gain,
     output wire [863:0] profile_bus,
+    output wire         cfg_apply,
 
     // SCHEDULERS
     input  wire         sched_pass_start,
@@ -77,24 +78,73 @@ module ml_host (
     input  wire [  2:0] sched_overrun_event,
 
     // RECORD SOURCES
-    input wire [  2:0] dump_valid,
-    input wire [  5:0] dump_beat,
-    input wire [383:0] dump_data,
-    input wire [  2:0] dump_raw_log,
-    input wire         meas_record_valid,
-    input wire [  1:0] meas_record_beat,
-    input wire [127:0] meas_record_data,
-    input wire         acq_record_valid,
-    input wire [  1:0] acq_record_beat,
-    input wire [127:0] acq_record_data
+    input  wire [  2:0] dump_valid,
+    input  wire [  5:0] dump_beat,
+    input  wire [383:0] dump_data,
+    input  wire [  2:0] dump_raw_log,
+    input  wire         meas_record_valid,
+    input  wire [  1:0] meas_record_beat,
+    input  wire [127:0] meas_record_data,
+    output wire         meas_record_ready,
+    input  wire         acq_record_valid,
+    input  wire [  1:0] acq_record_beat,
+    input  wire [127:0] acq_record_data,
+    output wire         acq_record_ready,
+    input  wire         loop_record_valid,
+    input  wire [  1:0] loop_record_beat,
+    input  wire [127:0] loop_record_data,
+    output wire         loop_record_ready,
+    input  wire         sym_record_valid,
+    input  wire [  1:0] sym_record_beat,
+    input  wire [127:0] sym_record_data,
+    output wire         sym_record_ready,
+
+    // UNIT REGISTER BUS
+    output wire [  2:0] fe_reg_request,
+    output wire         loop_reg_request,
+    output wire         sym_reg_request,
+    output wire         acq_reg_request,
+    output wire         time_reg_request,
+    output wire         ureg_write,
+    output wire [ 15:0] ureg_address,
+    output wire [ 31:0] ureg_write_data,
+    input  wire [  2:0] fe_reg_done,
+    input  wire [  2:0] fe_reg_error,
+    input  wire [ 95:0] fe_reg_read_data,
+    input  wire         loop_reg_done,
+    input  wire         loop_reg_error,
+    input  wire [ 31:0] loop_reg_read_data,
+    input  wire         sym_reg_done,
+    input  wire         sym_reg_error,
+    input  wire [ 31:0] sym_reg_read_data,
+    input  wire         acq_reg_done,
+    input  wire         acq_reg_error,
+    input  wire [ 31:0] acq_reg_read_data,
+    input  wire         time_reg_done,
+    input  wire         time_reg_error,
+    input  wire [ 31:0] time_reg_read_data,
+
+    // UNIT EVENTS
+    input wire [2:0] fe_irq_event,
+    input wire [2:0] loop_irq_event,
+    input wire [1:0] acq_irq_event,
+    input wire [1:0] sym_irq_event,
+    input wire [1:0] time_irq_event,
+    input wire       loop_stale_event,
+    input wire       sym_stale_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
 
-  localparam integer BAND_INTAKE_RECORDS = 16;
-  localparam integer SOURCE_INTAKE_RECORDS = 2;
-  localparam integer QUEUES = 5;
+  // Every intake holds 16 records, which is the shape of the 64x64 register
+  // file, so no intake costs flops.
+  localparam integer INTAKE_RECORDS = 16;
+  localparam integer QUEUES = 7;
+  localparam integer QUEUE_MEASUREMENT = 3;
+  localparam integer QUEUE_ACQUISITION = 4;
+  localparam integer QUEUE_LOOP = 5;
+  localparam integer QUEUE_SYMBOL = 6;
 
   // ACCESS BUS
   wire        host_access_valid_s2;
@@ -106,6 +156,7 @@ module ml_host (
   wire        host_select_profile_s2;
   wire [ 2:0] host_select_ring_s2;
   wire        host_select_channel_s2;
+  wire        host_select_unit_s2;
 
   wire [31:0] regs_read_data_s3;
   wire        regs_error_s3;
@@ -117,6 +168,9 @@ module ml_host (
   wire        channel_done;
   wire        channel_error;
   wire [31:0] channel_read_data;
+  wire        unit_done;
+  wire        unit_error;
+  wire [31:0] unit_read_data;
 
   assign host_read_data_s3 = regs_read_data_s3 | irq_read_data_s3 | ring_read_data_s3[0+:32] |
       ring_read_data_s3[32+:32] | ring_read_data_s3[64+:32];
@@ -153,11 +207,52 @@ module ml_host (
       .host_select_profile_s2(host_select_profile_s2),
       .host_select_ring_s2   (host_select_ring_s2),
       .host_select_channel_s2(host_select_channel_s2),
+      .host_select_unit_s2   (host_select_unit_s2),
       .host_read_data_s3     (host_read_data_s3),
       .host_error_s3         (host_error_s3),
       .channel_done          (channel_done),
       .channel_error         (channel_error),
-      .channel_read_data     (channel_read_data)
+      .channel_read_data     (channel_read_data),
+      .unit_done             (unit_done),
+      .unit_error            (unit_error),
+      .unit_read_data        (unit_read_data)
+  );
+
+  // UNIT PAGES
+  ml_host_units u_units (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .host_access_valid_s2  (host_access_valid_s2),
+      .host_access_write_s2  (host_access_write_s2),
+      .host_select_unit_s2   (host_select_unit_s2),
+      .host_access_address_s2(host_access_address_s2),
+      .host_access_data_s2   (host_access_data_s2),
+      .unit_done             (unit_done),
+      .unit_error            (unit_error),
+      .unit_read_data        (unit_read_data),
+      .fe_reg_request        (fe_reg_request),
+      .loop_reg_request      (loop_reg_request),
+      .sym_reg_request       (sym_reg_request),
+      .acq_reg_request       (acq_reg_request),
+      .time_reg_request      (time_reg_request),
+      .ureg_write            (ureg_write),
+      .ureg_address          (ureg_address),
+      .ureg_write_data       (ureg_write_data),
+      .fe_reg_done           (fe_reg_done),
+      .fe_reg_error          (fe_reg_error),
+      .fe_reg_read_data      (fe_reg_read_data),
+      .loop_reg_done         (loop_reg_done),
+      .loop_reg_error        (loop_reg_error),
+      .loop_reg_read_data    (loop_reg_read_data),
+      .sym_reg_done          (sym_reg_done),
+      .sym_reg_error         (sym_reg_error),
+      .sym_reg_read_data     (sym_reg_read_data),
+      .acq_reg_done          (acq_reg_done),
+      .acq_reg_error         (acq_reg_error),
+      .acq_reg_read_data     (acq_reg_read_data),
+      .time_reg_done         (time_reg_done),
+      .time_reg_error        (time_reg_error),
+      .time_reg_read_data    (time_reg_read_data)
   );
 
   // GLOBAL, FRONT-END AND PROFILE REGISTERS
@@ -191,9 +286,11 @@ module ml_host (
       .sched_overrun_count   (sched_overrun_count),
       .sched_stale_count     (sched_stale_count),
       .intake_drop           (intake_drop),
+      .unit_stale_event      ({sym_stale_event, loop_stale_event}),
       .regs_cmd_arguments    (regs_cmd_arguments),
       .regs_commit_event     (regs_commit_event),
       .regs_dump_drop_event  (regs_dump_drop_event),
+      .cfg_apply             (cfg_apply),
       .cfg_dc_enable         (cfg_dc_enable),
       .cfg_dc_shift          (cfg_dc_shift),
       .cfg_gain              (cfg_gain),
@@ -224,12 +321,14 @@ module ml_host (
 
   // INTAKES
   // Queues 0 to 2 take the bands' dumps for the dump ring. Queues 3 and 4
-  // take the measurement and acquisition records.
+  // take the measurement and acquisition records, and queues 5 and 6 the
+  // loop processor's and the symbol path's records for the dump ring.
   wire [    QUEUES-1:0] queue_valid;
   wire [  2*QUEUES-1:0] queue_beat;
   wire [128*QUEUES-1:0] queue_data;
   wire [    QUEUES-1:0] queue_keep;
   wire [    QUEUES-1:0] queue_drop;
+  wire [    QUEUES-1:0] queue_ready;
   wire [    QUEUES-1:0] queue_available;
   wire [    QUEUES-1:0] queue_settled;
   wire [    QUEUES-1:0] queue_admit;
@@ -239,17 +338,27 @@ module ml_host (
   wire                  queue_read_last;
   wire [128*QUEUES-1:0] queue_read_data;
 
-  assign queue_valid = {acq_record_valid, meas_record_valid, dump_valid};
-  assign queue_beat  = {acq_record_beat, meas_record_beat, dump_beat};
-  assign queue_data  = {acq_record_data, meas_record_data, dump_data};
-  assign queue_keep  = {2'b11, dump_raw_log};
+  assign queue_valid = {
+    sym_record_valid, loop_record_valid, acq_record_valid, meas_record_valid, dump_valid
+  };
+  assign queue_beat = {
+    sym_record_beat, loop_record_beat, acq_record_beat, meas_record_beat, dump_beat
+  };
+  assign queue_data = {
+    sym_record_data, loop_record_data, acq_record_data, meas_record_data, dump_data
+  };
+  assign queue_keep = {4'b1111, dump_raw_log};
   assign intake_drop = queue_drop[ML_BANDS-1:0];
+  assign meas_record_ready = queue_ready[QUEUE_MEASUREMENT];
+  assign acq_record_ready = queue_ready[QUEUE_ACQUISITION];
+  assign loop_record_ready = queue_ready[QUEUE_LOOP];
+  assign sym_record_ready = queue_ready[QUEUE_SYMBOL];
 
   genvar queue;
   generate
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_intake
       ml_host_intake #(
-          .RECORDS(queue < ML_BANDS ? BAND_INTAKE_RECORDS : SOURCE_INTAKE_RECORDS)
+          .RECORDS(INTAKE_RECORDS)
       ) u_intake (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -258,6 +367,7 @@ module ml_host (
           .intake_data     (queue_data[queue*128+:128]),
           .intake_keep     (queue_keep[queue]),
           .intake_drop     (queue_drop[queue]),
+          .intake_ready    (queue_ready[queue]),
           .intake_available(queue_available[queue]),
           .intake_settled  (queue_settled[queue]),
           .intake_admit    (queue_admit[queue]),
@@ -284,7 +394,13 @@ module ml_host (
   wire [ 2:0] ring_error_event;
   wire [ 2:0] ring_drop_event;
 
-  assign ring_intake_drop = {queue_drop[4], queue_drop[3], 1'b0};
+  // The dump ring's intake drops are counted in DUMP_DROPS for the bands, and
+  // as ring drops for the loop processor and the symbol path.
+  assign ring_intake_drop = {
+    queue_drop[QUEUE_ACQUISITION],
+    queue_drop[QUEUE_MEASUREMENT],
+    queue_drop[QUEUE_LOOP] || queue_drop[QUEUE_SYMBOL]
+  };
 
   genvar ring;
   generate
@@ -366,6 +482,11 @@ module ml_host (
   assign irq_event[IRQ_COMMIT_BIT] = regs_commit_event;
   assign irq_event[IRQ_DUMP_DROP_BIT] = regs_dump_drop_event;
   assign irq_event[IRQ_STREAM_BIT] = fe_stream_event;
+  assign irq_event[IRQ_LOOP_LSB+:3] = loop_irq_event;
+  assign irq_event[IRQ_ACQ_LSB+:2] = acq_irq_event;
+  assign irq_event[IRQ_SYMBOL_LSB+:2] = sym_irq_event;
+  assign irq_event[IRQ_TIME_LSB+:2] = time_irq_event;
+  assign irq_event[IRQ_FE_LSB+:ML_BANDS] = fe_irq_event;
 
   ml_host_irq u_irq (
       .clk                   (clk),

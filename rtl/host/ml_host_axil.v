@@ -32,12 +32,16 @@ module ml_host_axil (
     output reg         host_select_profile_s2,
     output reg  [ 2:0] host_select_ring_s2,
     output reg         host_select_channel_s2,
+    output reg         host_select_unit_s2,
 
     input wire [31:0] host_read_data_s3,
     input wire        host_error_s3,
     input wire        channel_done,
     input wire        channel_error,
-    input wire [31:0] channel_read_data
+    input wire [31:0] channel_read_data,
+    input wire        unit_done,
+    input wire        unit_error,
+    input wire [31:0] unit_read_data
 );
 
   `include "ml_sizes.vh"
@@ -47,6 +51,9 @@ module ml_host_axil (
   localparam [7:0] PAGE_FE = REG_FE_BASE[15:8];
   localparam [7:0] PAGE_PROFILE = REG_PROFILE_BASE[15:8];
   localparam [7:0] PAGE_RING = REG_RING_BASE[15:8];
+  localparam [7:0] PAGE_FE_UNIT = REG_FE_UNIT_BASE[15:8];
+  localparam [7:0] PAGE_LOOP = REG_LOOP_BASE[15:8];
+  localparam [7:0] PAGE_TIME = REG_TIME_BASE[15:8];
 
   // ACCEPT
   // The ready outputs come from flops. A request seen in one cycle is
@@ -124,6 +131,8 @@ module ml_host_axil (
   wire       in_fe;
   wire       in_profile;
   wire       in_ring;
+  wire       in_unit;
+  wire       in_known;
   wire [1:0] ring_index;
 
   assign page = access_address_s1[15:8];
@@ -133,6 +142,9 @@ module ml_host_axil (
   assign in_profile = page == PAGE_PROFILE;
   assign ring_index = access_address_s1[6:5];
   assign in_ring = page == PAGE_RING && !access_address_s1[7] && ring_index < ML_RINGS[1:0];
+  assign in_unit = (page == PAGE_FE_UNIT && access_address_s1[7:6] < ML_BANDS[1:0]) ||
+      (page >= PAGE_LOOP && page <= PAGE_TIME);
+  assign in_known = in_channel || in_global || in_fe || in_profile || in_ring || in_unit;
 
   reg access_reject_s2;
 
@@ -145,17 +157,17 @@ module ml_host_axil (
       host_select_profile_s2 <= 1'b0;
       host_select_ring_s2 <= 3'd0;
       host_select_channel_s2 <= 1'b0;
+      host_select_unit_s2 <= 1'b0;
     end else begin
-      host_access_valid_s2 <= access_valid_s1 && access_strobe_full_s1 &&
-          (in_channel || in_global || in_fe || in_profile || in_ring);
-      access_reject_s2 <= access_valid_s1 && !(access_strobe_full_s1 &&
-          (in_channel || in_global || in_fe || in_profile || in_ring));
+      host_access_valid_s2 <= access_valid_s1 && access_strobe_full_s1 && in_known;
+      access_reject_s2 <= access_valid_s1 && !(access_strobe_full_s1 && in_known);
       if (access_valid_s1) begin
         host_select_global_s2 <= in_global;
         host_select_fe_s2 <= in_fe;
         host_select_profile_s2 <= in_profile;
         host_select_ring_s2 <= {3{in_ring}} & (3'd1 << ring_index);
         host_select_channel_s2 <= in_channel;
+        host_select_unit_s2 <= in_unit;
       end
     end
   end
@@ -170,15 +182,21 @@ module ml_host_axil (
   assign unused_axil_bits = ^{s_axil_awprot, s_axil_arprot, s_axil_awaddr[1:0], s_axil_araddr[1:0]};
 
   // RESPONSE
+  // Channel and unit accesses answer later. At most one access is in flight,
+  // so at most one of the answers is present in a cycle.
   reg         response_wait_s3;
   wire        response_ready;
   wire        response_error;
   wire [31:0] response_data;
+  wire        deferred_error;
+  wire [31:0] deferred_data;
 
-  assign response_ready = access_reject_s2 || response_wait_s3 || channel_done;
-  assign response_error = access_reject_s2 || (response_wait_s3 ? host_error_s3 : channel_error);
+  assign deferred_error = channel_done ? channel_error : unit_error;
+  assign deferred_data = channel_done ? channel_read_data : unit_read_data;
+  assign response_ready = access_reject_s2 || response_wait_s3 || channel_done || unit_done;
+  assign response_error = access_reject_s2 || (response_wait_s3 ? host_error_s3 : deferred_error);
   assign response_data = access_reject_s2 ? 32'd0 :
-      (response_wait_s3 ? host_read_data_s3 : channel_read_data);
+      (response_wait_s3 ? host_read_data_s3 : deferred_data);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,7 +208,7 @@ module ml_host_axil (
       s_axil_rdata <= 32'd0;
       s_axil_rresp <= 2'b00;
     end else begin
-      response_wait_s3 <= host_access_valid_s2 && !host_select_channel_s2;
+      response_wait_s3 <= host_access_valid_s2 && !host_select_channel_s2 && !host_select_unit_s2;
       if (write_arm || read_arm) begin
         axil_busy <= 1'b1;
       end else if ((s_axil_bvalid && s_axil_bready) || (s_axil_rvalid && s_axil_rready)) begin

@@ -3,14 +3,14 @@ module ml_host_axim (
     input wire clk,
     input wire rst_n,
 
-    input  wire [  4:0] queue_available,
-    input  wire [  4:0] queue_settled,
-    output reg  [  4:0] queue_admit,
-    output reg  [  4:0] queue_discard,
-    output reg  [  4:0] queue_read,
+    input  wire [  6:0] queue_available,
+    input  wire [  6:0] queue_settled,
+    output reg  [  6:0] queue_admit,
+    output reg  [  6:0] queue_discard,
+    output reg  [  6:0] queue_read,
     output wire [  1:0] queue_read_beat,
     output wire         queue_read_last,
-    input  wire [639:0] queue_read_data,
+    input  wire [895:0] queue_read_data,
 
     input  wire [ 2:0] ring_open,
     input  wire [ 2:0] ring_room,
@@ -43,7 +43,7 @@ module ml_host_axim (
 
   `include "ml_sizes.vh"
 
-  localparam integer QUEUES = 5;
+  localparam integer QUEUES = 7;
   localparam integer QUEUE_BITS = 3;
   localparam integer BASE_BITS = 26;
   localparam integer INDEX_BITS = 16;
@@ -52,8 +52,9 @@ module ml_host_axim (
   localparam integer ISSUE_DEPTH = 4;
   localparam integer ISSUE_BITS = 3;  // pointer with wrap bit
 
-  // Queues 0 to 2 are the bands' dumps, queue 3 the measurement source and
-  // queue 4 the acquisition source.
+  // Queues 0 to 2 are the bands' dumps, queue 3 the measurement source,
+  // queue 4 the acquisition source, and queues 5 and 6 the loop processor's
+  // and the symbol path's records for the dump ring.
   function [1:0] ring_of;
     input [QUEUE_BITS-1:0] queue;
     begin

@@ -10,7 +10,8 @@ module ml_host_intake #(
     input wire [127:0] intake_data,
     input wire         intake_keep,
 
-    output reg intake_drop,
+    output reg  intake_drop,
+    output wire intake_ready,
 
     output wire intake_available,
     output wire intake_settled,
@@ -47,6 +48,7 @@ module ml_host_intake #(
   assign intake_count = intake_write - intake_free;
   assign intake_full = intake_count == RECORDS[POINTER_BITS-1:0];
   assign intake_first = intake_valid && intake_beat == 2'd0;
+  assign intake_ready = !intake_full;
   assign intake_store = intake_valid &&
       (intake_first ? intake_keep && !intake_full : intake_accept);
 

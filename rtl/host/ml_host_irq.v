@@ -11,7 +11,7 @@ module ml_host_irq (
 
     output reg [31:0] irq_read_data_s3,
 
-    input wire [17:0] irq_event,
+    input wire [29:0] irq_event,
 
     output reg irq
 );

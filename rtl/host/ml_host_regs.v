@@ -29,10 +29,12 @@ module ml_host_regs (
     input wire [95:0] sched_stale_count,
 
     input wire [2:0] intake_drop,
+    input wire [1:0] unit_stale_event,
 
     output wire [ 95:0] regs_cmd_arguments,
     output reg          regs_commit_event,
     output reg          regs_dump_drop_event,
+    output wire         cfg_apply,
     output reg  [  2:0] cfg_dc_enable,
     output reg  [ 11:0] cfg_dc_shift,
     output reg  [ 23:0] cfg_gain,
@@ -73,6 +75,8 @@ module ml_host_regs (
   reg  [                31:0] regs_arg2;
   reg  [                31:0] regs_dump_drops;
   reg  [                32:0] regs_stale_partial_s1;
+  reg  [                32:0] regs_stale_other_s1;
+  reg  [                31:0] regs_unit_stale;
   reg  [                31:0] regs_stale_drops;
   reg                         regs_commit_pending;
   reg                         regs_commit_fe_done;
@@ -345,6 +349,7 @@ module ml_host_regs (
   assign commit_fe_copy = regs_commit_pending && !regs_commit_fe_done && fe_block_boundary;
   assign commit_profile_copy = regs_commit_pending && (regs_commit_fe_done || commit_fe_copy) &&
       sched_pass_start;
+  assign cfg_apply = commit_fe_copy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -403,17 +408,26 @@ module ml_host_regs (
   end
 
   // STALE DROP SUM
-  // The three bands' counts are summed over two stages and saturate.
+  // The loop processor's and the symbol path's drops are counted here, and
+  // the sum with the three bands' counts takes two stages and saturates.
+  wire [ 1:0] unit_stale_increment;
+  wire [32:0] unit_stale_next;
   wire [33:0] stale_sum;
 
-  assign stale_sum = {1'b0, regs_stale_partial_s1} + {2'b00, sched_stale_count[64+:32]};
+  assign unit_stale_increment = {1'b0, unit_stale_event[0]} + {1'b0, unit_stale_event[1]};
+  assign unit_stale_next = {1'b0, regs_unit_stale} + {31'd0, unit_stale_increment};
+  assign stale_sum = {1'b0, regs_stale_partial_s1} + {1'b0, regs_stale_other_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      regs_unit_stale <= 32'd0;
       regs_stale_partial_s1 <= 33'd0;
+      regs_stale_other_s1 <= 33'd0;
       regs_stale_drops <= 32'd0;
     end else begin
+      regs_unit_stale <= unit_stale_next[32] ? 32'hFFFF_FFFF : unit_stale_next[31:0];
       regs_stale_partial_s1 <= {1'b0, sched_stale_count[0+:32]} + {1'b0, sched_stale_count[32+:32]};
+      regs_stale_other_s1 <= {1'b0, sched_stale_count[64+:32]} + {1'b0, regs_unit_stale};
       regs_stale_drops <= (stale_sum[33:32] != 2'b00) ? 32'hFFFF_FFFF : stale_sum[31:0];
     end
   end

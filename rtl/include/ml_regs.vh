@@ -68,7 +68,9 @@ localparam integer RING_ERROR_BIT = 1;
 localparam integer RING_RESP_LSB = 2;  // 2 bits
 localparam integer RING_SIZE_MIN = 2;
 
-// RESERVED PAGES, RETURN SLVERR UNTIL BUILT
+// UNIT PAGES, SERVED BY THE UNITS OVER THE UNIT REGISTER BUS
+localparam [15:0] REG_FE_UNIT_BASE = 16'h0300;  // + 64 x band
+localparam integer FE_UNIT_STRIDE = 64;
 localparam [15:0] REG_LOOP_BASE = 16'h0600;
 localparam [15:0] REG_SYMBOL_BASE = 16'h0700;
 localparam [15:0] REG_ACQ_BASE = 16'h0800;
@@ -104,4 +106,9 @@ localparam integer IRQ_REJECT_LSB = 12;  // + band
 localparam integer IRQ_COMMIT_BIT = 15;
 localparam integer IRQ_DUMP_DROP_BIT = 16;
 localparam integer IRQ_STREAM_BIT = 17;
-localparam integer IRQ_BITS = 18;
+localparam integer IRQ_LOOP_LSB = 18;  // 3 bits, defined with the loop page
+localparam integer IRQ_ACQ_LSB = 21;  // 2 bits, defined with the acquisition page
+localparam integer IRQ_SYMBOL_LSB = 23;  // 2 bits, defined with the symbol page
+localparam integer IRQ_TIME_LSB = 25;  // 2 bits, defined with the time page
+localparam integer IRQ_FE_LSB = 27;  // 3 bits, band b, defined with the front-end unit page
+localparam integer IRQ_BITS = 30;

@@ -92,3 +92,30 @@ localparam integer ML_AXI_DATA_BITS = 128;
 localparam integer ML_AXI_ID_BITS = 2;
 localparam [1:0] ML_AXI_RESP_OKAY = 2'b00;
 localparam [1:0] ML_AXI_RESP_SLVERR = 2'b10;
+
+// UNIT REGISTER BUS
+localparam integer ML_UREG_TIMEOUT = 64;  // cycles from request to done, at most
+
+// SOFT VALUES, LOOP PROCESSOR TO SYMBOL PATH
+localparam integer SOFT_VALUE_LSB = 0;  // 16 bits, signed, or unsigned power
+localparam integer SOFT_EPOCH_LSB = 16;  // 16 bits, epoch field of the dump
+localparam integer SOFT_GENERATION_LSB = 32;  // 4 bits
+localparam integer SOFT_CHANNEL_LSB = 36;  // 5 bits
+localparam integer SOFT_BAND_LSB = 41;  // 2 bits
+localparam integer SOFT_KIND_LSB = 43;  // 2 bits
+localparam integer SOFT_BITS = 48;
+localparam [1:0] SOFT_KIND_PROMPT = 2'd0;  // data arm prompt, signed
+localparam [1:0] SOFT_KIND_DATA_POWER = 2'd1;  // data arm power, unsigned
+localparam [1:0] SOFT_KIND_PILOT_POWER = 2'd2;  // pilot arm power, unsigned
+
+// ACQUISITION JOBS AND RESULTS
+localparam integer ML_ACQ_JOB_WORDS = 6;
+localparam integer ML_ACQ_JOB_BITS = 192;  // JOB0 in bits 31:0
+localparam integer ML_ACQ_RESULT_BITS = 160;  // result record bits 159:0
+
+// MEASUREMENT CAPTURE, ENGINE TO TIME BASE
+localparam integer CAPTURE_CHIPS_LSB = 0;  // integrated chip count
+localparam integer CAPTURE_FRACTION_LSB = 32;  // code fraction
+localparam integer CAPTURE_WHOLE_LSB = 64;  // carrier whole cycles
+localparam integer CAPTURE_PHASE_LSB = 96;  // carrier phase
+localparam integer CAPTURE_BITS = 128;

@@ -60,7 +60,10 @@ module ml_sched #(
     input  wire         slew_done,
     output wire         slew_store_request,
     output wire [  3:0] slew_store_index,
-    input  wire [127:0] slew_store_data
+    input  wire [127:0] slew_store_data,
+    output wire         chan_event_valid,
+    output wire [  4:0] chan_event_channel,
+    output wire [  3:0] chan_event_generation
 );
 
   `include "ml_sizes.vh"
@@ -200,7 +203,10 @@ module ml_sched #(
       .sched_chan_select_generation(sched_chan_select_generation),
       .sched_chan_state            (sched_chan_state),
       .sched_chan_generation       (sched_chan_generation),
-      .status_word                 (status_word)
+      .status_word                 (status_word),
+      .chan_event_valid            (chan_event_valid),
+      .chan_event_channel          (chan_event_channel),
+      .chan_event_generation       (chan_event_generation)
   );
 
   // COMMAND QUEUE

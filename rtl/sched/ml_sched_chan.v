@@ -26,7 +26,10 @@ module ml_sched_chan (
     output wire [ 3:0] sched_chan_select_generation,
     output wire [ 2:0] sched_chan_state,
     output wire [ 3:0] sched_chan_generation,
-    output wire [31:0] status_word
+    output wire [31:0] status_word,
+    output reg         chan_event_valid,
+    output reg  [ 4:0] chan_event_channel,
+    output reg  [ 3:0] chan_event_generation
 );
 
   `include "ml_sizes.vh"
@@ -283,5 +286,54 @@ module ml_sched_chan (
       sched_chan_generations[ML_GENERATION_BITS*sched_cmd_channel+:ML_GENERATION_BITS] :
       {ML_GENERATION_BITS{1'b0}};
   assign status_word = sched_chan_status_r;
+
+  // GENERATION EVENTS
+  // Up to three channels can change generation in one cycle (a command, the
+  // end of a slew and the end of a store), so changes are marked and sent one
+  // a cycle, lowest channel first, each with the generation current when sent.
+  reg  [    ML_CHANNELS-1:0] sched_chan_changed;
+  reg  [    ML_CHANNELS-1:0] sched_chan_changed_next;
+  reg                        sched_chan_event_found;
+  reg  [ML_CHANNEL_BITS-1:0] sched_chan_event_pick;
+  integer                    change_channel;
+
+  always @(*) begin
+    sched_chan_changed_next = sched_chan_changed;
+    sched_chan_event_found = 1'b0;
+    sched_chan_event_pick = {ML_CHANNEL_BITS{1'b0}};
+    for (change_channel = ML_CHANNELS - 1; change_channel >= 0; change_channel = change_channel - 1)
+    begin
+      if (sched_chan_changed[change_channel]) begin
+        sched_chan_event_found = 1'b1;
+        sched_chan_event_pick  = change_channel[ML_CHANNEL_BITS-1:0];
+      end
+    end
+    if (sched_chan_event_found) begin
+      sched_chan_changed_next[sched_chan_event_pick] = 1'b0;
+    end
+    for (change_channel = 0; change_channel < ML_CHANNELS; change_channel = change_channel + 1) begin
+      if (sched_chan_generations_next[ML_GENERATION_BITS*change_channel+:ML_GENERATION_BITS] !=
+          sched_chan_generations[ML_GENERATION_BITS*change_channel+:ML_GENERATION_BITS]) begin
+        sched_chan_changed_next[change_channel] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_chan_changed    <= {ML_CHANNELS{1'b0}};
+      chan_event_valid      <= 1'b0;
+      chan_event_channel    <= {ML_CHANNEL_BITS{1'b0}};
+      chan_event_generation <= {ML_GENERATION_BITS{1'b0}};
+    end else begin
+      sched_chan_changed <= sched_chan_changed_next;
+      chan_event_valid   <= sched_chan_event_found;
+      if (sched_chan_event_found) begin
+        chan_event_channel <= sched_chan_event_pick;
+        chan_event_generation <=
+            sched_chan_generations[ML_GENERATION_BITS*sched_chan_event_pick+:ML_GENERATION_BITS];
+      end
+    end
+  end
 
 endmodule

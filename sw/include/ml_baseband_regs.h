@@ -74,7 +74,12 @@
 #define ML_IRQ_COMMIT          (1u << 15)
 #define ML_IRQ_DUMP_DROP       (1u << 16)
 #define ML_IRQ_STREAM          (1u << 17)
-#define ML_IRQ_ALL             0x0003FFFFu
+#define ML_IRQ_LOOP_LSB        18u
+#define ML_IRQ_ACQ_LSB         21u
+#define ML_IRQ_SYMBOL_LSB      23u
+#define ML_IRQ_TIME_LSB        25u
+#define ML_IRQ_FE(b)           (1u << (27u + (uint32_t)(b)))
+#define ML_IRQ_ALL             0x3FFFFFFFu
 
 /* FRONT-END PAGE, SHADOWED */
 #define ML_REG_FE_CTRL(b)      (0x0100u + 16u * (uint32_t)(b))

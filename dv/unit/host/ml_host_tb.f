@@ -6,6 +6,7 @@ rtl/host/ml_host_axil.v
 rtl/host/ml_host_regs.v
 rtl/host/ml_host_irq.v
 rtl/host/ml_host_channel.v
+rtl/host/ml_host_units.v
 rtl/host/ml_host_intake.v
 rtl/host/ml_host_ring.v
 rtl/host/ml_host_axim.v

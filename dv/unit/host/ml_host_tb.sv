@@ -10,6 +10,8 @@ module ml_host_tb;
   localparam int CMD_BITS = 116;
   localparam int RESULT_BITS = 45;
   localparam int PROFILE_BITS = 216;
+  localparam logic [31:0] IRQ_ALL = 32'h3FFF_FFFF;
+  localparam int SOURCES = 7;
 
   localparam logic [15:0] A_ID = 16'h000;
   localparam logic [15:0] A_VERSION = 16'h004;
@@ -121,9 +123,31 @@ module ml_host_tb;
   logic [  5:0] dump_beat;
   logic [383:0] dump_data;
   logic [  2:0] dump_raw_log;
-  logic meas_record_valid, acq_record_valid;
-  logic [1:0] meas_record_beat, acq_record_beat;
-  logic [127:0] meas_record_data, acq_record_data;
+  logic meas_record_valid, acq_record_valid, loop_record_valid, sym_record_valid;
+  logic [1:0] meas_record_beat, acq_record_beat, loop_record_beat, sym_record_beat;
+  logic [127:0] meas_record_data, acq_record_data, loop_record_data, sym_record_data;
+  logic meas_record_ready, acq_record_ready, loop_record_ready, sym_record_ready;
+  logic cfg_apply;
+
+  // UNIT REGISTER BUS
+  logic [2:0] fe_reg_request;
+  logic loop_reg_request, sym_reg_request, acq_reg_request, time_reg_request;
+  logic ureg_write;
+  logic [15:0] ureg_address;
+  logic [31:0] ureg_write_data;
+  logic [2:0] fe_reg_done = 0, fe_reg_error = 0;
+  logic [95:0] fe_reg_read_data = 0;
+  logic loop_reg_done = 0, loop_reg_error = 0;
+  logic [31:0] loop_reg_read_data = 0;
+  logic sym_reg_done = 0, sym_reg_error = 0;
+  logic [31:0] sym_reg_read_data = 0;
+  logic acq_reg_done = 0, acq_reg_error = 0;
+  logic [31:0] acq_reg_read_data = 0;
+  logic time_reg_done = 0, time_reg_error = 0;
+  logic [31:0] time_reg_read_data = 0;
+  logic [2:0] fe_irq_event = 0, loop_irq_event = 0;
+  logic [1:0] acq_irq_event = 0, sym_irq_event = 0, time_irq_event = 0;
+  logic loop_stale_event = 0, sym_stale_event = 0;
 
   ml_host u_dut (.*);
 
@@ -356,14 +380,14 @@ module ml_host_tb;
 
   // RECORD SOURCES
   // Each source sends four beats on consecutive cycles without waiting.
-  logic source_valid[5];
-  logic [1:0] source_beat[5];
-  logic [127:0] source_data[5];
-  logic source_keep[5];
-  int source_sequence[5];
+  logic source_valid[SOURCES];
+  logic [1:0] source_beat[SOURCES];
+  logic [127:0] source_data[SOURCES];
+  logic source_keep[SOURCES];
+  int source_sequence[SOURCES];
 
   initial begin
-    for (int source = 0; source < 5; source++) begin
+    for (int source = 0; source < SOURCES; source++) begin
       source_valid[source] = 0;
       source_beat[source] = 0;
       source_data[source] = 0;
@@ -384,6 +408,12 @@ module ml_host_tb;
   assign acq_record_valid  = source_valid[4];
   assign acq_record_beat   = source_beat[4];
   assign acq_record_data   = source_data[4];
+  assign loop_record_valid = source_valid[5];
+  assign loop_record_beat  = source_beat[5];
+  assign loop_record_data  = source_data[5];
+  assign sym_record_valid  = source_valid[6];
+  assign sym_record_beat   = source_beat[6];
+  assign sym_record_data   = source_data[6];
 
   function automatic logic [511:0] make_record(int source, int number);
     logic [511:0] record;
@@ -533,19 +563,13 @@ module ml_host_tb;
         16'h22C,
         16'h23C,
         16'h2EC,
-        16'h300,
+        16'h3C0,
         16'h3FC,
         16'h460,
         16'h47C,
         16'h480,
         16'h4FC,
         16'h500,
-        16'h600,
-        16'h6FC,
-        16'h700,
-        16'h800,
-        16'h900,
-        16'h9FC,
         16'hA00,
         16'h1000,
         16'h7FFC
@@ -832,17 +856,17 @@ module ml_host_tb;
   endtask
 
   task automatic test_interrupts();
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     expect_read(A_IRQ_STATUS, 0);
     axil_write(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    expect_read(A_IRQ_ENABLE, 32'h3_FFFF);
+    expect_read(A_IRQ_ENABLE, IRQ_ALL);
     axil_write(A_IRQ_ENABLE, 32'h0000_1000);
 
     pulse(PULSE_REJECT1);
     pulse(PULSE_OVERRUN2);
     pulse(PULSE_STREAM);
     wait_cycles(2);
-    expect_irq_bits(32'h3_FFFF, 32'h2_2800, "scheduler and stream events");
+    expect_irq_bits(IRQ_ALL, 32'h2_2800, "scheduler and stream events");
     check(!irq, "irq high for a disabled source");
     pulse(PULSE_REJECT0);
     wait_cycles(3);
@@ -850,7 +874,7 @@ module ml_host_tb;
     axil_write(A_IRQ_STATUS, 32'h0000_1000);
     wait_cycles(2);
     check(!irq, "irq high after the clear");
-    expect_irq_bits(32'h3_FFFF, 32'h2_2800, "clear of one bit");
+    expect_irq_bits(IRQ_ALL, 32'h2_2800, "clear of one bit");
 
     // an event held through the clear leaves the bit set
     @(negedge clk);
@@ -859,8 +883,8 @@ module ml_host_tb;
     expect_irq_bits(32'h4000, 32'h4000, "event during clear");
     @(negedge clk);
     sched_reject_event[2] = 0;
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
-    expect_irq_bits(32'h3_FFFF, 0, "clear all");
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
+    expect_irq_bits(IRQ_ALL, 0, "clear all");
     axil_write(A_IRQ_ENABLE, 0);
   endtask
 
@@ -933,7 +957,7 @@ module ml_host_tb;
 
     memory.delete();
     memory_writes = 0;
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     configure_ring(0, base, ring_size, 3);
 
     // size 4 holds three records, the rest are dropped
@@ -952,7 +976,7 @@ module ml_host_tb;
     expect_irq_bits(32'h1C1, 32'h41, "ring 0 drop and watermark at level 3");
 
     // software takes two records, two more wrap around to index 0
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     axil_write(ring_address(0, R_READ), 2);
     send_record(2, 1, record);
     kept.push_back(record);
@@ -973,7 +997,7 @@ module ml_host_tb;
 
     // disabled ring drops and counts
     axil_write(ring_address(0, R_CTRL), 0);
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     send_record(0, 1, record);
     wait_idle_memory();
     expect_read(ring_address(0, R_DROPS), 4);
@@ -988,7 +1012,7 @@ module ml_host_tb;
 
     memory.delete();
     memory_writes = 0;
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     configure_ring(0, base, 16, 100);
     axil_write(ring_address(0, R_DROPS - 0), 0);
     error_address = base + 64 * 1;
@@ -1048,7 +1072,7 @@ module ml_host_tb;
 
     memory.delete();
     memory_writes = 0;
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     configure_ring(0, base, 64, 60);
     memory_stall = 1;
 
@@ -1113,6 +1137,148 @@ module ml_host_tb;
     axil_write(ring_address(0, R_CTRL), 0);
   endtask
 
+  // UNIT PAGES
+  // Each unit page answers after its own delay. The time page never answers,
+  // so its accesses end in the time-out with SLVERR.
+  // A delay of 63 puts the answer 64 cycles after the request, the last one allowed.
+  int unit_delay[7] = '{3, 9, 1, 20, 5, 63, 0};
+  int unit_requests[7];
+  logic unit_request_seen[7];
+
+  initial begin
+    for (int unit = 0; unit < 7; unit++) begin
+      unit_requests[unit] = 0;
+      unit_request_seen[unit] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    logic [6:0] requests;
+    requests = {time_reg_request, acq_reg_request, sym_reg_request, loop_reg_request,
+                fe_reg_request};
+    for (int unit = 0; unit < 7; unit++) begin
+      if (requests[unit]) begin
+        unit_requests[unit]++;
+        check(!unit_request_seen[unit], "unit request while one is open");
+        if (unit < 6) begin
+          unit_request_seen[unit] = 1;
+          fork
+            answer_unit(unit, ureg_write, ureg_address, ureg_write_data);
+          join_none
+        end
+      end
+    end
+  end
+
+  task automatic answer_unit(input int unit, input logic write, input logic [15:0] address,
+                             input logic [31:0] data);
+    logic [31:0] answer;
+    logic error;
+    answer = write ? 32'd0 : {address, data[15:0] ^ 16'(unit)};
+    error = address[5:0] == 6'h3C;
+    repeat (unit_delay[unit]) @(posedge clk);
+    @(negedge clk);
+    case (unit)
+      0, 1, 2: begin
+        fe_reg_done[unit] = 1;
+        fe_reg_error[unit] = error;
+        fe_reg_read_data[unit*32+:32] = answer;
+      end
+      3: begin
+        loop_reg_done = 1;
+        loop_reg_error = error;
+        loop_reg_read_data = answer;
+      end
+      4: begin
+        sym_reg_done = 1;
+        sym_reg_error = error;
+        sym_reg_read_data = answer;
+      end
+      default: begin
+        acq_reg_done = 1;
+        acq_reg_error = error;
+        acq_reg_read_data = answer;
+      end
+    endcase
+    @(negedge clk);
+    fe_reg_done = 0;
+    loop_reg_done = 0;
+    sym_reg_done = 0;
+    acq_reg_done = 0;
+    fe_reg_read_data = 0;
+    loop_reg_read_data = 0;
+    sym_reg_read_data = 0;
+    acq_reg_read_data = 0;
+    unit_request_seen[unit] = 0;
+  endtask
+
+  task automatic test_unit_pages();
+    logic [15:0] bases[7] = '{16'h300, 16'h340, 16'h380, 16'h600, 16'h700, 16'h800, 16'h900};
+    int requests_before[7];
+    logic [15:0] address;
+    foreach (bases[unit]) requests_before[unit] = unit_requests[unit];
+    for (int unit = 0; unit < 7; unit++) begin
+      address = bases[unit] + 16'h10;
+      if (unit == 6) begin
+        expect_read(address, 0, SLVERR);
+        axil_write(address, 32'h1234_5678, SLVERR);
+      end else begin
+        expect_read(address, {address, 16'(unit)});
+        axil_write(address, 32'h1234_5678);
+        expect_read(bases[unit] + 16'h3C, 0, SLVERR);
+        axil_write(bases[unit] + 16'h3C, 1, SLVERR);
+      end
+    end
+    foreach (bases[unit]) begin
+      check(unit_requests[unit] - requests_before[unit] == (unit == 6 ? 2 : 4), "unit request count");
+    end
+    check(ureg_write_data == 32'h1234_5678, "unit write data");
+
+    // the unit events reach their interrupt bits, the stale events STALE_DROPS
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
+    @(negedge clk);
+    loop_irq_event = 3'b101;
+    acq_irq_event = 2'b10;
+    sym_irq_event = 2'b01;
+    time_irq_event = 2'b11;
+    fe_irq_event = 3'b010;
+    loop_stale_event = 1;
+    sym_stale_event = 1;
+    @(negedge clk);
+    loop_irq_event = 0;
+    acq_irq_event = 0;
+    sym_irq_event = 0;
+    time_irq_event = 0;
+    fe_irq_event = 0;
+    sym_stale_event = 0;
+    @(negedge clk);
+    loop_stale_event = 0;
+    wait_cycles(4);
+    expect_irq_bits(IRQ_ALL, 32'h1000_0000 | 32'h0600_0000 | 32'h0080_0000 | 32'h0040_0000 |
+                    32'h0014_0000, "unit events");
+    expect_read(A_STALE_DROPS, 3);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  // The loop processor's and the symbol path's records go to the dump ring
+  // in order with the dumps, and their ready follows the intake.
+  task automatic test_unit_sources();
+    logic [511:0] record_loop;
+    logic [511:0] record_sym;
+    memory.delete();
+    configure_ring(0, 32'h0050_0000, 8, 0);
+    check(loop_record_ready && sym_record_ready && meas_record_ready && acq_record_ready,
+          "source ready when empty");
+    send_record(5, 0, record_loop);
+    wait_ring_write(0, 1);
+    send_record(6, 0, record_sym);
+    wait_ring_write(0, 2);
+    wait_idle_memory();
+    check(memory_record(32'h0050_0000) == record_loop, "loop record in the dump ring");
+    check(memory_record(32'h0050_0040) == record_sym, "symbol record in the dump ring");
+    axil_write(ring_address(0, R_CTRL), 0);
+  endtask
+
   task automatic test_other_rings();
     logic [511:0] record_meas;
     logic [511:0] record_acq;
@@ -1121,7 +1287,7 @@ module ml_host_tb;
     memory.delete();
     configure_ring(1, 32'h0030_0000, 2, 0);
     configure_ring(2, 32'h0040_0000, 3, 5);
-    axil_write(A_IRQ_STATUS, 32'h3_FFFF);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     fork
       send_record(3, 1, record_meas);
       send_record(4, 1, record_acq);
@@ -1412,6 +1578,10 @@ module ml_host_tb;
     $display("cycle %0d: test_back_pressure done, %0d errors", cycle, errors);
     test_other_rings();
     $display("cycle %0d: test_other_rings done, %0d errors", cycle, errors);
+    test_unit_pages();
+    $display("cycle %0d: test_unit_pages done, %0d errors", cycle, errors);
+    test_unit_sources();
+    $display("cycle %0d: test_unit_sources done, %0d errors", cycle, errors);
     test_random_traffic();
     $display("cycle %0d: test_random_traffic done, %0d errors", cycle, errors);
     test_software_header();

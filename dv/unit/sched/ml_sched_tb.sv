@@ -89,6 +89,9 @@ module ml_sched_tb;
   logic slew_store_request;
   logic [3:0] slew_store_index;
   logic [127:0] slew_store_data = '0;
+  logic chan_event_valid;
+  logic [4:0] chan_event_channel;
+  logic [3:0] chan_event_generation;
 
   ml_sched #(
       .BAND(0)
@@ -151,7 +154,10 @@ module ml_sched_tb;
       .slew_done          (slew_done),
       .slew_store_request (slew_store_request),
       .slew_store_index   (slew_store_index),
-      .slew_store_data    (slew_store_data)
+      .slew_store_data    (slew_store_data),
+      .chan_event_valid     (chan_event_valid),
+      .chan_event_channel   (chan_event_channel),
+      .chan_event_generation(chan_event_generation)
   );
 
   // SAMPLES AND STORED WORDS

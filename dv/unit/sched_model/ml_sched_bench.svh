@@ -137,6 +137,8 @@ class ml_sched_bench;
   int cover_stale;
   int cover_slews;
   int cover_inits;
+  int generation_events;
+  bit [ML_GENERATION_BITS-1:0] event_generation[ML_CHANNELS];
 
   function new(virtual ml_sched_model_if bus, int band_index, int unsigned seed_value);
     vif = bus;
@@ -244,6 +246,7 @@ class ml_sched_bench;
     results();
     accepts();
     status_probe();
+    generation_monitor();
     counters();
     drive_commands();
     drive_track();
@@ -878,7 +881,30 @@ class ml_sched_bench;
             ));
   endfunction
 
+  // Every event must carry a new generation, and at the end the last event of
+  // each channel must carry the model's generation.
+  function void generation_monitor();
+    int c;
+    if (!vif.chan_event_valid) return;
+    c = int'(vif.chan_event_channel);
+    generation_events++;
+    if (c >= ML_CHANNELS) begin
+      error($sformatf("generation event for channel %0d", c));
+      return;
+    end
+    if (vif.chan_event_generation == event_generation[c])
+      error($sformatf("channel %0d generation event without a change (%0d)", c,
+                      vif.chan_event_generation));
+    event_generation[c] = vif.chan_event_generation;
+  endfunction
+
   function void finish();
+    for (int c = 0; c < ML_CHANNELS; c++) begin
+      if (event_generation[c] != model.generation[c])
+        error($sformatf("channel %0d last generation event %0d, model generation %0d", c,
+                        event_generation[c], model.generation[c]));
+    end
+    $display("sched: %0d generation events", generation_events);
     if (expected.size() != 0)
       error($sformatf("%0d commands without a result at the end", expected.size()));
     if (slew_running) error("slew still running at the end");

@@ -68,4 +68,7 @@ interface ml_sched_model_if (
   logic                                                         slew_store_request;
   logic [                                                  3:0] slew_store_index;
   logic [                                                127:0] slew_store_data;
+  logic                                                         chan_event_valid;
+  logic [                                                  4:0] chan_event_channel;
+  logic [                                                  3:0] chan_event_generation;
 endinterface

@@ -74,7 +74,10 @@ module ml_sched_model_tb;
       .slew_done          (bus.slew_done),
       .slew_store_request (bus.slew_store_request),
       .slew_store_index   (bus.slew_store_index),
-      .slew_store_data    (bus.slew_store_data)
+      .slew_store_data    (bus.slew_store_data),
+      .chan_event_valid     (bus.chan_event_valid),
+      .chan_event_channel   (bus.chan_event_channel),
+      .chan_event_generation(bus.chan_event_generation)
   );
 
   initial begin
@@ -101,6 +104,7 @@ module ml_sched_model_tb;
     join_none
     test = new(bench, name);
     test.run();
+    repeat (40) @(posedge clk);
     bench.finish();
     if (bench.passed()) $display("TEST PASSED");
     else $display("TEST FAILED");
