@@ -1,4 +1,4 @@
-// Assertions on the schedule and marking of one band's front end.
+// Assertions on the schedule, marking, CIC stream and register bus of one band's front end.
 module ml_fe_checker (
     clk,
     rst_n,
@@ -8,9 +8,19 @@ module ml_fe_checker (
     fe_input_index,
     fe_cycle,
     dc_y_valid,
+    notch_out_valid,
     track_valid,
     track_sample,
-    track_index
+    track_index,
+    fe_marked,
+    blank_window,
+    fe_reg_request,
+    fe_reg_done,
+    fe_reg_error,
+    fe_reg_read_data,
+    acq_valid,
+    acq_sample,
+    acq_index
 );
 
   `include "ml_sizes.vh"
@@ -24,13 +34,26 @@ module ml_fe_checker (
   input logic [ML_INDEX_BITS-1:0] fe_input_index;
   input logic [FE_CYCLE_BITS-1:0] fe_cycle;
   input logic dc_y_valid;
+  input logic notch_out_valid;
   input logic track_valid;
   input logic [ML_SAMPLE_BITS-1:0] track_sample;
   input logic [ML_INDEX_BITS-1:0] track_index;
+  input logic fe_marked;
+  input logic blank_window;
+  input logic fe_reg_request;
+  input logic fe_reg_done;
+  input logic fe_reg_error;
+  input logic [31:0] fe_reg_read_data;
+  input logic acq_valid;
+  input logic [ML_SAMPLE_BITS-1:0] acq_sample;
+  input logic [ML_INDEX_BITS-1:0] acq_index;
 
   localparam logic [ML_SAMPLE_PART_BITS-1:0] MarkI = ML_SAMPLE_MARK_I[ML_SAMPLE_PART_BITS-1:0];
   localparam logic [ML_SAMPLE_BITS-1:0] GapCode = {
     MarkI, ML_SAMPLE_MARK_Q_GAP[ML_SAMPLE_PART_BITS-1:0]
+  };
+  localparam logic [ML_SAMPLE_BITS-1:0] BlankCode = {
+    MarkI, ML_SAMPLE_MARK_Q_BLANK[ML_SAMPLE_PART_BITS-1:0]
   };
 
   // PAIR HISTORY
@@ -39,6 +62,12 @@ module ml_fe_checker (
   logic gap_even;
   logic gap_odd;
   logic seen_odd;
+  logic blank_pair;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blank_pair <= 1'b0;
+    else if (fe_input_valid && fe_input_index[0]) blank_pair <= blank_window;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,19 +87,27 @@ module ml_fe_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(fe_cycle) == (fe_input_index[0] ? 0 : FE_CYCLE_EVEN) + int'(fe_slot_phase));
 
+  // The half-band takes I and Q from the notch just before its first step
   a_y_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dc_y_valid |-> int'(fe_slot_phase) inside {FE_CYCLE_MAC_FIRST - 1, FE_CYCLE_MAC_FIRST});
+      notch_out_valid |-> int'(fe_slot_phase) inside {FE_CYCLE_MAC_FIRST - 1, FE_CYCLE_MAC_FIRST});
 
   // Every band sees the same fe_cycle, so this fixes one cycle for all bands
   a_track_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       track_valid == (seen_odd && int'(fe_cycle) == FE_TRACK_LATENCY));
 
+  // Odd inputs of the last FE_TRACK_LATENCY cycles, newest in bit 0
+  logic [FE_TRACK_LATENCY-1:0] odd_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) odd_history <= '0;
+    else odd_history <= {odd_history[FE_TRACK_LATENCY-2:0], fe_input_valid && fe_input_index[0]};
+  end
+
   a_track_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) track_valid |-> $past(
-      fe_input_valid && fe_input_index[0], FE_TRACK_LATENCY
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_valid |-> odd_history[FE_TRACK_LATENCY-1]);
 
   a_track_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,24 +118,95 @@ module ml_fe_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       track_valid |-> (track_sample == GapCode) == (gap_even || gap_odd));
 
+  a_blank_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_valid && !(gap_even || gap_odd) |-> (track_sample == BlankCode) == blank_pair);
+
   a_levels_limited :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_valid && !(gap_even || gap_odd) |->
+      track_valid && !(gap_even || gap_odd) && !blank_pair |->
       track_sample[ML_SAMPLE_BITS-1-:ML_SAMPLE_PART_BITS] != MarkI &&
       track_sample[ML_SAMPLE_PART_BITS-1:0] != MarkI);
+
+  // The notch hands I and Q to the half-band two cycles after DC removal
+  a_notch_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) notch_out_valid == $past(dc_y_valid, 2));
+
+  a_marked_from_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_input_valid && fe_input_gap |=> fe_marked);
+
+  // CIC STREAM
+  a_acq_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_valid == $past(
+      track_valid && track_index % FE_CIC_RATIO == FE_CIC_RATIO - 1, FE_ACQ_LATENCY
+  ));
+
+  a_acq_index :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_valid |-> acq_index == $past(
+      track_index, FE_ACQ_LATENCY
+  ) / FE_CIC_RATIO);
+
+  a_acq_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acq_valid && acq_sample[ML_SAMPLE_BITS-1-:ML_SAMPLE_PART_BITS] != MarkI |->
+      acq_sample[ML_SAMPLE_PART_BITS-1:0] != MarkI);
+
+  // UNIT REGISTER BUS
+  // One access at a time, answered by exactly one done within the timeout
+  int   outstanding_cycles;
+  logic outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 1'b0;
+      outstanding_cycles <= 0;
+    end else if (fe_reg_request) begin
+      outstanding <= 1'b1;
+      outstanding_cycles <= 0;
+    end else if (fe_reg_done) begin
+      outstanding <= 1'b0;
+    end else if (outstanding) begin
+      outstanding_cycles <= outstanding_cycles + 1;
+    end
+  end
+
+  a_request_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_reg_request |-> !outstanding || fe_reg_done);
+
+  a_done_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_reg_done |-> outstanding);
+
+  a_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding |-> outstanding_cycles < ML_UREG_TIMEOUT);
+
+  a_error_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_reg_error |-> fe_reg_done);
 
 endmodule
 
 bind ml_fe ml_fe_checker u_ml_fe_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .fe_slot_phase (fe_slot_phase),
-    .fe_input_valid(fe_input_valid),
-    .fe_input_gap  (fe_input_gap),
-    .fe_input_index(fe_input_index),
-    .fe_cycle      (fe_cycle),
-    .dc_y_valid    (dc_y_valid),
-    .track_valid   (track_valid),
-    .track_sample  (track_sample),
-    .track_index   (track_index)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fe_slot_phase   (fe_slot_phase),
+    .fe_input_valid  (fe_input_valid),
+    .fe_input_gap    (fe_input_gap),
+    .fe_input_index  (fe_input_index),
+    .fe_cycle        (fe_cycle),
+    .dc_y_valid      (dc_y_valid),
+    .notch_out_valid (notch_out_valid),
+    .track_valid     (track_valid),
+    .track_sample    (track_sample),
+    .track_index     (track_index),
+    .fe_marked       (fe_marked),
+    .blank_window    (blank_window),
+    .fe_reg_request  (fe_reg_request),
+    .fe_reg_done     (fe_reg_done),
+    .fe_reg_error    (fe_reg_error),
+    .fe_reg_read_data(fe_reg_read_data),
+    .acq_valid       (acq_valid),
+    .acq_sample      (acq_sample),
+    .acq_index       (acq_index)
 );

@@ -1,4 +1,4 @@
-// Front end of one band: DC removal, half-band decimation and requantization.
+// Front end of one band: blanking, DC removal, notch, half-band, requantization, CIC and histograms.
 module ml_fe (
     clk,
     rst_n,
@@ -12,7 +12,19 @@ module ml_fe (
     cfg_gain,
     track_valid,
     track_sample,
-    track_index
+    track_index,
+    fe_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    fe_reg_done,
+    fe_reg_error,
+    fe_reg_read_data,
+    cfg_apply,
+    acq_valid,
+    acq_sample,
+    acq_index,
+    fe_irq_event
 );
 
   `include "ml_sizes.vh"
@@ -32,6 +44,18 @@ module ml_fe (
   output wire track_valid;
   output wire [ML_SAMPLE_BITS-1:0] track_sample;
   output wire [ML_INDEX_BITS-1:0] track_index;
+  input wire fe_reg_request;
+  input wire ureg_write;
+  input wire [15:0] ureg_address;
+  input wire [31:0] ureg_write_data;
+  output wire fe_reg_done;
+  output wire fe_reg_error;
+  output wire [31:0] fe_reg_read_data;
+  input wire cfg_apply;
+  output wire acq_valid;
+  output wire [ML_SAMPLE_BITS-1:0] acq_sample;
+  output wire [ML_INDEX_BITS-1:0] acq_index;
+  output wire fe_irq_event;
 
   localparam [ML_SLOT_PHASE_BITS-1:0] FE_PHASE_LAST = ML_SLOT_CYCLES[ML_SLOT_PHASE_BITS-1:0] - 1'b1;
   localparam [FE_CYCLE_BITS-1:0] FE_CYCLE_EVEN_START = FE_CYCLE_EVEN[FE_CYCLE_BITS-1:0];
@@ -41,6 +65,10 @@ module ml_fe (
   wire dc_y_component;
   wire dc_y_odd;
   wire signed [FE_Y_BITS-1:0] dc_y;
+  wire notch_out_valid;
+  wire notch_out_component;
+  wire notch_out_odd;
+  wire signed [FE_Y_BITS-1:0] notch_out;
   wire hb_z_valid;
   wire hb_z_component;
   wire signed [FE_Z_BITS-1:0] hb_z;
@@ -64,19 +92,98 @@ module ml_fe (
     end
   end
 
+  // UNIT REGISTERS
+  wire regs_blank_enable;
+  wire [FE_MAGNITUDE_BITS-1:0] regs_blank_threshold;
+  wire [FE_HOLD_BITS-1:0] regs_blank_hold;
+  wire [FE_NOTCH_SECTIONS-1:0] regs_notch_enable;
+  wire [FE_NOTCH_SECTIONS*FE_NOTCH_RATE_BITS-1:0] regs_notch_rate;
+  wire [FE_NOTCH_SECTIONS*FE_NOTCH_START_BITS-1:0] regs_notch_start;
+  wire regs_hist_enable;
+  wire [FE_HIST_LENGTH_BITS-1:0] regs_hist_length;
+  wire regs_hist_restart;
+  wire regs_hist_read_request;
+  wire [FE_HIST_INDEX_BITS-1:0] regs_hist_index;
+  wire [FE_NOTCH_SECTIONS*FE_NOTCH_THETA_BITS-1:0] notch_theta;
+  wire [FE_NOTCH_SECTIONS*FE_NOTCH_DEPTH_BITS-1:0] notch_depth;
+  wire [FE_HIST_STATUS_BITS-1:0] hist_windows;
+  wire hist_read_done;
+  wire [FE_HIST_COUNT_BITS-1:0] hist_read_count;
+
+  ml_fe_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .fe_reg_request        (fe_reg_request),
+      .ureg_write            (ureg_write),
+      .ureg_address          (ureg_address),
+      .ureg_write_data       (ureg_write_data),
+      .fe_reg_done           (fe_reg_done),
+      .fe_reg_error          (fe_reg_error),
+      .fe_reg_read_data      (fe_reg_read_data),
+      .cfg_apply             (cfg_apply),
+      .regs_blank_enable     (regs_blank_enable),
+      .regs_blank_threshold  (regs_blank_threshold),
+      .regs_blank_hold       (regs_blank_hold),
+      .regs_notch_enable     (regs_notch_enable),
+      .regs_notch_rate       (regs_notch_rate),
+      .regs_notch_start      (regs_notch_start),
+      .regs_hist_enable      (regs_hist_enable),
+      .regs_hist_length      (regs_hist_length),
+      .regs_hist_restart     (regs_hist_restart),
+      .regs_hist_read_request(regs_hist_read_request),
+      .regs_hist_index       (regs_hist_index),
+      .notch_theta           (notch_theta),
+      .notch_depth           (notch_depth),
+      .hist_windows          (hist_windows),
+      .hist_read_done        (hist_read_done),
+      .hist_read_count       (hist_read_count)
+  );
+
+  // PULSE BLANKING
+  wire blank_input;
+  wire blank_window;
+  wire fe_input_marked;
+  reg  fe_marked;  // gap or blanked input of this slot
+
+  ml_fe_blank u_blank (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .blank_input_valid (fe_input_valid),
+      .blank_input_gap   (fe_input_gap),
+      .blank_input_sample(fe_input_sample),
+      .blank_enable      (regs_blank_enable),
+      .blank_threshold   (regs_blank_threshold),
+      .blank_hold        (regs_blank_hold),
+      .blank_input       (blank_input),
+      .blank_window      (blank_window)
+  );
+
+  assign fe_input_marked = fe_input_gap || blank_input;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_marked <= 1'b1;
+    end else if (fe_input_valid) begin
+      fe_marked <= fe_input_marked;
+    end
+  end
+
   // PAIR SETTINGS
   // Gain and marking of tracking sample m are fixed at input 2m+1
   reg fe_gap_even;
   reg fe_mark_pair;
+  reg fe_blank_pair;
   reg [FE_GAIN_BITS-1:0] fe_gain_pair;
   reg [ML_INDEX_BITS-1:0] fe_index_pair;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_gap_even  <= 1'b1;
-      fe_mark_pair <= 1'b1;
+      fe_gap_even   <= 1'b1;
+      fe_mark_pair  <= 1'b1;
+      fe_blank_pair <= 1'b0;
     end else if (fe_input_valid && fe_input_odd) begin
-      fe_mark_pair <= fe_gap_even || fe_input_gap;
+      fe_mark_pair  <= fe_gap_even || fe_input_gap;
+      fe_blank_pair <= blank_window;
     end else if (fe_input_valid) begin
       fe_gap_even <= fe_input_gap;
     end
@@ -95,7 +202,7 @@ module ml_fe (
       .rst_n          (rst_n),
       .dc_input_valid (fe_input_valid),
       .dc_input_sample(fe_input_sample),
-      .dc_input_gap   (fe_input_gap),
+      .dc_input_gap   (fe_input_marked),
       .dc_input_odd   (fe_input_odd),
       .dc_enable      (cfg_dc_enable),
       .dc_shift       (cfg_dc_shift),
@@ -105,18 +212,37 @@ module ml_fe (
       .dc_y           (dc_y)
   );
 
+  // NOTCH
+  // Its two cycles of latency are in FE_CYCLE_MAC_FIRST and FE_TRACK_LATENCY
+  ml_fe_notch u_notch (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .notch_phase        (fe_slot_phase),
+      .notch_y_valid      (dc_y_valid),
+      .notch_y_component  (dc_y_component),
+      .notch_y_odd        (dc_y_odd),
+      .notch_y            (dc_y),
+      .notch_marked       (fe_marked),
+      .notch_enable       (regs_notch_enable),
+      .notch_rate         (regs_notch_rate),
+      .notch_start        (regs_notch_start),
+      .notch_out_valid    (notch_out_valid),
+      .notch_out_component(notch_out_component),
+      .notch_out_odd      (notch_out_odd),
+      .notch_out          (notch_out),
+      .notch_theta        (notch_theta),
+      .notch_depth        (notch_depth)
+  );
+
   // HALF-BAND
-  // A stage working at the input rate, such as blanking or a notch, goes
-  // between DC removal and the half-band on the same y stream. Its latency
-  // moves FE_CYCLE_MAC_FIRST and FE_TRACK_LATENCY by the same amount.
   ml_fe_halfband u_halfband (
       .clk           (clk),
       .rst_n         (rst_n),
       .hb_cycle      (fe_cycle),
-      .hb_y_valid    (dc_y_valid),
-      .hb_y_component(dc_y_component),
-      .hb_y_odd      (dc_y_odd),
-      .hb_y          (dc_y),
+      .hb_y_valid    (notch_out_valid),
+      .hb_y_component(notch_out_component),
+      .hb_y_odd      (notch_out_odd),
+      .hb_y          (notch_out),
       .hb_z_valid    (hb_z_valid),
       .hb_z_component(hb_z_component),
       .hb_z          (hb_z)
@@ -131,10 +257,41 @@ module ml_fe (
       .rq_z          (hb_z),
       .rq_gain       (fe_gain_pair),
       .rq_mark       (fe_mark_pair),
+      .rq_blank      (fe_blank_pair),
       .rq_index      (fe_index_pair),
       .track_valid   (track_valid),
       .track_sample  (track_sample),
       .track_index   (track_index)
+  );
+
+  // CIC
+  ml_fe_cic u_cic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .track_valid (track_valid),
+      .track_sample(track_sample),
+      .acq_valid   (acq_valid),
+      .acq_sample  (acq_sample),
+      .acq_index   (acq_index)
+  );
+
+  // HISTOGRAMS
+  ml_fe_hist u_hist (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hist_phase       (fe_slot_phase),
+      .hist_input_valid (fe_input_valid),
+      .hist_input_gap   (fe_input_gap),
+      .hist_input_sample(fe_input_sample),
+      .hist_enable      (regs_hist_enable),
+      .hist_length      (regs_hist_length),
+      .hist_restart     (regs_hist_restart),
+      .hist_read_request(regs_hist_read_request),
+      .hist_read_index  (regs_hist_index),
+      .hist_read_done   (hist_read_done),
+      .hist_read_count  (hist_read_count),
+      .hist_windows     (hist_windows),
+      .hist_event       (fe_irq_event)
   );
 
 endmodule

@@ -7,6 +7,7 @@ module ml_fe_requant (
     rq_z,
     rq_gain,
     rq_mark,
+    rq_blank,
     rq_index,
     track_valid,
     track_sample,
@@ -24,6 +25,7 @@ module ml_fe_requant (
   input signed [FE_Z_BITS-1:0] rq_z;
   input wire [FE_GAIN_BITS-1:0] rq_gain;
   input wire rq_mark;  // an input of the pair was a gap
+  input wire rq_blank;  // an input of the half-band window was blanked
   input wire [ML_INDEX_BITS-1:0] rq_index;
   output reg track_valid;
   output reg [ML_SAMPLE_BITS-1:0] track_sample;
@@ -37,6 +39,9 @@ module ml_fe_requant (
   localparam [ML_SAMPLE_PART_BITS-1:0] FE_LEVEL_MIN = FE_SCALED_MIN[ML_SAMPLE_PART_BITS-1:0];
   localparam [ML_SAMPLE_BITS-1:0] FE_GAP_CODE = {
     ML_SAMPLE_MARK_I[ML_SAMPLE_PART_BITS-1:0], ML_SAMPLE_MARK_Q_GAP[ML_SAMPLE_PART_BITS-1:0]
+  };
+  localparam [ML_SAMPLE_BITS-1:0] FE_BLANK_CODE = {
+    ML_SAMPLE_MARK_I[ML_SAMPLE_PART_BITS-1:0], ML_SAMPLE_MARK_Q_BLANK[ML_SAMPLE_PART_BITS-1:0]
   };
 
   // PARTIAL PRODUCTS
@@ -126,8 +131,14 @@ module ml_fe_requant (
 
   always @(posedge clk) begin
     if (rq_valid_s2 && rq_component_s2) begin
-      track_sample <= rq_mark ? FE_GAP_CODE : {rq_level_i_s3, rq_limited_s2};
-      track_index  <= rq_index;
+      if (rq_mark) begin
+        track_sample <= FE_GAP_CODE;
+      end else if (rq_blank) begin
+        track_sample <= FE_BLANK_CODE;
+      end else begin
+        track_sample <= {rq_level_i_s3, rq_limited_s2};
+      end
+      track_index <= rq_index;
     end
   end
 

@@ -47,6 +47,13 @@ module ml_fe_tb;
   logic [ML_BANDS-1:0] track_valid;
   logic [7:0] track_sample[ML_BANDS];
   logic [31:0] track_index[ML_BANDS];
+  logic [ML_BANDS-1:0] fe_reg_done;
+  logic [ML_BANDS-1:0] fe_reg_error;
+  logic [31:0] fe_reg_read_data[ML_BANDS];
+  logic [ML_BANDS-1:0] acq_valid;
+  logic [7:0] acq_sample[ML_BANDS];
+  logic [31:0] acq_index[ML_BANDS];
+  logic [ML_BANDS-1:0] fe_irq_event;
 
   always #(HalfCore) clk = ~clk;
 
@@ -85,19 +92,31 @@ module ml_fe_tb;
 
   for (genvar band = 0; band < ML_BANDS; band++) begin : g_band
     ml_fe u_fe (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .fe_slot_phase  (fe_slot_phase),
-        .fe_input_valid (fe_input_valid),
-        .fe_input_gap   (fe_input_gap),
-        .fe_input_index (fe_input_index),
-        .fe_input_sample(fe_input_data[band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS]),
-        .cfg_dc_enable  (cfg_dc_enable[band]),
-        .cfg_dc_shift   (cfg_dc_shift[band]),
-        .cfg_gain       (cfg_gain[band]),
-        .track_valid    (track_valid[band]),
-        .track_sample   (track_sample[band]),
-        .track_index    (track_index[band])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .fe_slot_phase   (fe_slot_phase),
+        .fe_input_valid  (fe_input_valid),
+        .fe_input_gap    (fe_input_gap),
+        .fe_input_index  (fe_input_index),
+        .fe_input_sample (fe_input_data[band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS]),
+        .cfg_dc_enable   (cfg_dc_enable[band]),
+        .cfg_dc_shift    (cfg_dc_shift[band]),
+        .cfg_gain        (cfg_gain[band]),
+        .track_valid     (track_valid[band]),
+        .track_sample    (track_sample[band]),
+        .track_index     (track_index[band]),
+        .fe_reg_request  (1'b0),
+        .ureg_write      (1'b0),
+        .ureg_address    (16'h0000),
+        .ureg_write_data (32'h0000_0000),
+        .fe_reg_done     (fe_reg_done[band]),
+        .fe_reg_error    (fe_reg_error[band]),
+        .fe_reg_read_data(fe_reg_read_data[band]),
+        .cfg_apply       (1'b0),
+        .acq_valid       (acq_valid[band]),
+        .acq_sample      (acq_sample[band]),
+        .acq_index       (acq_index[band]),
+        .fe_irq_event    (fe_irq_event[band])
     );
   end
 
