@@ -16,7 +16,8 @@ The RTL is split as follows.
      - Contents
    * - ``ml_corr``
      - slot latch, context load decode, promotion and activation, wipe-off, dither,
-       dump millisecond count, gap and blank counts, flags, dump record, context store
+       dump millisecond count, gap and blank counts, flags, dump record, context store,
+       measurement capture
    * - ``ml_corr_nco``
      - carrier phase and whole cycles, code fraction and integrated chip count, active
        rates, dither state
@@ -174,6 +175,28 @@ We read three points of the specification in a particular way.
   accumulated as level -8, which the accumulator headroom covers.
 - A dither shift above 8 gives no dither. Commands reject such a value.
 
+Measurement capture
+-------------------
+
+At ``eng_slot_start`` the engine sets a latch flag when ``latch_armed`` is high and
+``eng_block`` equals ``latch_block``, and keeps ``latch_position``. Nothing else reads
+the latch inputs, so they can change during the slot.
+
+The capture is taken in stage 1 of the sample whose index equals the kept position.
+There the carrier phase and code fraction registers still hold the values the sample
+uses, before its own advance, and both are copied into two 32-bit capture registers.
+The whole cycles and chip count take the carries one stage later, so in stage 2 of the
+same sample they still hold the values from before its advance. ``capture_valid``
+therefore pulses in stage 2, two cycles after the sample is accepted, and
+``capture_data`` is formed there from the two capture registers and the live whole-cycle
+and chip-count registers. ``capture_channel`` and ``capture_generation`` are the slot
+latch. The outputs come straight from flops and are valid only in the pulse cycle.
+
+A latch at position 0 sees the state loaded from the context, which is the state after
+sample 511 of the previous block. No extra sequencing is needed at the end of a slot,
+because position 511 is captured before its advance like any other sample. The
+capture never touches the sample pipeline or the store, so it cannot stall the engine.
+
 Code generator step
 -------------------
 
@@ -246,7 +269,7 @@ derived from ``step_profile``, and ``ml_cgen`` registers them with it. LFSR k si
 Port additions
 --------------
 
-``ml_corr`` has one port beyond the engine port of the unit boundaries.
+``ml_corr`` has these ports beyond the engine port of the unit boundaries.
 
 .. list-table::
    :header-rows: 1
@@ -260,12 +283,29 @@ Port additions
      - 4
      - channel generation, valid with ``eng_slot_start``, copied into every dump of the
        slot
+   * - ``latch_armed``, ``latch_block``, ``latch_position``
+     - in
+     - 1, 32, 9
+     - measurement latch from ``ml_time``, sampled at ``eng_slot_start``
+   * - ``capture_valid``
+     - out
+     - 1
+     - capture pulse, two cycles after the latch sample is accepted
+   * - ``capture_channel``, ``capture_generation``
+     - out
+     - 5, 4
+     - channel and generation of the slot
+   * - ``capture_data``
+     - out
+     - 128
+     - chip count 31:0, code fraction 63:32, whole cycles 95:64, carrier phase 127:96,
+       all from before the advance of the latch sample
 
 Flop count
 ----------
 
 Counted with yosys after ``proc``, ``flatten`` and ``opt_dff``, per band. The elaboration
-check counts 3,059 for ``ml_corr`` because it keeps constant and duplicate bits, such as
+check counts 3,134 for ``ml_corr`` because it keeps constant and duplicate bits, such as
 the record type and band in both holding registers.
 
 .. list-table::
@@ -283,9 +323,11 @@ the record type and band in both holding registers.
    * - ``ml_corr_nco``
      - 246
    * - ``ml_corr`` own logic (settings, flags, counts, pipeline, store register)
-     - 374
+     - 386
+   * - measurement capture (slot flag, position, phase and fraction, pulse)
+     - 75
    * - ``ml_corr`` with ``ml_cgen``
-     - 2,911
+     - 2,998
 
 Verification
 ------------
@@ -295,7 +337,16 @@ the port and at the accumulators, that the chip count and fraction together equa
 loaded code phase plus the code rate once per sample, at most one dump per slot, beat
 order, that a capture never hits a full holding register, and accumulator headroom (a
 product of at most 48, no overflow, and at most 48 per sample over an integration of up
-to 409,200 samples).
+to 409,200 samples). For the measurement capture it checks one pulse in a slot over the
+latch block, two cycles after the latch sample, with the slot's channel, and that the
+captured chip count and fraction equal the loaded code phase plus the code rate once
+per earlier sample.
+
+The engine testbench in ``dv/unit/engine`` compares every capture with the engine model
+in its latch test. Each block gets a latch position, 0 and 511 in a quarter of the
+blocks each, and some slots are armed for another block. The latch inputs are
+scrambled after the slot start. The other engine tests leave the latch disarmed and
+expect no capture.
 
 The bring-up testbench in ``dv/unit/corr_bringup`` plays generated slots into the
 engine with random idle cycles and compares every dump record, every stored word and

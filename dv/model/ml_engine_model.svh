@@ -17,9 +17,25 @@ class ml_dump;
   bit [31:0] block;  // block of the slot that emitted it
 endclass
 
+class ml_capture;
+  int channel;
+  bit [ML_GENERATION_BITS-1:0] generation;
+  bit [CAPTURE_BITS-1:0] data;
+  bit [31:0] block;
+  int position;
+endclass
+
 class ml_engine_model;
   int band;
   ml_profile profiles[ML_PROFILES];
+
+  // MEASUREMENT LATCH
+  // A slot over latch_block while latch_armed captures the state that the
+  // sample at latch_position uses, before its advance.
+  bit latch_armed;
+  bit [31:0] latch_block;
+  int latch_position;
+  ml_capture captures[$];
 
   function new(int band_index);
     band = band_index;
@@ -150,6 +166,19 @@ class ml_engine_model;
     return dump;
   endfunction
 
+  function ml_capture make_capture(ml_ctx c, ml_slot_info s, int position);
+    ml_capture capture = new();
+    capture.channel = s.channel;
+    capture.generation = s.generation;
+    capture.block = s.block;
+    capture.position = position;
+    capture.data[CAPTURE_CHIPS_LSB+:32] = c.chip_count;
+    capture.data[CAPTURE_FRACTION_LSB+:32] = c.code_fraction;
+    capture.data[CAPTURE_WHOLE_LSB+:32] = c.carrier_cycles;
+    capture.data[CAPTURE_PHASE_LSB+:32] = c.carrier_phase;
+    return capture;
+  endfunction
+
   // SLOT START
   // Activation also clears the late, replaced and overrun flags, because they
   // report events of the integration that activation begins. The flags of
@@ -232,6 +261,8 @@ class ml_engine_model;
     bit epoch_due = 1'b0;
     for (int n = 0; n < ML_BLOCK_SAMPLES; n++) begin
       if (epoch_due) dumps.push_back(make_dump(c, s, s.block[15:0], n));
+      if (latch_armed && s.block == latch_block && n == latch_position)
+        captures.push_back(make_capture(c, s, n));
       epoch_due = run_sample(c, samples[n]);
     end
     if (epoch_due) dumps.push_back(make_dump(c, s, s.block[15:0] + 16'd1, 0));

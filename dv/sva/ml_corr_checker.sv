@@ -29,7 +29,15 @@ module ml_corr_checker (
     input logic [  1:0] holder_full,
     input logic         holder_write_select,
     input logic         dump_valid,
-    input logic [  1:0] dump_beat
+    input logic [  1:0] dump_beat,
+    input logic [ 31:0] eng_block,
+    input logic         latch_armed,
+    input logic [ 31:0] latch_block,
+    input logic [  8:0] latch_position,
+    input logic         capture_valid,
+    input logic [  4:0] capture_channel,
+    input logic [127:0] capture_data,
+    input logic [  8:0] corr_index_s1
 );
 
   localparam int Correlators = 8;
@@ -226,6 +234,52 @@ module ml_corr_checker (
     end
   end
 
+  // MEASUREMENT CAPTURE
+  // A slot over the latch block captures exactly once, at the latch sample,
+  // and the captured code phase is the integral of the code rate up to it.
+  logic        slot_latched;
+  logic [ 8:0] slot_latch_position;
+  logic [ 1:0] slot_captures;
+  logic        capture_due_s2;
+  logic [63:0] capture_phase_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_latched   <= 1'b0;
+      slot_captures  <= '0;
+      capture_due_s2 <= 1'b0;
+    end else begin
+      if (eng_slot_start) begin
+        slot_latched <= latch_armed && latch_block == eng_block;
+        slot_latch_position <= latch_position;
+        slot_captures <= '0;
+      end else if (capture_valid && slot_captures != 2'd3) begin
+        slot_captures <= slot_captures + 1'b1;
+      end
+      capture_due_s2   <= corr_valid_s1 && slot_latched && corr_index_s1 == slot_latch_position;
+      capture_phase_s2 <= code_phase;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) capture_valid == capture_due_s2)
+  else $error("capture pulse not two cycles after the latch sample");
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_captures <= 2'd1)
+  else $error("more than one capture in a slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_valid |-> capture_channel == slot_channel)
+  else $error("capture labelled with another channel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      capture_valid && code_phase_known |-> {capture_data[31:0], capture_data[63:32]} ==
+          capture_phase_s2)
+  else $error("captured code phase is not the integral of the code rate before the sample");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_store_request && slot_latched |-> slot_captures == 2'd1)
+  else $error("slot over the latch block stored without its capture");
+
 endmodule
 
 bind ml_corr ml_corr_checker u_corr_checker (
@@ -258,5 +312,13 @@ bind ml_corr ml_corr_checker u_corr_checker (
     .holder_full        (u_dump.dump_full),
     .holder_write_select(u_dump.dump_write_select),
     .dump_valid         (dump_valid),
-    .dump_beat          (dump_beat)
+    .dump_beat          (dump_beat),
+    .eng_block          (eng_block),
+    .latch_armed        (latch_armed),
+    .latch_block        (latch_block),
+    .latch_position     (latch_position),
+    .capture_valid      (capture_valid),
+    .capture_channel    (capture_channel),
+    .capture_data       (capture_data),
+    .corr_index_s1      (corr_index_s1)
 );

@@ -33,7 +33,15 @@ module ml_corr #(
     output wire         dump_valid,
     output wire [  1:0] dump_beat,
     output wire [127:0] dump_data,
-    output wire         dump_raw_log
+    output wire         dump_raw_log,
+    // MEASUREMENT LATCH
+    input  wire         latch_armed,
+    input  wire [ 31:0] latch_block,
+    input  wire [  8:0] latch_position,
+    output wire         capture_valid,
+    output wire [  4:0] capture_channel,
+    output wire [  3:0] capture_generation,
+    output wire [127:0] capture_data
 );
 
   `include "ml_sizes.vh"
@@ -59,8 +67,6 @@ module ml_corr #(
       corr_block      <= eng_block[ML_BLOCK_TAG_BITS-1:0];
     end
   end
-
-  wire unused_block = &{1'b0, eng_block[ML_INDEX_BITS-1:ML_BLOCK_TAG_BITS]};
 
   // LOAD DECODE
   wire load_config = eng_load_valid && eng_load_index == WORD_CONFIG;
@@ -567,6 +573,48 @@ module ml_corr #(
   end
 
   assign eng_store_data = corr_store_data;
+
+  // MEASUREMENT CAPTURE
+  // The fraction and phase are taken before the advance of the latch sample in
+  // stage 1. The chip count and whole cycles lag one stage behind them, so in
+  // stage 2 they still hold the values from before that advance.
+  reg corr_latch_slot;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_latch_position;
+  reg corr_capture_s2;
+  reg [ML_NCO_BITS-1:0] corr_capture_phase_s2;
+  reg [ML_NCO_BITS-1:0] corr_capture_fraction_s2;
+
+  wire capture_hit_s1 = corr_valid_s1 && corr_latch_slot && corr_index_s1 == corr_latch_position;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_latch_slot <= 1'b0;
+      corr_capture_s2 <= 1'b0;
+    end else begin
+      if (eng_slot_start) begin
+        corr_latch_slot <= latch_armed && latch_block == eng_block;
+      end
+      corr_capture_s2 <= capture_hit_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (eng_slot_start) begin
+      corr_latch_position <= latch_position;
+    end
+    if (capture_hit_s1) begin
+      corr_capture_phase_s2    <= nco_phase;
+      corr_capture_fraction_s2 <= nco_fraction;
+    end
+  end
+
+  assign capture_valid = corr_capture_s2;
+  assign capture_channel = corr_channel;
+  assign capture_generation = corr_generation;
+  assign capture_data[CAPTURE_CHIPS_LSB+:ML_NCO_BITS] = nco_chip_count;
+  assign capture_data[CAPTURE_FRACTION_LSB+:ML_NCO_BITS] = corr_capture_fraction_s2;
+  assign capture_data[CAPTURE_WHOLE_LSB+:ML_NCO_BITS] = nco_cycles;
+  assign capture_data[CAPTURE_PHASE_LSB+:ML_NCO_BITS] = corr_capture_phase_s2;
 
   // DRAIN
   assign eng_drained = !(eng_sample_valid || corr_valid_s1 || corr_valid_s2 || corr_valid_s3 ||

@@ -65,7 +65,14 @@ module ml_corr_bringup_tb;
       .dump_valid       (dump_valid),
       .dump_beat        (dump_beat),
       .dump_data        (dump_data),
-      .dump_raw_log     (dump_raw_log)
+      .dump_raw_log     (dump_raw_log),
+      .latch_armed      (1'b0),
+      .latch_block      (32'd0),
+      .latch_position   (9'd0),
+      .capture_valid    (),
+      .capture_channel  (),
+      .capture_generation(),
+      .capture_data     ()
   );
 
   // DUMP MONITOR

@@ -6,6 +6,17 @@ class ml_corr_driver;
   int idle_percent = 20;  // idle cycles between samples and loads
   int drain_limit = 400;
 
+  // MEASUREMENT LATCH
+  // The latch inputs are driven at slot start and scrambled after it when
+  // latch_noise is set, because the engine must sample them only there.
+  bit latch_armed;
+  bit [31:0] latch_block;
+  int latch_position;
+  bit latch_noise;
+  int captures_checked;
+  int captures_at_first;
+  int captures_at_last;
+
   function new(virtual ml_eng_if eng_if, int band_index, ml_corr_scoreboard board);
     vif = eng_if;
     band = band_index;
@@ -35,7 +46,45 @@ class ml_corr_driver;
     vif.eng_sample_data <= '0;
     vif.eng_sample_index <= '0;
     vif.eng_store_index <= '0;
+    vif.latch_armed <= 1'b0;
+    vif.latch_block <= '0;
+    vif.latch_position <= '0;
   endtask
+
+  // Captures of the slot against the model's
+  function void check_captures(ml_corr_channel ch, bit [31:0] block);
+    while (model.captures.size() > 0 || vif.capture_queue.size() > 0) begin
+      if (model.captures.size() == 0) begin
+        scoreboard.error($sformatf(
+                         "channel %0d block %0d: unexpected capture %h",
+                         ch.index,
+                         block,
+                         vif.capture_queue.pop_front()
+                         ));
+      end else if (vif.capture_queue.size() == 0) begin
+        ml_capture missing = model.captures.pop_front();
+        scoreboard.error(
+            $sformatf(
+            "channel %0d block %0d: capture at %0d missing", ch.index, block, missing.position));
+      end else begin
+        ml_capture capture = model.captures.pop_front();
+        bit [136:0] seen = vif.capture_queue.pop_front();
+        bit [136:0] due = {5'(capture.channel), capture.generation, capture.data};
+        if (seen != due)
+          scoreboard.error($sformatf(
+                           "channel %0d block %0d position %0d: capture %h, expected %h",
+                           ch.index,
+                           block,
+                           capture.position,
+                           seen,
+                           due
+                           ));
+        captures_checked++;
+        if (capture.position == 0) captures_at_first++;
+        if (capture.position == ML_BLOCK_SAMPLES - 1) captures_at_last++;
+      end
+    end
+  endfunction
 
   // Dumps seen so far go to the scoreboard in order
   function void collect_dumps();
@@ -63,6 +112,9 @@ class ml_corr_driver;
     slot.replaced = ch.replaced;
     slot.overrun = ch.overrun_due;
     slot.generation = ch.generation;
+    model.latch_armed = latch_armed;
+    model.latch_block = latch_block;
+    model.latch_position = latch_position;
     promoted = model.run_slot(expected, slot, samples, dumps);
     foreach (dumps[i]) scoreboard.expect_dump(dumps[i]);
 
@@ -76,8 +128,16 @@ class ml_corr_driver;
     vif.eng_replaced <= slot.replaced;
     vif.eng_overrun <= slot.overrun;
     vif.eng_generation <= slot.generation;
+    vif.latch_armed <= latch_armed;
+    vif.latch_block <= latch_block;
+    vif.latch_position <= 9'(latch_position);
     @(posedge vif.clk);
     vif.eng_slot_start <= 1'b0;
+    if (latch_noise) begin
+      vif.latch_armed <= 1'($urandom);
+      vif.latch_block <= $urandom_range(1) != 0 ? block : $urandom;
+      vif.latch_position <= 9'($urandom);
+    end
     for (int w = 0; w < ML_CTX_WORDS; w++) begin
       vif.eng_load_valid <= 1'b0;
       idle();
@@ -146,6 +206,7 @@ class ml_corr_driver;
                        ));
     if (vif.beat_errors != 0) scoreboard.error("dump beats out of order");
     collect_dumps();
+    check_captures(ch, block);
 
     // Scheduler bookkeeping, following the engine
     for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++) ch.ctx.unpack(w, stored[w]);

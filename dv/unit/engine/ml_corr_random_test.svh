@@ -39,6 +39,10 @@ class ml_corr_random_test extends ml_corr_test;
     ch.nco(carrier, code, effective);
   endfunction
 
+  // Called before the slots of every block
+  virtual function void block_start(bit [31:0] block);
+  endfunction
+
   virtual task run();
     bit [31:0] block = 32'h0001_FFC0 + $urandom_range(15);
     bit [7:0] samples[ML_BLOCK_SAMPLES];
@@ -55,6 +59,7 @@ class ml_corr_random_test extends ml_corr_test;
         foreach (channels[c]) if (channels[c].active) channels[c].overrun_due = 1'b1;
       end
       signal.fill(samples, random_mode());
+      block_start(block);
 
       foreach (channels[c]) begin
         ml_corr_channel ch = channels[c];

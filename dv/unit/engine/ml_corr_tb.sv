@@ -16,33 +16,40 @@ module ml_corr_tb;
   ml_corr #(
       .BAND(Band)
   ) u_corr (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .profile_bus      (eng_if.profile_bus),
-      .eng_slot_start   (eng_if.eng_slot_start),
-      .eng_channel      (eng_if.eng_channel),
-      .eng_block        (eng_if.eng_block),
-      .eng_activate     (eng_if.eng_activate),
-      .eng_pending      (eng_if.eng_pending),
-      .eng_replaced     (eng_if.eng_replaced),
-      .eng_overrun      (eng_if.eng_overrun),
-      .eng_generation   (eng_if.eng_generation),
-      .eng_load_valid   (eng_if.eng_load_valid),
-      .eng_load_index   (eng_if.eng_load_index),
-      .eng_load_data    (eng_if.eng_load_data),
-      .eng_sample_valid (eng_if.eng_sample_valid),
-      .eng_sample_data  (eng_if.eng_sample_data),
-      .eng_sample_index (eng_if.eng_sample_index),
-      .eng_sample_last  (eng_if.eng_sample_last),
-      .eng_drained      (eng_if.eng_drained),
-      .eng_store_request(eng_if.eng_store_request),
-      .eng_store_index  (eng_if.eng_store_index),
-      .eng_store_data   (eng_if.eng_store_data),
-      .eng_promoted     (eng_if.eng_promoted),
-      .dump_valid       (eng_if.dump_valid),
-      .dump_beat        (eng_if.dump_beat),
-      .dump_data        (eng_if.dump_data),
-      .dump_raw_log     (eng_if.dump_raw_log)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .profile_bus       (eng_if.profile_bus),
+      .eng_slot_start    (eng_if.eng_slot_start),
+      .eng_channel       (eng_if.eng_channel),
+      .eng_block         (eng_if.eng_block),
+      .eng_activate      (eng_if.eng_activate),
+      .eng_pending       (eng_if.eng_pending),
+      .eng_replaced      (eng_if.eng_replaced),
+      .eng_overrun       (eng_if.eng_overrun),
+      .eng_generation    (eng_if.eng_generation),
+      .eng_load_valid    (eng_if.eng_load_valid),
+      .eng_load_index    (eng_if.eng_load_index),
+      .eng_load_data     (eng_if.eng_load_data),
+      .eng_sample_valid  (eng_if.eng_sample_valid),
+      .eng_sample_data   (eng_if.eng_sample_data),
+      .eng_sample_index  (eng_if.eng_sample_index),
+      .eng_sample_last   (eng_if.eng_sample_last),
+      .eng_drained       (eng_if.eng_drained),
+      .eng_store_request (eng_if.eng_store_request),
+      .eng_store_index   (eng_if.eng_store_index),
+      .eng_store_data    (eng_if.eng_store_data),
+      .eng_promoted      (eng_if.eng_promoted),
+      .dump_valid        (eng_if.dump_valid),
+      .dump_beat         (eng_if.dump_beat),
+      .dump_data         (eng_if.dump_data),
+      .dump_raw_log      (eng_if.dump_raw_log),
+      .latch_armed       (eng_if.latch_armed),
+      .latch_block       (eng_if.latch_block),
+      .latch_position    (eng_if.latch_position),
+      .capture_valid     (eng_if.capture_valid),
+      .capture_channel   (eng_if.capture_channel),
+      .capture_generation(eng_if.capture_generation),
+      .capture_data      (eng_if.capture_data)
   );
 
   initial begin
@@ -74,6 +81,11 @@ module ml_corr_tb;
         ml_corr_long_test long_test;
         long_test = new(eng_if, Band, seed);
         test = long_test;
+      end
+      "latch": begin
+        ml_corr_latch_test latch_test;
+        latch_test = new(eng_if, Band, seed);
+        test = latch_test;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -159,7 +159,7 @@ class ml_corr_test;
   virtual task run();
   endtask
 
-  function bit passed();
+  virtual function bit passed();
     scoreboard.summary(name);
     return scoreboard.errors == 0;
   endfunction

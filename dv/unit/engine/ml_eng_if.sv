@@ -36,19 +36,29 @@ interface ml_eng_if (
 
   logic        [ml_model_pkg::ML_PROFILES*ml_model_pkg::PBUS_BITS-1:0] profile_bus;
 
+  // MEASUREMENT LATCH
+  logic                                                                latch_armed;
+  logic        [                                                 31:0] latch_block;
+  logic        [                                                  8:0] latch_position;
+  logic                                                                capture_valid;
+  logic        [                                                  4:0] capture_channel;
+  logic        [                                                  3:0] capture_generation;
+  logic        [                                                127:0] capture_data;
+  logic        [                                                136:0] capture_queue      [ $];
+
   // MONITORS
   // Store data is taken the cycle after its request, dumps are assembled
   // from their beats and queued for the scoreboard.
   int unsigned                                                         promoted_pulses;
   logic                                                                store_pending_q;
   logic        [                                                  3:0] store_index_q;
-  logic        [                                                127:0] stored_word       [10];
+  logic        [                                                127:0] stored_word        [10];
   int unsigned                                                         stored_count;
   logic        [                                                511:0] dump_assembly;
   int                                                                  next_beat;
   int unsigned                                                         beat_errors;
-  logic        [                                                511:0] dump_queue        [ $];
-  logic                                                                dump_raw_queue    [ $];
+  logic        [                                                511:0] dump_queue         [ $];
+  logic                                                                dump_raw_queue     [ $];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -77,5 +87,11 @@ interface ml_eng_if (
         end
       end
     end
+  end
+
+  // Captures as {channel, generation, data}
+  always @(posedge clk) begin
+    if (rst_n && capture_valid)
+      capture_queue.push_back({capture_channel, capture_generation, capture_data});
   end
 endinterface

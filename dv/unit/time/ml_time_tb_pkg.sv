@@ -1,0 +1,3 @@
+package ml_time_tb_pkg;
+  `include "ml_time_model.svh"
+endpackage
