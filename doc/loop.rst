@@ -1,0 +1,206 @@
+Loop processor
+==============
+
+``ml_loop`` is a small in-order processor with a dump mailbox in front of it. The engines
+write every dump into the mailbox, a queue hands the dumps to a dispatcher one at a time,
+and the dispatcher starts the routine that the channel's MODE word selects. Everything
+per channel lives in SRAM, and the flops hold only the pipeline, the arithmetic units, a
+few flags a channel and the register page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``ml_loop``
+     - wiring, command result counting, interrupt events
+   * - ``ml_loop_mailbox``
+     - three entry RAMs (256 x 128, one a band), full and queued flags, present
+       generations, dispatch queue (128 x 64 register file), drop and stale events
+   * - ``ml_loop_dispatch``
+     - queue pop, header and MODE reads, generation check, cycle count and limit, abort
+       flag write
+   * - ``ml_loop_core``
+     - control store (2048 x 39), register file (two 32 x 46 register files), decode,
+       forwarding, interlocks, unit ports
+   * - ``ml_loop_alu``
+     - add, compare, logic, shifts and field extract of the execute stage
+   * - ``ml_loop_mul``
+     - 18 x 18 multiplier and the 48-bit product register
+   * - ``ml_loop_cordic``
+     - CORDIC vectoring and rotation, restoring divider
+   * - ``ml_loop_dram``
+     - data RAM (2048 x 39), port arbiter, acquisition result writer
+   * - ``ml_loop_regs``
+     - register page, control-store and data RAM windows, counters
+
+Pipeline
+--------
+
+We use five stages and write the register file in the last one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - fetch
+     - the next address goes to the control store
+   * - S1
+     - the control store output addresses both register file copies directly
+   * - S2
+     - decode, operand forwarding from S4, S5 and the write of the previous cycle
+   * - S3
+     - execute, branch, data RAM and mailbox address, unit transfers, interlocks
+   * - S4, S5
+     - result or RAM output registered, then written to the register file
+
+Every interlock is decided in S3, so a hold freezes fetch to S3 and sends a bubble into
+S4. Because the control store and the register files only present data in the cycle after
+a read, a held pipeline reads them again with the S1 and S2 words. The S3 operands are
+recaptured during a hold so that a result that moves from S4 to S5 meanwhile is not lost.
+The hold sources are the load-use case, a data RAM or mailbox port taken by a higher
+priority user, ``mfp`` while a multiply is in flight, CORDIC use while it works, and a
+second ``rec`` while beats are still going out.
+
+Branches resolve in S3 and cost two bubbles when taken. We chose this over delay slots
+so that the instruction set model stays sequential.
+
+The multiplier registers its operands in S3, forms two 18 x 9 partial products, adds
+them, and accumulates into P in two 24-bit halves in consecutive stages. Each half is
+updated one stage after the other, so a chain of ``mac`` runs one a cycle. The CORDIC
+does one step a cycle with a variable arithmetic shift ahead of each 36-bit add, and that
+path meets the cycle after synthesis (see *Timing*).
+
+Unit transfers never wait. ``cmd``, ``nco``, ``job``, ``soft`` and ``rec`` raise their
+valid only in a cycle in which the receiver's ready is high, and the flag A records the
+outcome. The transfer data is driven from the S3 operands, so the receivers see it in the
+executing cycle.
+
+Mailbox
+-------
+
+Each band has its own entry RAM, addressed by channel and beat, so the three engines can
+write in the same cycle. An engine beat always wins its RAM, and a routine read of that
+band waits one cycle. Beat 0 decides whether the dump is taken. The entry becomes full
+with beat 3, and the band and channel then go into the queue unless the channel's queued
+flag is already set. That flag keeps the queue at 72 references at most.
+
+A generation event empties the entry at once. A dump of the old generation that is still
+draining from the engine fills the entry again, and the dispatcher drops it as stale
+because the header no longer matches. Stale drops can come from three events and the
+dispatcher in one cycle, so they wait in a backlog and leave as one ``loop_stale_event``
+pulse a cycle.
+
+Timing of a routine
+-------------------
+
+A dispatch takes 8 cycles: queue read, flag lookup, header read, generation check, MODE
+read, and the first fetch. The first instruction executes in routine cycle 3, and a
+routine of E instructions with B taken branches and no stalls reports 3 + E + 2B cycles.
+Back-to-back routines therefore start ``LOOP_LAST_CYCLES`` + 8 cycles apart.
+
+At the limit of 1,200 cycles a routine plus its dispatch takes 1,208 cycles, and 72 of
+them take 86,976 cycles, inside the 106,496 cycles of eight blocks.
+
+Flip-flops
+----------
+
+Yosys elaboration (``scripts/elab.sh rtl/loop/ml_loop.f ml_loop``) counts 2,126 flop
+bits against the budget of 3,500, with no flop arrays and eight SRAM macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+   * - ``ml_loop_core``
+     - 561
+   * - ``ml_loop_mailbox``
+     - 513
+   * - ``ml_loop_regs``
+     - 382
+   * - ``ml_loop_mul``
+     - 211
+   * - ``ml_loop_dram``
+     - 168
+   * - ``ml_loop_cordic``
+     - 162
+   * - ``ml_loop_dispatch``
+     - 129
+
+The largest single items are the present generations (288 bits), the job words (192),
+the held acquisition result (160) and the six 32-bit counters of the page (192).
+
+Verification
+------------
+
+The smoke bench ``dv/unit/loop_smoke`` loads ``smoke.s`` through the register port after
+checking that the committed image is what the assembler makes of the source. Expected
+values come from the bench's own arithmetic written from the specification, including
+the CORDIC steps with an angle table computed in the bench.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``loop_smoke_isa``
+     - every arithmetic, logic, shift, extract, memory, multiplier, CORDIC, branch and
+       special register instruction on random operands, forwarding at distances one to
+       three
+   * - ``loop_smoke_dumps``
+     - all 16 accumulators through the extract table, ``nco`` fields, soft value and
+       status record, with beats of other channels arriving during the routine
+   * - ``loop_smoke_units``
+     - accepted and refused transfers for every unit instruction and the refusal count
+   * - ``loop_smoke_limit``
+     - abort, MODE abort flag, abort channel, interrupt, the limit boundary
+   * - ``loop_smoke_halt``
+     - illegal opcode and address halts, restart, stop, SLVERR cases
+   * - ``loop_smoke_mailbox``
+     - same-cycle beats of three bands, queue order, full and in-service drops, stale
+       entries from events and at dispatch
+   * - ``loop_smoke_acq``
+     - acquisition result slots seen by a routine and by the host
+   * - ``loop_smoke_burst``
+     - 72 dumps in one block with 1,149-cycle routines, exact spacing of LAST_CYCLES + 8
+   * - ``loop_smoke_reset``
+     - core reset in mid-traffic and an access in the first cycle after it
+   * - ``loop_smoke_random1``, ``loop_smoke_random2``
+     - six random programs each of about 160 instructions with forward branches,
+       compared register by register with an instruction model in the bench, while the
+       host and other dumps take the RAM ports
+
+The burst is served 83,395 cycles (6.3 blocks) after its first beat.
+
+Timing
+------
+
+We synthesized the unit alone with the stock OpenROAD flow on ASAP7 up to the floorplan,
+with the clock at 1,879.8 ps and 30% of the period as input and output delay on every
+port. This run is not a make target of the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - cells after synthesis
+     - 24,472, of which 2,112 flip-flops
+   * - worst setup slack, slow corner, ideal clocks, no wires
+     - +115 ps, from ``dump_valid`` through the hold logic to ``loop_record_data``
+   * - worst setup slack between registers
+     - +272 ps, from the S3 operands through the divider's operand magnitude into the
+       CORDIC registers
+
+The unit outputs ``loop_cmd_valid``, ``loop_job_valid``, ``soft_valid`` and the record
+beat 0 depend on their ready inputs within the cycle, so a receiver must not derive its
+ready from the valid.
+
+Known limits
+------------
+
+- The loop program and the instruction set model are written separately from this RTL,
+  and the figures of this note come from the smoke routines.
+- Placement, routing and the fast corner have not been run for the unit.

@@ -1,0 +1,217 @@
+// Invariants of ml_loop, bound into every instance.
+module ml_loop_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         loop_reg_request,
+    input logic         loop_reg_done,
+    input logic         loop_reg_error,
+    input logic [ 31:0] loop_reg_read_data,
+    input logic [  2:0] dump_valid,
+    input logic [  5:0] dump_beat,
+    input logic [  2:0] loop_cmd_valid,
+    input logic [  2:0] loop_cmd_ready,
+    input logic [347:0] loop_cmd_data,
+    input logic         loop_job_valid,
+    input logic         loop_job_ready,
+    input logic         soft_valid,
+    input logic         soft_ready,
+    input logic         loop_record_valid,
+    input logic [  1:0] loop_record_beat,
+    input logic         loop_record_ready,
+    input logic         acq_loop_valid,
+    input logic         acq_writing,
+    input logic [  7:0] queue_count,
+    input logic         queue_write,
+    input logic         queue_pop,
+    input logic         serve_valid,
+    input logic [  1:0] serve_band,
+    input logic [  4:0] serve_channel,
+    input logic [  2:0] mailbox_writing,
+    input logic [ 14:0] mailbox_write_channel,
+    input logic [ 71:0] mailbox_full,
+    input logic         fetch_active,
+    input logic         hold,
+    input logic         exec,
+    input logic         dram_request,
+    input logic         dram_grant,
+    input logic         mailbox_read,
+    input logic         mailbox_grant
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_cmd.vh"
+  `include "ml_loop.vh"
+
+  // REGISTER BUS
+  // One access at a time, answered once within the bus limit.
+  int outstanding;
+  int waited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+      waited <= 0;
+    end else begin
+      outstanding <= outstanding + int'(loop_reg_request) - int'(loop_reg_done);
+      waited <= (outstanding + int'(loop_reg_request) - int'(loop_reg_done)) == 0 ? 0 : waited + 1;
+    end
+  end
+
+  reg_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_reg_done |-> outstanding == 1);
+
+  reg_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_reg_request |-> outstanding == 0);
+
+  reg_done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) waited < ML_UREG_TIMEOUT);
+
+  reg_idle_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !loop_reg_done |-> !loop_reg_error && loop_reg_read_data == 32'd0);
+
+  // UNIT PORTS
+  // A transfer is only ever offered to a ready receiver, so nothing waits.
+  command_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (loop_cmd_valid & ~loop_cmd_ready) == 3'd0);
+
+  command_one_band :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(loop_cmd_valid));
+
+  genvar band;
+  generate
+    for (band = 0; band < ML_BANDS; band++) begin : g_band
+      command_source :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        loop_cmd_valid[band] |-> loop_cmd_data[CMD_BITS*band+CMD_SOURCE_BIT]);
+
+      // The dump of a band comes as beats 0 to 3 in order.
+      logic [1:0] next_beat;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          next_beat <= 2'd0;
+        end else if (dump_valid[band]) begin
+          next_beat <= dump_beat[2*band+:2] + 2'd1;
+        end
+      end
+
+      dump_beat_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        dump_valid[band] |-> dump_beat[2*band+:2] == next_beat);
+    end
+  endgenerate
+
+  job_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_job_valid |-> loop_job_ready);
+
+  soft_ready_held :
+  assert property (@(posedge clk) disable iff (!rst_n) soft_valid |-> soft_ready);
+
+  record_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_record_valid && loop_record_beat == 2'd0 |-> loop_record_ready);
+
+  record_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    loop_record_valid && loop_record_beat != 2'd3 |=> loop_record_valid &&
+        loop_record_beat == $past(
+      loop_record_beat
+  ) + 2'd1);
+
+  // ACQUISITION RESULTS
+  acq_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_loop_valid |-> !acq_writing);
+
+  // QUEUE
+  queue_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(queue_count) <= LOOP_ENTRIES);
+
+  queue_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != 8'd0);
+
+  // MAILBOX ENTRIES
+  // A dump is written only into an empty entry, and never into the one being
+  // served.
+  generate
+    for (band = 0; band < ML_BANDS; band++) begin : g_entry
+      logic [4:0] channel;
+      assign channel = mailbox_write_channel[5*band+:5];
+
+      entry_empty_while_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        mailbox_writing[band] |-> !mailbox_full[ML_CHANNELS*band+int'(channel)]);
+
+      served_entry_not_written :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        mailbox_writing[band] && serve_valid && serve_band == band |-> serve_channel != channel);
+    end
+  endgenerate
+
+  // PIPELINE
+  exec_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !(exec && hold));
+
+  fetch_only_serving :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_active |-> serve_valid);
+
+  dram_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) dram_request |-> dram_grant);
+
+  mailbox_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) mailbox_read |-> mailbox_grant);
+
+  // COVERAGE
+  cover_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold);
+
+  cover_three_beats :
+  cover property (@(posedge clk) disable iff (!rst_n) &dump_valid);
+
+  cover_queue_write_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_write && queue_pop);
+
+endmodule
+
+bind ml_loop ml_loop_checker u_loop_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .loop_reg_request(loop_reg_request),
+    .loop_reg_done(loop_reg_done),
+    .loop_reg_error(loop_reg_error),
+    .loop_reg_read_data(loop_reg_read_data),
+    .dump_valid(dump_valid),
+    .dump_beat(dump_beat),
+    .loop_cmd_valid(loop_cmd_valid),
+    .loop_cmd_ready(loop_cmd_ready),
+    .loop_cmd_data(loop_cmd_data),
+    .loop_job_valid(loop_job_valid),
+    .loop_job_ready(loop_job_ready),
+    .soft_valid(soft_valid),
+    .soft_ready(soft_ready),
+    .loop_record_valid(loop_record_valid),
+    .loop_record_beat(loop_record_beat),
+    .loop_record_ready(loop_record_ready),
+    .acq_loop_valid(acq_loop_valid),
+    .acq_writing(u_dram.loop_acq_writing),
+    .queue_count(u_mailbox.loop_queue_count),
+    .queue_write(u_mailbox.loop_queue_write),
+    .queue_pop(loop_queue_pop),
+    .serve_valid(loop_serve_valid),
+    .serve_band(loop_serve_band),
+    .serve_channel(loop_serve_channel),
+    .mailbox_writing(u_mailbox.loop_mb_writing),
+    .mailbox_write_channel({
+      u_mailbox.loop_mb_write_channel[2],
+      u_mailbox.loop_mb_write_channel[1],
+      u_mailbox.loop_mb_write_channel[0]
+    }),
+    .mailbox_full(u_mailbox.loop_mb_full),
+    .fetch_active(u_core.loop_fetch_active),
+    .hold(u_core.loop_hold),
+    .exec(u_core.loop_exec),
+    .dram_request(u_core.loop_dram_request),
+    .dram_grant(loop_user_grant),
+    .mailbox_read(u_core.loop_mb_read),
+    .mailbox_grant(loop_mb_grant)
+);

@@ -1,0 +1,307 @@
+// Dump mailbox of the loop processor with its dispatch queue.
+module ml_loop_mailbox (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  2:0] dump_valid,
+    input  wire [  5:0] dump_beat,
+    input  wire [383:0] dump_data,
+    input  wire [  2:0] chan_event_valid,
+    input  wire [ 14:0] chan_event_channel,
+    input  wire [ 11:0] chan_event_generation,
+    input  wire         loop_serve_valid,
+    input  wire [  1:0] loop_serve_band,
+    input  wire [  4:0] loop_serve_channel,
+    input  wire         loop_release,
+    input  wire         loop_stale_found,
+    input  wire         loop_queue_pop,
+    output wire         loop_queue_ready,
+    output reg          loop_pop_valid,
+    output reg  [  1:0] loop_pop_band,
+    output reg  [  4:0] loop_pop_channel,
+    output wire         loop_pop_full,
+    output wire [  3:0] loop_serve_generation,
+    input  wire         loop_read,
+    input  wire [  1:0] loop_read_band,
+    input  wire [  6:0] loop_read_row,
+    input  wire [  1:0] loop_read_lane,
+    output wire         loop_read_grant,
+    output wire [127:0] loop_read_row_data,
+    output wire [ 31:0] loop_read_word,
+    output wire [  7:0] loop_queue_level,
+    output wire [  1:0] loop_drop_count,
+    output reg          loop_drop_event,
+    output reg          loop_stale_event
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_record.vh"
+  `include "ml_loop.vh"
+
+  localparam integer CHANNELS = ML_CHANNELS;
+  localparam integer GEN_BITS = ML_GENERATION_BITS;
+  localparam integer CH_BITS = ML_CHANNEL_BITS;
+  localparam integer BEAT_BITS = ML_BEAT_BITS;
+  localparam integer QUEUE_BITS = LOOP_QUEUE_ADDR_BITS;
+  localparam integer LEVEL_BITS = 8;
+  localparam integer BACKLOG_BITS = 8;
+  localparam integer REF_BITS = ML_BAND_BITS + CH_BITS;
+
+  localparam integer ENTRIES = ML_BANDS * CHANNELS;
+
+  // PER-CHANNEL FLAGS
+  reg  [         ENTRIES-1:0] loop_mb_full;
+  reg  [         ENTRIES-1:0] loop_mb_queued;
+  reg  [ENTRIES*GEN_BITS-1:0] loop_mb_generation;
+
+  wire [         ENTRIES-1:0] loop_mb_set_full;
+  wire [         ENTRIES-1:0] loop_mb_clear_full;
+  wire [         ENTRIES-1:0] loop_mb_set_queued;
+  wire [         ENTRIES-1:0] loop_mb_clear_queued;
+  wire [ENTRIES*GEN_BITS-1:0] loop_mb_generation_mask;
+  wire [ENTRIES*GEN_BITS-1:0] loop_mb_generation_value;
+
+  // WRITE SIDE OF EACH BAND
+  reg  [        ML_BANDS-1:0] loop_mb_writing;
+  reg  [         CH_BITS-1:0] loop_mb_write_channel    [0:ML_BANDS-1];
+  reg  [        ML_BANDS-1:0] loop_mb_push_pending;
+  reg  [         CH_BITS-1:0] loop_mb_push_channel     [0:ML_BANDS-1];
+
+  wire [        ML_BANDS-1:0] loop_mb_accept;
+  wire [        ML_BANDS-1:0] loop_mb_drop;
+  wire [        ML_BANDS-1:0] loop_mb_ram_write;
+  wire [        ML_BANDS-1:0] loop_mb_last;
+  wire [        ML_BANDS-1:0] loop_mb_push;
+  wire [        ML_BANDS-1:0] loop_mb_ram_enable;
+  wire [       BEAT_BITS-1:0] loop_mb_ram_data         [0:ML_BANDS-1];
+  wire [        ML_BANDS-1:0] loop_mb_event_stale;
+
+  // QUEUE
+  reg  [      QUEUE_BITS-1:0] loop_queue_write_pointer;
+  reg  [      QUEUE_BITS-1:0] loop_queue_read_pointer;
+  reg  [      LEVEL_BITS-1:0] loop_queue_count;
+  reg                         loop_queue_pop_s1;
+  reg  [    BACKLOG_BITS-1:0] loop_stale_backlog;
+  reg  [    ML_BAND_BITS-1:0] loop_read_band_s1;
+  reg  [                 1:0] loop_read_lane_s1;
+
+  wire                        loop_queue_write;
+  wire [        REF_BITS-1:0] loop_queue_write_ref;
+  wire [LOOP_QUEUE_WIDTH-1:0] loop_queue_read_data;
+
+  assign loop_read_grant = !dump_valid[loop_read_band];
+
+  // BEAT INTAKE
+  genvar band;
+  generate
+    for (band = 0; band < ML_BANDS; band = band + 1) begin : g_band
+      wire [          1:0] beat = dump_beat[2*band+:2];
+      wire [BEAT_BITS-1:0] data = dump_data[BEAT_BITS*band+:BEAT_BITS];
+      wire [  CH_BITS-1:0] head_channel = data[REC_CHANNEL_LSB+:CH_BITS];
+      wire [  CH_BITS-1:0] event_channel = chan_event_channel[CH_BITS*band+:CH_BITS];
+      wire [ GEN_BITS-1:0] event_generation = chan_event_generation[GEN_BITS*band+:GEN_BITS];
+      wire                 served = loop_serve_valid && loop_serve_band == band;
+      wire                 head_busy;
+      wire                 read_here;
+      wire [  CH_BITS+1:0] ram_address;
+      wire [ CHANNELS-1:0] full = loop_mb_full[CHANNELS*band+:CHANNELS];
+      wire [ CHANNELS-1:0] queued = loop_mb_queued[CHANNELS*band+:CHANNELS];
+
+      // A dump is taken only into an empty entry that is not being served.
+      assign head_busy = head_channel >= CHANNELS[CH_BITS-1:0] ||
+          full[head_channel] || (served && loop_serve_channel == head_channel);
+      assign loop_mb_accept[band] = dump_valid[band] && beat == 2'd0 && !head_busy;
+      assign loop_mb_drop[band] = dump_valid[band] && beat == 2'd0 && head_busy;
+      assign loop_mb_ram_write[band] = loop_mb_accept[band] ||
+          (dump_valid[band] && beat != 2'd0 && loop_mb_writing[band]);
+      assign loop_mb_last[band] = dump_valid[band] && beat == 2'd3 && loop_mb_writing[band];
+
+      // A reference popped in this cycle no longer covers the channel, so a
+      // dump completing now is queued again.
+      assign loop_mb_push[band] = loop_mb_last[band] &&
+          (!queued[loop_mb_write_channel[band]] ||
+           (loop_pop_valid && loop_pop_band == band &&
+            loop_pop_channel == loop_mb_write_channel[band]));
+
+      assign loop_mb_event_stale[band] = chan_event_valid[band] &&
+          event_channel < CHANNELS[CH_BITS-1:0] && full[event_channel] &&
+          !(served && loop_serve_channel == event_channel);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          loop_mb_writing[band] <= 1'b0;
+          loop_mb_write_channel[band] <= {CH_BITS{1'b0}};
+          loop_mb_push_pending[band] <= 1'b0;
+          loop_mb_push_channel[band] <= {CH_BITS{1'b0}};
+        end else begin
+          if (dump_valid[band] && beat == 2'd0) begin
+            loop_mb_writing[band] <= !head_busy;
+            loop_mb_write_channel[band] <= head_channel;
+          end else if (loop_mb_last[band]) begin
+            loop_mb_writing[band] <= 1'b0;
+          end
+          if (loop_mb_push[band]) begin
+            loop_mb_push_pending[band] <= 1'b1;
+            loop_mb_push_channel[band] <= loop_mb_write_channel[band];
+          end else if (loop_queue_write && loop_queue_write_ref[REF_BITS-1:CH_BITS] == band) begin
+            loop_mb_push_pending[band] <= 1'b0;
+          end
+        end
+      end
+
+      // FLAGS
+      // Completion of a dump wins over a generation event in the same cycle,
+      // so the dump is still counted as stale at dispatch.
+      genvar channel;
+      for (channel = 0; channel < CHANNELS; channel = channel + 1) begin : g_channel
+        localparam integer ENTRY = CHANNELS * band + channel;
+        wire event_here = chan_event_valid[band] && event_channel == channel;
+
+        assign loop_mb_set_full[ENTRY] = loop_mb_last[band] &&
+            loop_mb_write_channel[band] == channel;
+        assign loop_mb_clear_full[ENTRY] = event_here ||
+            (loop_release && served && loop_serve_channel == channel);
+        assign loop_mb_set_queued[ENTRY] = loop_mb_push[band] &&
+            loop_mb_write_channel[band] == channel;
+        assign loop_mb_clear_queued[ENTRY] = loop_pop_valid && loop_pop_band == band &&
+            loop_pop_channel == channel;
+        assign loop_mb_generation_mask[GEN_BITS*ENTRY+:GEN_BITS] = {GEN_BITS{event_here}};
+        assign loop_mb_generation_value[GEN_BITS*ENTRY+:GEN_BITS] = event_generation;
+      end
+
+      // ENTRY RAM
+      // Row {channel, beat}. An engine beat always wins the port, and a read
+      // is granted only when the band presents no beat.
+      assign read_here = loop_read && loop_read_band == band && loop_read_grant;
+      assign loop_mb_ram_enable[band] = loop_mb_ram_write[band] || read_here;
+      assign ram_address = loop_mb_ram_write[band] ?
+          {(beat == 2'd0 ? head_channel : loop_mb_write_channel[band]), beat} : loop_read_row;
+
+      ml_ram_sp #(
+          .WIDTH(BEAT_BITS),
+          .DEPTH(LOOP_MAILBOX_DEPTH)
+      ) u_entries (
+          .clk           (clk),
+          .ram_enable    (loop_mb_ram_enable[band]),
+          .ram_write     (loop_mb_ram_write[band]),
+          .ram_address   ({1'b0, ram_address}),
+          .ram_write_data(data),
+          .ram_read_data (loop_mb_ram_data[band])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_mb_full <= {ENTRIES{1'b0}};
+      loop_mb_queued <= {ENTRIES{1'b0}};
+      loop_mb_generation <= {(ENTRIES * GEN_BITS) {1'b0}};
+    end else begin
+      loop_mb_full <= (loop_mb_full & ~loop_mb_clear_full) | loop_mb_set_full;
+      loop_mb_queued <= (loop_mb_queued & ~loop_mb_clear_queued) | loop_mb_set_queued;
+      loop_mb_generation <= (loop_mb_generation & ~loop_mb_generation_mask) |
+          (loop_mb_generation_value & loop_mb_generation_mask);
+    end
+  end
+
+  // READ DATA
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_read_band_s1 <= {ML_BAND_BITS{1'b0}};
+      loop_read_lane_s1 <= 2'd0;
+    end else if (loop_read) begin
+      loop_read_band_s1 <= loop_read_band;
+      loop_read_lane_s1 <= loop_read_lane;
+    end
+  end
+
+  assign loop_read_row_data = loop_read_band_s1 == 2'd0 ? loop_mb_ram_data[0] :
+      loop_read_band_s1 == 2'd1 ? loop_mb_ram_data[1] : loop_mb_ram_data[2];
+  assign loop_read_word = loop_read_row_data[LOOP_WORD_BITS*loop_read_lane_s1+:LOOP_WORD_BITS];
+
+  // QUEUE WRITE
+  // Each band completes a dump at most every fourth cycle, so a fixed
+  // priority serves a waiting band within two cycles.
+  assign loop_queue_write = |loop_mb_push_pending;
+  assign loop_queue_write_ref = loop_mb_push_pending[0] ? {2'd0, loop_mb_push_channel[0]} :
+      loop_mb_push_pending[1] ? {2'd1, loop_mb_push_channel[1]} :
+      {2'd2, loop_mb_push_channel[2]};
+
+  ml_ram_1r1w #(
+      .WIDTH(LOOP_QUEUE_WIDTH),
+      .DEPTH(LOOP_QUEUE_DEPTH)
+  ) u_queue (
+      .clk              (clk),
+      .ram_write_enable (loop_queue_write),
+      .ram_write_address(loop_queue_write_pointer),
+      .ram_write_data   ({{(LOOP_QUEUE_WIDTH - REF_BITS) {1'b0}}, loop_queue_write_ref}),
+      .ram_read_enable  (loop_queue_pop),
+      .ram_read_address (loop_queue_read_pointer),
+      .ram_read_data    (loop_queue_read_data)
+  );
+
+  wire unused_queue_bits = |loop_queue_read_data[LOOP_QUEUE_WIDTH-1:REF_BITS];
+
+  // QUEUE READ
+  // The reference is registered before its flags are looked up.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_queue_write_pointer <= {QUEUE_BITS{1'b0}};
+      loop_queue_read_pointer <= {QUEUE_BITS{1'b0}};
+      loop_queue_count <= {LEVEL_BITS{1'b0}};
+      loop_queue_pop_s1 <= 1'b0;
+      loop_pop_valid <= 1'b0;
+      loop_pop_band <= 2'd0;
+      loop_pop_channel <= {CH_BITS{1'b0}};
+    end else begin
+      loop_queue_pop_s1 <= loop_queue_pop;
+      loop_pop_valid <= loop_queue_pop_s1;
+      if (loop_queue_pop_s1) begin
+        loop_pop_band <= loop_queue_read_data[CH_BITS+:ML_BAND_BITS];
+        loop_pop_channel <= loop_queue_read_data[CH_BITS-1:0];
+      end
+      if (loop_queue_write) begin
+        loop_queue_write_pointer <= loop_queue_write_pointer + 1'b1;
+      end
+      if (loop_queue_pop) begin
+        loop_queue_read_pointer <= loop_queue_read_pointer + 1'b1;
+      end
+      loop_queue_count <= loop_queue_count + {{(LEVEL_BITS - 1) {1'b0}}, loop_queue_write} -
+          {{(LEVEL_BITS - 1) {1'b0}}, loop_queue_pop};
+    end
+  end
+
+  assign loop_queue_ready = loop_queue_count != {LEVEL_BITS{1'b0}};
+  assign loop_queue_level = loop_queue_count;
+  wire [CHANNELS-1:0] loop_pop_full_band = loop_mb_full[CHANNELS*loop_pop_band+:CHANNELS];
+  wire [CHANNELS*GEN_BITS-1:0] loop_serve_generation_band =
+      loop_mb_generation[CHANNELS*GEN_BITS*loop_serve_band+:CHANNELS*GEN_BITS];
+
+  assign loop_pop_full = loop_pop_full_band[loop_pop_channel];
+  assign loop_serve_generation = loop_serve_generation_band[GEN_BITS*loop_serve_channel+:GEN_BITS];
+
+  // DROPS AND STALE ENTRIES
+  // Up to four stale entries can appear in one cycle, so they wait in a
+  // backlog and leave as one pulse a cycle.
+  assign loop_drop_count = {1'b0, loop_mb_drop[0]} + {1'b0, loop_mb_drop[1]} +
+      {1'b0, loop_mb_drop[2]};
+
+  wire [2:0] loop_stale_new = {2'd0, loop_mb_event_stale[0]} + {2'd0, loop_mb_event_stale[1]} +
+      {2'd0, loop_mb_event_stale[2]} + {2'd0, loop_stale_found};
+
+  wire [BACKLOG_BITS-1:0] loop_stale_total = loop_stale_backlog +
+      {{(BACKLOG_BITS - 3) {1'b0}}, loop_stale_new};
+  wire loop_stale_emit = loop_stale_total != {BACKLOG_BITS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_stale_backlog <= {BACKLOG_BITS{1'b0}};
+      loop_stale_event <= 1'b0;
+      loop_drop_event <= 1'b0;
+    end else begin
+      loop_stale_backlog <= loop_stale_total - {{(BACKLOG_BITS - 1) {1'b0}}, loop_stale_emit};
+      loop_stale_event <= loop_stale_emit;
+      loop_drop_event <= |loop_mb_drop;
+    end
+  end
+
+endmodule
