@@ -555,8 +555,9 @@ module ml_loop_core (
   wire loop_memory_wait = loop_dram_kind_s3 && !loop_dram_grant;
   wire loop_dump_wait = loop_mem_s3 == MEM_DUMP && !loop_mb_grant;
   wire loop_product_wait = loop_mfp_s3 && loop_mul_busy;
-  wire loop_cordic_wait = loop_cordic_busy &&
-      (loop_cordic_s3 || ((loop_mfs_s3 || loop_mts_s3) && loop_sr_cordic_s3));
+  // Only a read of a CORDIC result or a write of CZ waits; mts to CX or CY is ignored.
+  wire loop_cordic_wait = loop_cordic_busy && (loop_cordic_s3 ||
+      (loop_mfs_s3 && loop_sr_cordic_s3) || (loop_mts_s3 && loop_imm11_s3[4:0] == SR_CZ));
   wire loop_record_wait = loop_unit_s3 == UNIT_REC && loop_record_left != 2'd0;
 
   assign loop_hold = loop_valid_s3 && (loop_load_use || loop_memory_wait || loop_dump_wait ||
