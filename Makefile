@@ -8,7 +8,7 @@ FILELIST := rtl/ml_baseband.f
 # Space-separated test names, empty for every test in dv/tests/tests.list
 TESTS ?=
 
-.PHONY: ci lint test elab mutants full-sky-long synth clean
+.PHONY: ci lint test elab mutants full-sky-long loop-long synth clean
 
 # The test summary comes last, so it is the closing line of a CI run.
 ci:
@@ -34,6 +34,11 @@ mutants:
 # The full-sky acceptance run over 40 ms of signal, outside CI
 full-sky-long:
 	TEST_LIST=dv/tests/long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# Use case 2: CL held through the documents' dynamics for 60 s at 28, 35 and
+# 45 dB-Hz, outside CI
+loop-long:
+	TEST_LIST=dv/tests/loop_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
 
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:

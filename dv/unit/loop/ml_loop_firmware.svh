@@ -1,0 +1,175 @@
+// Loop program settings as firmware writes them to the data RAM
+class ml_loop_firmware;
+  localparam real SampleRate = 20.46e6;
+  localparam real FreqScale = 1099511627776.0 / SampleRate;  // W_FREQ units a Hz
+  localparam real CodeScale = 4294967296.0 / SampleRate;  // code rate units a chip/s
+
+  // Channel words and mode bits of the program
+  localparam int WordMode = 0;
+  localparam int WordFreq = 1;
+  localparam int WordAccel = 2;
+  localparam int WordCodeNominal = 3;
+  localparam int WordAid = 4;
+  localparam int WordPower = 7;
+  localparam int WordNoise = 8;
+  localparam int WordNbd = 9;
+  localparam int WordCn0 = 10;
+  localparam int WordXfreq = 11;
+  localparam int WordDllGain = 12;
+  localparam int WordCodeError = 13;
+  localparam int WordCarrier = 14;
+  localparam int ModeDataQ = 'h10;
+  localparam int ModeGated = 'h20;
+  localparam int ModeJobWanted = 'h80;
+  localparam int ModeXcorrFlag = 'h800;
+  localparam int ModeJobPosted = 'h1000;
+  localparam int ModeXcorrCheck = 'h2000;
+  localparam int ModeSoft = 'h4000;
+  localparam int FlagPhase = 1;
+  localparam int FlagSignal = 2;
+  localparam int FlagFll = 4;
+  localparam int FlagXcorr = 8;
+  localparam int RoutinePll = 0;
+  localparam int RoutineCostas = 1;
+  localparam int RoutineIdle = 2;
+  localparam int ParamBase = 'h600;
+  localparam int JobBase = 'h680;
+
+  // Parameter set indices
+  localparam int SetCl = 0;  // pure PLL, 10 ms
+  localparam int SetCa = 1;  // Costas, 1 ms
+  localparam int SetPilotPullIn = 2;  // PLL with FLL pull-in, 1 ms
+
+  // Register writes of a parameter set
+  typedef struct {
+    real bandwidth;
+    real a3;
+    real b3;
+    real dump_s;
+    real fll_bandwidth;
+    int  fll_dumps;
+    int  scale;
+    int  avg_shift;
+    int  record_mask;
+    int  soft_shift;
+    int  loss_dumps;
+    real cn0_threshold;  // dB-Hz
+  } loop_settings_t;
+
+  static function int round_int(real x);
+    return (x < 0.0) ? -int'(-x + 0.5) : int'(x + 0.5);
+  endfunction
+
+  // The filter gains follow the shifts in the program: K1 >> 14, K2 >> 16 and
+  // K3 >> 7 on a phase error of 2^-18 cycle.
+  static function void param_words(loop_settings_t s, output bit [31:0] w[16]);
+    real w0 = s.bandwidth / 0.7845;
+    real wf = s.fll_bandwidth / 0.53;
+    w[0]  = 32'(round_int(s.b3 * w0 * FreqScale / 16.0));
+    w[1]  = 32'(round_int(s.dump_s * s.a3 * w0 * w0 * FreqScale / 4.0));
+    w[2]  = 32'(round_int(s.dump_s * s.dump_s * w0 * w0 * w0 * FreqScale * 8.0));
+    w[3]  = 32'(round_int(1.414 * wf * FreqScale / 16.0));
+    w[4]  = 32'(round_int(s.dump_s * wf * wf * FreqScale * 8.0));
+    w[5]  = 32'(s.fll_dumps);
+    w[6]  = 32'(s.scale);
+    w[7]  = 32'(round_int(-10.0 * $log10(s.dump_s) * 256.0));
+    w[8]  = 32'(32768);  // phase lock at a mean cos(2 phi) of 0.5
+    w[9]  = 32'(round_int(s.cn0_threshold * 256.0));
+    w[10] = 32'(15 * 256);  // cross-correlation margin
+    w[11] = 32'(round_int(5.0 * 2097.152));  // 5 Hz in 2^21 a kHz
+    w[12] = 32'(s.avg_shift);
+    w[13] = 32'(s.record_mask);
+    w[14] = 32'(s.soft_shift);
+    w[15] = 32'(s.loss_dumps);
+  endfunction
+
+  static function loop_settings_t cl_settings();
+    loop_settings_t s;
+    s.bandwidth = 8.0;
+    s.a3 = 0.85;
+    s.b3 = 1.95;
+    s.dump_s = 0.010;
+    s.fll_bandwidth = 4.0;
+    s.fll_dumps = 0;
+    s.scale = 0;
+    s.avg_shift = 4;
+    s.record_mask = 15;
+    s.soft_shift = 3;
+    s.loss_dumps = 50;
+    s.cn0_threshold = 20.0;
+    return s;
+  endfunction
+
+  static function loop_settings_t ca_settings();
+    loop_settings_t s;
+    s.bandwidth = 10.0;
+    s.a3 = 1.1;
+    s.b3 = 2.4;
+    s.dump_s = 0.001;
+    s.fll_bandwidth = 8.0;
+    s.fll_dumps = 0;
+    s.scale = 0;
+    s.avg_shift = 6;
+    s.record_mask = 63;
+    s.soft_shift = 2;
+    s.loss_dumps = 200;
+    s.cn0_threshold = 25.0;
+    return s;
+  endfunction
+
+  static function loop_settings_t pull_in_settings();
+    loop_settings_t s = ca_settings();
+    s.fll_dumps = 400;
+    return s;
+  endfunction
+
+  // Code loop gain for a noise bandwidth in Hz, applied as K x D >> 24 to the
+  // discriminator D x 2^16. The E-L power discriminator gives 2 tau / (1 - d)
+  // with d = 0.5, the gated one 2 tau.
+  static function int dll_gain(real bandwidth, bit gated);
+    real chips_per_unit = gated ? 0.5 : 0.25;
+    return round_int(4.0 * bandwidth * chips_per_unit * CodeScale * 256.0);
+  endfunction
+
+  static function int aid_gain(ml_loop_corr_channel c);
+    return round_int(8388608.0 * c.chip_rate / c.carrier_hz);
+  endfunction
+
+  static function int mode_word(int routine, int param_set, int flags);
+    return routine | (param_set << 8) | flags;
+  endfunction
+
+  static function int address(int band, int channel, int word);
+    return 512 * band + 16 * channel + word;
+  endfunction
+
+  // Channel words for a channel starting at a carrier estimate in Hz
+  static function void channel_words(ml_loop_corr_channel c, int routine, int param_set, int flags,
+                                     real carrier_hz, real dll_bandwidth, output bit [31:0] w[16]);
+    foreach (w[i]) w[i] = '0;
+    w[WordMode] = 32'(mode_word(routine, param_set, flags));
+    w[WordFreq] = 32'(round_int(carrier_hz * FreqScale));
+    begin
+      real exact = c.chip_rate / SampleRate * 4294967296.0;
+      longint whole = longint'($floor(exact));
+      int fraction = round_int((exact - real'(whole)) * 256.0);
+      if (fraction == 256) begin
+        whole++;
+        fraction = 0;
+      end
+      w[WordCodeNominal] = 32'(whole);
+      w[WordAid] = 32'(aid_gain(c)) | (32'(fraction) << 24);
+    end
+    w[WordDllGain] = 32'(dll_gain(dll_bandwidth, (flags & ModeGated) != 0));
+  endfunction
+
+  // Job template of a band: a C/A search of 41 bins of 250 Hz
+  static function void job_words(int band, output bit [31:0] w[6]);
+    w[0] = 32'(band) | (32'd10 << 25);
+    w[1] = 32'h0000_03FF;
+    w[2] = 32'h0000_03FF;
+    w[3] = 32'h0000_0000;
+    w[4] = {12'(250), 20'hFB1E0};
+    w[5] = {1'b0, 7'd41, 24'd0};
+  endfunction
+endclass

@@ -1,0 +1,883 @@
+// Tests of ml_loop closed through the correlation-domain model
+class ml_loop_tests;
+  localparam real BlockSeconds = 512.0 / 20.46e6;
+  ml_loop_rtl_processor proc;
+  ml_loop_scenario scenario;
+  int errors;
+  string test_name;
+
+  function new(ml_loop_rtl_processor p);
+    proc = p;
+    scenario = new(p);
+    errors = 0;
+  endfunction
+
+  function void check(bit condition, string message);
+    if (!condition) begin
+      errors++;
+      $display("error: %s", message);
+    end
+  endfunction
+
+  // SETUP
+  // The image is assembled from the source at the start of every test, into a
+  // temporary file that is removed once read.
+  task start(string tag);
+    bit [31:0] image[$];
+    bit [31:0] word;
+    string path;
+    int fd;
+    if (!$value$plusargs("image=%s", path)) begin
+      path = {"/tmp/ml_loop_", tag, $sformatf("_%0d.hex", $urandom)};
+      check($system({"python3 scripts/ml_loop_asm.py sw/loop/ml_loop.s -o ", path}) == 0,
+            "assembler failed");
+    end
+    fd = $fopen(path, "r");
+    check(fd != 0, {"no image ", path});
+    if (fd != 0) begin
+      while ($fscanf(fd, "%h", word) == 1) image.push_back(word);
+      $fclose(fd);
+    end
+    if (!$test$plusargs("image=")) void'($system({"rm -f ", path}));
+    check(image.size() > 16, "image too short");
+    proc.load_program(image);
+    scenario.setup_globals();
+    proc.run_processor();
+  endtask
+
+  task add(ml_loop_corr_channel c, int routine, int param_set, int flags, real carrier_hz,
+           real dll_bandwidth, real code_error, real phase_error, ml_loop_stats s);
+    proc.generation_event(c.band, c.channel, c.generation);
+    scenario.add_channel(c, routine, param_set, flags, carrier_hz, dll_bandwidth, code_error,
+                         phase_error, s);
+  endtask
+
+  task finish_checks();
+    proc.check_counters();
+    foreach (scenario.channels[i])
+      proc.check_ram(ml_loop_firmware::address(
+                     scenario.channels[i].band, scenario.channels[i].channel, 0), 16);
+  endtask
+
+  function real costas_theory(real bandwidth, real cn0, real dump_s, ml_loop_motion m, real t0,
+                              real t1);
+    return 57.29578 * $sqrt(
+        ml_loop_theory::thermal_jitter(
+            bandwidth, cn0 - 0.2451, dump_s
+        ) + ml_loop_theory::dynamic_mean_square(
+            m, bandwidth, t0, t1
+        )
+    );
+  endfunction
+
+  // USE CASE 2
+  // CL held through the acceleration and jerk. The CL arm has half of the
+  // power, and the wipe-off loses 0.245 dB.
+  task test_dynamics(real cn0, real seconds);
+    ml_loop_corr_channel c = new(ML_BAND_L2, 5, SIGNAL_L2C);
+    ml_loop_stats s = new(1.0, 1.0);
+    real dyn, thermal, theory;
+    c.motion   = ml_loop_motion::swing(1500.0, 29.8, 9.6, 2.0, seconds + 1.0, 0.5);
+    c.dump_ms  = 10;
+    c.cn0_dbhz = cn0;
+    set_standard_layout(c, 128, 26);
+    add(c, ml_loop_firmware::RoutinePll, ml_loop_firmware::SetCl, ml_loop_firmware::ModeSoft,
+        1500.0, 1.0, 0.05, 0.02, s);
+    scenario.run_until(scenario.block * BlockSeconds + seconds);
+    dyn = ml_loop_theory::dynamic_mean_square(c.motion, 8.0, 1.0, seconds);
+    thermal = ml_loop_theory::thermal_jitter(8.0, cn0 - 3.0103 - 0.2451, 0.010);
+    theory = 57.29578 * $sqrt(thermal + dyn);
+    $display(
+        "uc2 %.1f dB-Hz %.0f s: %0d dumps, rms %.2f deg, theory %.2f deg (thermal %.2f, dynamic %.2f), ratio %.3f, slips %0d, max error %.1f deg, code rms %.4f chip",
+        cn0, seconds, s.dumps, s.rms_degrees(), theory, 57.29578 * $sqrt(thermal), 57.29578 * $sqrt
+        (dyn), s.rms_degrees() / theory, s.slips, 360.0 * s.max_error, s.code_rms());
+    check(s.slips == 0, "cycle slip");
+    check(s.rms_degrees() <= 1.2 * theory && s.rms_degrees() >= 0.8 * theory,
+          "RMS phase error not within 20% of theory");
+  endtask
+
+  // Costas on C/A with the carrier crossing zero Doppler
+  task test_zero_doppler();
+    ml_loop_corr_channel c = new(ML_BAND_L1, 2, SIGNAL_CA);
+    ml_loop_stats s = new(2.5, 0.5);
+    real theory;
+    real start_hz = -90.0;
+    real accel = 29.8;
+    void'($value$plusargs("start_hz=%f", start_hz));
+    void'($value$plusargs("accel=%f", accel));
+    c.motion   = ml_loop_motion::ramp(start_hz, accel);
+    c.dump_ms  = 1;
+    c.cn0_dbhz = 40.0;
+    void'($value$plusargs("cn0=%f", c.cn0_dbhz));
+    set_standard_layout(c, 128, 26);
+    add(c, ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa, ml_loop_firmware::ModeSoft,
+        start_hz, 1.0, 0.0, 0.01, s);
+    scenario.run_until(4.5);
+    theory = costas_theory(10.0, c.cn0_dbhz, 0.001, c.motion, 2.5, 4.5);
+    $display("zero Doppler: %0d dumps, rms %.2f deg, theory %.2f deg, slips %0d", s.dumps,
+             s.rms_degrees(), theory, s.slips);
+    check(s.slips == 0, "cycle slip through zero Doppler");
+    check(s.rms_degrees() <= 1.2 * theory && s.rms_degrees() >= 0.8 * theory,
+          "RMS phase error not within 20% of theory");
+  endtask
+
+  // First-order code loop at 0.1 Hz: the code error decays with 1 / (4 BL)
+  task test_code_loop(bit gated);
+    ml_loop_corr_channel c = new(ML_BAND_L2, 7, SIGNAL_L2C);
+    ml_loop_stats s = new(1.0, 1.0);
+    ml_loop_dump dumps[$];
+    real early = 0.0, late = 0.0, tau;
+    int n_early = 0, n_late = 0;
+    c.motion   = new(0.0, 800.0, 0.0);
+    c.dump_ms  = 10;
+    c.cn0_dbhz = 45.0;
+    set_standard_layout(c, 128, 52);
+    add(c, ml_loop_firmware::RoutinePll, ml_loop_firmware::SetCl,
+        gated ? ml_loop_firmware::ModeGated : 0, 800.0, 0.1, 0.1, 0.0, s);
+    scenario.keep_history = 1'b1;
+    scenario.run_until(6.0);
+    foreach (scenario.dump_history[i]) begin
+      real t = scenario.dump_history[i].block * BlockSeconds;
+      if (t > 0.9 && t < 1.1) begin
+        early += scenario.dump_history[i].code_error;
+        n_early++;
+      end
+      if (t > 4.9 && t < 5.1) begin
+        late += scenario.dump_history[i].code_error;
+        n_late++;
+      end
+    end
+    early /= n_early;
+    late /= n_late;
+    tau = 4.0 / $ln(early / late);
+    $display(
+        "code loop 0.1 Hz %s: error %.4f chip at 1 s, %.4f chip at 5 s, time constant %.2f s, theory 2.50 s",
+        gated ? "gated" : "early-late", early, late, tau);
+    check(tau > 2.0 && tau < 3.0, "code loop time constant not within 20% of 1 / (4 BL)");
+    scenario.keep_history = 1'b0;
+  endtask
+
+  // FLL pull-in on the Q5 pilot from 300 Hz
+  task test_pull_in();
+    ml_loop_corr_channel c = new(ML_BAND_L5, 4, SIGNAL_L5);
+    ml_loop_stats s = new(0.8, 1.0);
+    bit [31:0] word;
+    real freq_error;
+    s.phase_offset = 0.25;
+    c.motion = new(0.0, -1200.0, 0.0);
+    c.dump_ms = 1;
+    c.cn0_dbhz = 42.0;
+    set_standard_layout(c, 128, 26);
+    add(c, ml_loop_firmware::RoutinePll, ml_loop_firmware::SetPilotPullIn,
+        ml_loop_firmware::ModeDataQ, -1500.0, 2.0, 0.0, 0.3, s);
+    scenario.keep_history = 1'b1;
+    scenario.run_until(0.4);
+    freq_error = scenario.dump_history[$].freq_error;
+    scenario.run_until(1.2);
+    proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), word);
+    $display(
+        "pull-in from 300 Hz: frequency error %.2f Hz after 0.4 s, rms %.2f deg, slips %0d, flags %02x",
+        freq_error, s.rms_degrees(), s.slips, word[23:16]);
+    check(freq_error < 5.0 && freq_error > -5.0, "FLL left more than 5 Hz");
+    check(s.slips == 0, "cycle slip after pull-in");
+    check(s.rms_degrees() < 15.0, "phase error after pull-in above 15 degrees RMS");
+    check((word[23:16] & ml_loop_firmware::FlagPhase) != 0, "no phase lock after pull-in");
+    scenario.keep_history = 1'b0;
+  endtask
+
+  // DETECTORS AGAINST REAL ARITHMETIC
+  // The same estimators in real arithmetic on the same dumps
+  task test_detectors();
+    ml_loop_corr_channel c[2];
+    ml_loop_stats s[2];
+    real power[2], noise[2], nbd[2], dump_s[2];
+    int shift[2];
+    real worst_cn0 = 0.0;
+    real truth_sum[2] = '{0.0, 0.0};
+    real truth_square[2] = '{0.0, 0.0};
+    int truth_count = 0;
+    int flag_errors = 0;
+    c[0] = new(ML_BAND_L1, 0, SIGNAL_CA);
+    c[1] = new(ML_BAND_L2, 1, SIGNAL_L2C);
+    c[0].motion = new(0.0, 2100.0, 0.0);
+    c[1].motion = new(0.0, -900.0, 0.0);
+    c[0].dump_ms = 1;
+    c[1].dump_ms = 10;
+    c[0].cn0_dbhz = 40.0;
+    c[1].cn0_dbhz = 33.0;
+    dump_s = '{0.001, 0.010};
+    shift = '{6, 4};
+    foreach (c[i]) begin
+      s[i] = new(0.3, (i == 0) ? 0.5 : 1.0);
+      set_standard_layout(c[i], 128, 26);
+      power[i] = 0.0;
+      noise[i] = 0.0;
+      nbd[i]   = 0.0;
+    end
+    add(c[0], ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa, ml_loop_firmware::ModeSoft,
+        2100.0, 1.0, 0.0, 0.0, s[0]);
+    add(c[1], ml_loop_firmware::RoutinePll, ml_loop_firmware::SetCl, ml_loop_firmware::ModeSoft,
+        -900.0, 1.0, 0.0, 0.0, s[1]);
+    scenario.keep_history = 1'b1;
+    for (int step = 1; step <= 20; step++) begin
+      scenario.run_until(0.1 * step);
+      foreach (scenario.dump_history[k]) begin
+        ml_loop_dump d = scenario.dump_history[k];
+        int i = (d.band == ML_BAND_L1) ? 0 : 1;
+        real pi = dump_corr_i(d.record, CorrPrompt), pq = dump_corr_q(d.record, CorrPrompt);
+        real ni = dump_corr_i(d.record, CorrNoise), nq = dump_corr_q(d.record, CorrNoise);
+        power[i] += ((pi * pi + pq * pq) / 32.0 - power[i]) / (2.0 ** shift[i]);
+        noise[i] += ((ni * ni + nq * nq) / 32.0 - noise[i]) / (2.0 ** shift[i]);
+        nbd[i] += ((pi * pi - pq * pq) / 32.0 - nbd[i]) / (2.0 ** shift[i]);
+      end
+      scenario.dump_history.delete();
+      scenario.history.delete();
+      foreach (c[i]) begin
+        bit [31:0] word;
+        real ratio = (power[i] - noise[i]) / noise[i];
+        real cn0_real = 10.0 * $log10(ratio / dump_s[i]);
+        real cn0_program;
+        real pld = nbd[i] / power[i];
+        real truth = c[i].cn0_dbhz - 0.2451 - ((i == 1) ? 3.0103 : 0.0);
+        proc.read_ram(ml_loop_firmware::address(c[i].band, c[i].channel, ml_loop_firmware::WordCn0),
+                      word);
+        cn0_program = real'(word[15:0]) / 256.0;
+        if (step >= 10) begin
+          if ((cn0_program - cn0_real > worst_cn0) || (cn0_real - cn0_program > worst_cn0))
+            worst_cn0 = (cn0_program > cn0_real) ? cn0_program - cn0_real : cn0_real - cn0_program;
+          truth_sum[i] += cn0_program - truth;
+          truth_square[i] += (cn0_program - truth) ** 2;
+          if (i == 1) truth_count++;
+          if ((pld > 0.51 && (word[16] == 1'b0)) || (pld < 0.49 && (word[16] == 1'b1)))
+            flag_errors++;
+        end
+        if (step % 5 == 0)
+          $display(
+              "detectors %s at %.1f s: C/N0 program %.2f real %.2f truth %.2f dB-Hz, PLD real %.3f, flags %02x",
+              (i == 0) ? "C/A" : "CL",
+              0.1 * step,
+              cn0_program,
+              cn0_real,
+              truth,
+              pld,
+              word[23:16]
+          );
+      end
+    end
+    foreach (c[i]) begin
+      real mean = truth_sum[i] / truth_count;
+      $display("detectors %s: C/N0 estimate minus truth %.2f dB mean, %.2f dB RMS",
+               (i == 0) ? "C/A" : "CL", mean, $sqrt(truth_square[i] / truth_count));
+      check(mean < 1.0 && mean > -1.0, "mean C/N0 estimate 1 dB or more from the truth");
+    end
+    $display("detectors: worst C/N0 difference to real arithmetic %.3f dB, flag errors %0d",
+             worst_cn0, flag_errors);
+    check(worst_cn0 < 0.1, "C/N0 differs from real arithmetic by 0.1 dB or more");
+    check(flag_errors == 0, "phase lock flag disagrees with real arithmetic");
+    scenario.keep_history = 1'b0;
+  endtask
+
+  // CROSS-CORRELATION
+  // Channel 1 starts on the cross-correlation line of the strong channel 0, a
+  // whole kHz away. Channel 2 is a true weak signal and must not be flagged.
+  task test_xcorr();
+    ml_loop_corr_channel c[3];
+    ml_loop_stats s[3];
+    bit [31:0] word[3];
+    int flags = ml_loop_firmware::ModeSoft | ml_loop_firmware::ModeXcorrCheck;
+    real strong_hz = 1234.0;
+    for (int i = 0; i < 3; i++) begin
+      c[i] = new(ML_BAND_L1, i, SIGNAL_CA);
+      c[i].dump_ms = 1;
+      set_standard_layout(c[i], 128, 26);
+      s[i] = new(0.2, 0.5);
+    end
+    c[0].motion = new(0.0, strong_hz, 0.0);
+    c[0].cn0_dbhz = 51.0;
+    c[1].motion = new(0.0, strong_hz + 2470.0, 0.0);
+    c[1].cn0_dbhz = 30.0;
+    c[1].cross_ratio_db = 21.0;
+    c[1].cross_offset_hz = -1470.0;
+    for (int lag = 0; lag < 64; lag++)
+      if (c[1].cross_value(lag) > 0.05 || c[1].cross_value(lag) < -0.05) begin
+        c[1].cross_lag = lag + 0.3;
+        break;
+      end
+    c[2].motion   = new(0.0, strong_hz - 1710.0, 0.0);
+    c[2].cn0_dbhz = 31.0;
+    add(c[0], ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa, flags, strong_hz, 1.0, 0.0,
+        0.0, s[0]);
+    add(c[1], ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa, flags, strong_hz + 1000.0,
+        1.0, 0.0, 0.0, s[1]);
+    add(c[2], ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa, flags, strong_hz - 1710.0,
+        1.0, 0.0, 0.0, s[2]);
+    scenario.run_until(1.0);
+    for (int i = 0; i < 3; i++)
+      proc.read_ram(ml_loop_firmware::address(ML_BAND_L1, i, ml_loop_firmware::WordCn0), word[i]);
+    for (int i = 0; i < 3; i++)
+      $display(
+          "xcorr channel %0d: C/N0 %.2f dB-Hz, flags %02x",
+          i,
+          real'(word[i][15:0]) / 256.0,
+          word[i][23:16]
+      );
+    check((word[1][23:16] & ml_loop_firmware::FlagXcorr) != 0, "pulled channel not flagged");
+    check((word[0][23:16] & ml_loop_firmware::FlagXcorr) == 0, "strong channel flagged");
+    check((word[2][23:16] & ml_loop_firmware::FlagXcorr) == 0, "true weak channel flagged");
+  endtask
+
+  // REFUSALS
+  // Each receiver refuses for a stretch of dumps. The model sees the same
+  // readiness, and the work is done again at the channel's next dump.
+  task test_refusals();
+    ml_loop_corr_channel c = new(ML_BAND_L5, 9, SIGNAL_L5);
+    ml_loop_stats s = new(0.3, 1.0);
+    bit [31:0] value;
+    int jobs_before;
+    int refused_before_loss;
+    c.motion   = new(0.0, 500.0, 0.0);
+    c.dump_ms  = 1;
+    c.cn0_dbhz = 44.0;
+    set_standard_layout(c, 128, 26);
+    add(c, ml_loop_firmware::RoutinePll, ml_loop_firmware::SetCa,
+        ml_loop_firmware::ModeSoft | ml_loop_firmware::ModeDataQ, 500.0, 1.0, 0.0, 0.0, s);
+    scenario.run_until(0.1);
+
+    proc.cmd_ready[ML_BAND_L5] = 1'b0;
+    scenario.run_until(0.105);
+    proc.cmd_ready[ML_BAND_L5] = 1'b1;
+    proc.soft_ready = 1'b0;
+    scenario.run_until(0.110);
+    proc.soft_ready   = 1'b1;
+    proc.record_ready = 1'b0;
+    scenario.run_until(0.200);
+    proc.record_ready = 1'b1;
+    scenario.run_until(0.202);
+
+    // Signal lost: the job becomes wanted and is refused until the port is ready.
+    c.cn0_dbhz = 0.0;
+    proc.job_ready = 1'b0;
+    refused_before_loss = proc.model.refusals;
+    scenario.run_until(1.2);
+    jobs_before = proc.model.refusals;
+    proc.job_ready = 1'b1;
+    scenario.keep_history = 1'b1;
+    scenario.run_until(1.21);
+    begin
+      int jobs = 0;
+      foreach (scenario.history[i]) jobs += scenario.history[i].jobs.size();
+      $display("refusals: %0d refused in all, %0d jobs after the port became ready",
+               proc.model.refusals, jobs);
+      check(jobs == 1, "the wanted job was not posted exactly once when the port became ready");
+    end
+    proc.reg_read(REG_LOOP_REFUSALS, value);
+    $display("refusals: LOOP_REFUSALS %0d, %0d of them while the job was wanted", value,
+             jobs_before - refused_before_loss);
+    check(jobs_before - refused_before_loss > 100, "the job was not refused at every dump");
+    scenario.keep_history = 1'b0;
+  endtask
+
+  // 72 DUMPS IN ONE BLOCK
+  // Every engine emits one dump a slot for its 24 channels, and the three bands
+  // deliver beats in the same cycles. Each NCO update must be accepted before the
+  // channel's slot in the pass over the effective block.
+  task test_burst();
+    ml_loop_corr_channel c[ML_BANDS][ML_CHANNELS];
+    ml_loop_stats s;
+    ml_loop_dump pending[ML_BANDS][ML_CHANNELS];
+    ml_loop_outputs expected[ML_BANDS][ML_CHANNELS];
+    longint worst = 0;
+    longint budget = 8 * ML_BLOCK_CYCLES - 552;
+    bit [31:0] value;
+    int bursts = 3;
+    proc.check_cycles = 1'b0;
+    for (int b = 0; b < ML_BANDS; b++)
+      for (int k = 0; k < ML_CHANNELS; k++) begin
+        ml_loop_signal_e kind = (b == 0) ? SIGNAL_CA : ((b == 1) ? SIGNAL_L2C : SIGNAL_L5);
+        int flags = ml_loop_firmware::ModeSoft | ((b == 0) ? ml_loop_firmware::ModeXcorrCheck : 0);
+        c[b][k] = new(b, k, kind);
+        c[b][k].motion = new(0.0, -3000.0 + 250.0 * k + 37.0 * b, 0.0);
+        c[b][k].dump_ms = 1;
+        c[b][k].cn0_dbhz = 38.0 + 0.25 * k;
+        set_standard_layout(c[b][k], 128, 26);
+        s = new(0.0, 1.0);
+        add(c[b][k], (b == 0) ? ml_loop_firmware::RoutineCostas : ml_loop_firmware::RoutinePll,
+            ml_loop_firmware::SetCa, flags, -3000.0 + 250.0 * k + 37.0 * b, 1.0, 0.0, 0.0, s);
+      end
+    for (int burst = 0; burst < bursts; burst++) begin
+      ml_loop_dump dumps[$];
+      longint start_cycle;
+      // Run the models to the block of the next epochs
+      do begin
+        for (int b = 0; b < ML_BANDS; b++)
+        for (int k = 0; k < ML_CHANNELS; k++) c[b][k].run_block(scenario.block, dumps);
+        scenario.block++;
+      end while (dumps.size() == 0);
+      check(dumps.size() == ML_BANDS * ML_CHANNELS, $sformatf("burst of %0d dumps", dumps.size()));
+      foreach (dumps[i]) pending[dumps[i].band][dumps[i].channel] = dumps[i];
+
+      // Expected outputs, one routine a dump
+      proc.clear_seen();
+      for (int k = 0; k < ML_CHANNELS; k++)
+      for (int b = 0; b < ML_BANDS; b++)
+      expected[b][k] = proc.model.run(pending[b][k].record, proc.ready);
+
+      // Slot k of every band ends with its dump
+      start_cycle = proc.cycle;
+      for (int k = 0; k < ML_CHANNELS; k++) begin
+        repeat (548) @(negedge proc.vif.clk);
+        for (int j = 0; j < ML_RECORD_BEATS; j++) begin
+          @(negedge proc.vif.clk);
+          proc.vif.dump_valid = 3'b111;
+          proc.vif.dump_beat  = {2'(j), 2'(j), 2'(j)};
+          for (int b = 0; b < ML_BANDS; b++)
+          proc.vif.dump_data[128*b+:128] = pending[b][k].record[128*j+:128];
+        end
+        @(negedge proc.vif.clk);
+        proc.vif.dump_valid = '0;
+      end
+      proc.wait_idle(proc.model.dispatches);
+      repeat (8) @(negedge proc.vif.clk);
+
+      // Commands in slot order on each band, on time
+      for (int b = 0; b < ML_BANDS; b++) begin
+        check(proc.cmds_seen[b].size() == ML_CHANNELS, $sformatf(
+              "band %0d: %0d commands in the burst", b, proc.cmds_seen[b].size()));
+        for (int k = 0; k < ML_CHANNELS && k < proc.cmds_seen[b].size(); k++) begin
+          longint latency = proc.cmd_cycles[b][k] - start_cycle - 552 * (k + 1);
+          check(proc.cmds_seen[b][k] == expected[b][k].cmds[0], $sformatf(
+                "band %0d channel %0d: command %h, expected %h",
+                b,
+                k,
+                proc.cmds_seen[b][k],
+                expected[b][k].cmds[0]
+                ));
+          if (latency > worst) worst = latency;
+          check(latency <= budget, $sformatf(
+                "band %0d channel %0d: update %0d cycles after its dump", b, k, latency));
+        end
+      end
+      check(proc.softs_seen.size() == ML_BANDS * ML_CHANNELS, "soft values missing in the burst");
+      foreach (proc.softs_seen[i]) begin
+        int b = int'(proc.softs_seen[i][SOFT_BAND_LSB+:2]);
+        int k = int'(proc.softs_seen[i][SOFT_CHANNEL_LSB+:5]);
+        check(
+            b < ML_BANDS && expected[b][k].softs.size() == 1 && proc.softs_seen[i] == expected[b][k].softs[0],
+            $sformatf("soft value %h not expected", proc.softs_seen[i]));
+      end
+
+      // Apply the updates and run on
+      for (int b = 0; b < ML_BANDS; b++)
+      for (int k = 0; k < ML_CHANNELS && k < proc.cmds_seen[b].size(); k++) begin
+        bit [CMD_BITS-1:0] w = proc.cmds_seen[b][k];
+        c[b][k].nco_update(int'(w[31:0]), w[63:32], w[CMD_DATA_LSB+:16]);
+      end
+    end
+    proc.reg_read(REG_LOOP_MAX_CYCLES, value);
+    proc.max_rtl_cycles = int'(value);
+    check(value <= LOOP_LIMIT_RESET, "a routine of the burst took more than 1,200 cycles");
+    proc.reg_read(REG_LOOP_MAILBOX_DROPS, value);
+    check(value == 0, "mailbox drops in the burst");
+    $display(
+        "burst: %0d dumps in %0d bursts, worst update %0d cycles after its dump, budget %0d, longest routine %0d cycles (model %0d)",
+        bursts * 72, bursts, worst, budget, proc.max_rtl_cycles, proc.model.max_cycles);
+    check(proc.irq_count[LOOP_IRQ_DROP] == 0, "drop interrupt in the burst");
+  endtask
+
+  // STALE GENERATION
+  // A channel is disabled and re-enabled while its dump waits in the mailbox,
+  // and a dump of the old generation arrives after the change.
+  task test_stale();
+    ml_loop_corr_channel c[2];
+    ml_loop_stats s[2];
+    ml_loop_dump dumps[$];
+    ml_loop_outputs expected;
+    bit [31:0] value;
+    for (int i = 0; i < 2; i++) begin
+      c[i] = new(ML_BAND_L1, 10 + i, SIGNAL_CA);
+      c[i].motion = new(0.0, 300.0 * i, 0.0);
+      c[i].dump_ms = 1;
+      c[i].cn0_dbhz = 40.0;
+      set_standard_layout(c[i], 128, 26);
+      s[i] = new(0.0, 0.5);
+      add(c[i], ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa,
+          ml_loop_firmware::ModeSoft, 300.0 * i, 1.0, 0.0, 0.0, s[i]);
+    end
+    scenario.run_until(0.05);
+
+    // Stop the processor, fill both entries, then move channel 10 on.
+    proc.reg_write(REG_LOOP_CTRL, 32'd0);
+    proc.wait_idle(proc.model.dispatches);
+    do begin
+      foreach (c[i]) c[i].run_block(scenario.block, dumps);
+      scenario.block++;
+    end while (dumps.size() < 2);
+    proc.clear_seen();
+    foreach (dumps[i]) proc.send_beats(dumps[i].band, dumps[i].record);
+    proc.generation_event(ML_BAND_L1, 10, c[0].generation + 1);
+    proc.model.stale++;
+    foreach (dumps[i])
+      if (dumps[i].channel == 11) expected = proc.model.run(dumps[i].record, proc.ready);
+    proc.run_processor();
+    proc.wait_idle(proc.model.dispatches);
+    repeat (8) @(negedge proc.vif.clk);
+    proc.compare(expected, ML_BAND_L1, "after the generation change");
+    foreach (proc.cmds_seen[ML_BAND_L1][i])
+      check(proc.cmds_seen[ML_BAND_L1][i][CMD_CHANNEL_LSB+:5] != 5'd10,
+            "command from the stale dump");
+
+    // A dump made before the change arrives after it and is dropped at dispatch.
+    dumps.delete();
+    do begin
+      c[0].run_block(scenario.block, dumps);
+      scenario.block++;
+    end while (dumps.size() == 0);
+    proc.clear_seen();
+    begin
+      ml_loop_outputs out;
+      proc.process(dumps[0], out);
+      check(out.cmds.size() == 0 && out.softs.size() == 0, "outputs from an old-generation dump");
+    end
+    proc.reg_read(REG_LOOP_STALE, value);
+    $display("stale: LOOP_STALE %0d, stale events %0d", value, proc.stale_events);
+    check(value == 2, "two stale drops expected");
+  endtask
+
+
+  // RANDOM PROGRAMS
+  // Random straight-line code with forward branches, run for random dumps and
+  // receiver readiness, compared with the model instruction by instruction
+  // through every output, the counters and the data RAM.
+  static function bit [31:0] encode(bit [5:0] op, int rd, int rs, int rt, int imm11);
+    return {op, 5'(rd), 5'(rs), 5'(rt), 11'(imm11)};
+  endfunction
+
+  static function bit [31:0] encode_immediate(bit [5:0] op, int rd, int rs, int imm16);
+    return {op, 5'(rd), 5'(rs), 16'(imm16)};
+  endfunction
+
+  function bit [31:0] random_instruction(int pc, int last);
+    bit [5:0] alu[] = '{
+        OP_ADD,
+        OP_SUB,
+        OP_AND,
+        OP_OR,
+        OP_XOR,
+        OP_SLL,
+        OP_SRL,
+        OP_SRA,
+        OP_SLT,
+        OP_SLTU,
+        OP_MIN,
+        OP_MAX
+    };
+    bit [5:0] immediate[] = '{
+        OP_ADDI,
+        OP_ANDI,
+        OP_ORI,
+        OP_XORI,
+        OP_LUI,
+        OP_SLLI,
+        OP_SRLI,
+        OP_SRAI,
+        OP_SLTI
+    };
+    bit [5:0] branch[] = '{OP_BEQ, OP_BNE, OP_BLT, OP_BGE, OP_JMP, OP_BA, OP_BNA};
+    int rd = 1 + $urandom_range(30);
+    int rs = $urandom_range(31);
+    int rt = $urandom_range(31);
+    int target = pc + 1 + $urandom_range(4);
+    int kind;
+    if (target > last) target = last;
+    do kind = $urandom_range(19); while (!instruction_mask[kind]);
+    case (kind)
+      0, 1, 2: return encode(alu[$urandom_range(alu.size()-1)], rd, rs, rt, $urandom);
+      3, 4:
+      return encode_immediate(immediate[$urandom_range(immediate.size()-1)], rd, rs, $urandom);
+      5: return encode(OP_ABS, rd, rs, 0, 0);
+      6: return encode(OP_EXT, rd, rs, rt, $urandom_range(2047));
+      7: return encode(OP_LD, rd, 0, 0, 'h700 + $urandom_range(255));
+      8: return encode(OP_ST, 0, 0, rt, 'h700 + $urandom_range(127));
+      9:
+      return ($urandom_range(
+          1
+      ) == 1) ? encode(
+          OP_LDC, rd, 0, 0, $urandom_range(15)
+      ) : encode(
+          OP_STC, 0, 0, rt, 1 + $urandom_range(14)
+      );
+      10: return encode(OP_DRD, rd, 0, 0, $urandom_range(15));
+      // An mts to CX or CY waits for the CORDIC in the RTL, which the timing
+      // table does not list. loop_cycles covers that case.
+      11: begin
+        int special_register;
+        do
+        special_register = $urandom_range(15);
+        while (special_register == SR_CX || special_register == SR_CY);
+        return ($urandom_range(
+            1
+        ) == 1) ? encode(
+            OP_MFS, rd, 0, 0, $urandom_range(31)
+        ) : encode(
+            OP_MTS, 0, rs, 0, special_register
+        );
+      end
+      12: return encode(OP_MUL + $urandom_range(2), 0, rs, rt, 0);
+      13: return encode(OP_MFP, rd, 0, 0, $urandom_range(63));
+      14: return encode(OP_VEC + $urandom_range(1), 0, rs, rt, 0);
+      15: return encode(OP_CMD + $urandom_range(4), 0, rs, rt, $urandom_range(1023));
+      16, 17: return encode(branch[$urandom_range(branch.size()-1)], 0, rs, rt, target);
+      18: return encode(OP_JAL, rd, 0, 0, target);
+      default: return encode(OP_NOP, 0, 0, 0, 0);
+    endcase
+  endfunction
+
+  bit [19:0] instruction_mask = '1;
+
+  task test_random_programs();
+    int programs = 6;
+    int dumps_each = 40;
+    void'($value$plusargs("instruction_mask=%h", instruction_mask));
+    void'($value$plusargs("programs=%d", programs));
+    for (int a = 'h700; a < 'h800; a++) proc.write_ram(a, $urandom);
+    for (int b = 0; b < ML_BANDS; b++)
+      for (int c = 0; c < 4; c++)
+        for (int w = 1; w < 16; w++) proc.write_ram(ml_loop_firmware::address(b, c, w), $urandom);
+    for (int n = 0; n < programs; n++) begin
+      bit [31:0] image[$];
+      int body = 16;
+      int last = body + 160;
+      bit [31:0] status;
+      // Stop, load a new program, restart
+      proc.reg_write(REG_LOOP_CTRL, 32'd0);
+      proc.wait_idle(proc.model.dispatches);
+      image.push_back(encode(OP_JMP, 0, 0, 0, body));
+      for (int i = 1; i < body; i++) image.push_back(encode(OP_JMP, 0, 0, 0, body));
+      // Registers, P and CX and CY are not initialized by reset or dispatch.
+      for (int r = 1; r < 32; r++) begin
+        image.push_back(encode_immediate(OP_LUI, r, 0, $urandom));
+        image.push_back(encode_immediate(OP_ORI, r, r, $urandom));
+      end
+      image.push_back(encode(OP_MUL, 0, 1, 2, 0));
+      image.push_back(encode(OP_VEC, 0, 3, 4, 0));
+      last += 64;
+      // CX and CY are unspecified after div, so every div is followed by a read
+      // of its quotient and a vec.
+      for (int pc = body + 64; pc < last; pc++) begin
+        if (pc + 3 < last && $urandom_range(15) == 0) begin
+          image.push_back(encode(OP_DIV, 0, $urandom_range(31), $urandom_range(31), 0));
+          image.push_back(encode(OP_MFS, 1 + $urandom_range(30), 0, 0, SR_CZ));
+          image.push_back(encode(OP_VEC, 0, $urandom_range(31), $urandom_range(31), 0));
+          pc += 2;
+        end else image.push_back(random_instruction(pc, last));
+      end
+      for (int r = 1; r < 32; r++)
+      image.push_back(encode(OP_ST, 0, 0, r, 'h700 + 32 * (n % 4) + r));
+      image.push_back(encode(OP_MFS, 1, 0, 0, SR_CX));
+      image.push_back(encode(OP_MFS, 2, 0, 0, SR_CY));
+      image.push_back(encode(OP_MFS, 3, 0, 0, SR_CZ));
+      image.push_back(encode(OP_MFP, 4, 0, 0, 16));
+      image.push_back(encode(OP_REC, 0, 1, 2, 0));
+      image.push_back(encode(OP_SOFT, 0, 3, 0, 1));
+      image.push_back(encode(OP_NCO, 0, 4, 3, 0));
+      image.push_back(encode(OP_END, 0, 0, 0, 0));
+      proc.load_program(image);
+      proc.run_processor();
+      for (int d = 0; d < dumps_each; d++) begin
+        ml_loop_dump dump = new();
+        ml_loop_outputs out;
+        bit [ML_RECORD_BITS-1:0] r;
+        for (int w = 0; w < 16; w++) r[32*w+:32] = $urandom;
+        dump.band = $urandom_range(ML_BANDS - 1);
+        dump.channel = $urandom_range(3);
+        dump.generation = 1;
+        dump.block = r[DUMP_BLOCK_LSB+:16];
+        r[REC_TYPE_LSB+:4] = REC_DUMP;
+        r[REC_BAND_LSB+:2] = 2'(dump.band);
+        r[REC_CHANNEL_LSB+:5] = 5'(dump.channel);
+        r[REC_GENERATION_LSB+:4] = 4'd1;
+        dump.record = r;
+        proc.cmd_ready[dump.band] = ($urandom_range(3) != 0);
+        proc.job_ready = ($urandom_range(3) != 0);
+        proc.soft_ready = ($urandom_range(3) != 0);
+        proc.record_ready = ($urandom_range(3) != 0);
+        proc.process(dump, out);
+        if ($urandom_range(3) == 0) begin
+          bit [159:0] result;
+          for (int w = 0; w < 5; w++) result[32*w+:32] = $urandom;
+          proc.send_acq_result(result);
+        end
+      end
+      proc.reg_read(REG_LOOP_STATUS, status);
+      check(!status[LOOP_STATUS_HALTED_BIT], "processor halted on a legal program");
+    end
+    foreach (proc.cmd_ready[b]) proc.cmd_ready[b] = 1'b1;
+    proc.job_ready = 1'b1;
+    proc.soft_ready = 1'b1;
+    proc.record_ready = 1'b1;
+    proc.check_ram('h700, 256);
+    for (int b = 0; b < ML_BANDS; b++)
+      for (int c = 0; c < 4; c++) proc.check_ram(ml_loop_firmware::address(b, c, 0), 16);
+    $display("random programs: %0d programs, %0d routines ended, %0d aborted, %0d refusals",
+             programs, proc.routines_checked, proc.model.aborts, proc.model.refusals);
+  endtask
+
+  // CYCLE LIMIT AND HALT
+  // Routines are aborted by a low LOOP_LIMIT, then a fetch past LOOP_PROG_SIZE
+  // halts the processor until software restarts it.
+  task test_limits();
+    ml_loop_corr_channel c = new(ML_BAND_L2, 3, SIGNAL_L2C);
+    ml_loop_stats s = new(0.0, 1.0);
+    bit [31:0] value;
+    int size = proc.model.prog_size;
+    c.motion   = new(0.0, 600.0, 0.0);
+    c.dump_ms  = 10;
+    c.cn0_dbhz = 40.0;
+    set_standard_layout(c, 128, 26);
+    add(c, ml_loop_firmware::RoutinePll, ml_loop_firmware::SetCl, ml_loop_firmware::ModeSoft, 600.0,
+        1.0, 0.0, 0.0, s);
+    scenario.run_until(0.05);
+
+    proc.reg_write(REG_LOOP_LIMIT, 32'd300);
+    proc.model.limit = 300;
+    scenario.run_until(0.10);
+    proc.reg_write(REG_LOOP_LIMIT, LOOP_LIMIT_RESET);
+    proc.model.limit = LOOP_LIMIT_RESET;
+    scenario.run_until(0.15);
+    proc.reg_read(REG_LOOP_ABORT_CHANNEL, value);
+    check(value == {25'd0, 2'(c.band), 5'(c.channel)}, "LOOP_ABORT_CHANNEL");
+    check(proc.irq_count[LOOP_IRQ_ABORT] == proc.model.aborts && proc.model.aborts == 5, $sformatf(
+          "%0d abort events, model %0d", proc.irq_count[LOOP_IRQ_ABORT], proc.model.aborts));
+
+    proc.reg_write(REG_LOOP_CTRL, 32'd0);
+    proc.wait_idle(proc.model.dispatches);
+    proc.reg_write(REG_LOOP_PROG_SIZE, 32'd100);
+    proc.model.prog_size = 100;
+    proc.run_processor();
+    scenario.run_until(0.16);
+    proc.reg_read(REG_LOOP_STATUS, value);
+    check(
+        value[LOOP_STATUS_HALTED_BIT] && value[LOOP_STATUS_CAUSE_LSB+:2] == proc.model.halt_cause &&
+          value[LOOP_STATUS_PC_LSB+:11] == proc.model.halt_address,
+        $sformatf(
+        "LOOP_STATUS %08x after the halt, model cause %0d at %0d",
+        value,
+        proc.model.halt_cause,
+        proc.model.halt_address
+        ));
+    check(proc.irq_count[LOOP_IRQ_HALT] == 1, "no halt event");
+    proc.reg_write(REG_LOOP_PROG_SIZE, 32'(size));
+    proc.model.prog_size = size;
+    proc.model.halted = 1'b0;
+    proc.run_processor();
+    scenario.run_until(0.25);
+    $display("limits: %0d aborts, halt cause %0d at %0d, %0d routines after the restart checked",
+             proc.model.aborts, proc.model.halt_cause, proc.model.halt_address,
+             proc.routines_checked);
+  endtask
+
+  // CYCLES READ BY A PROGRAM
+  // CYCLES after a taken jump, a multiply, the CORDIC, a division, a load use,
+  // a second jump and writes to special registers while the CORDIC works
+  task test_cycles();
+    bit [31:0] image[$];
+    bit [31:0] value;
+    ml_loop_dump dump = new();
+    ml_loop_outputs out;
+    proc.reg_write(REG_LOOP_CTRL, 32'd0);
+    proc.wait_idle(proc.model.dispatches);
+    for (int i = 0; i < 16; i++) image.push_back(encode(OP_JMP, 0, 0, 0, 16));
+    image.push_back(encode(OP_MFS, 1, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MFS, 2, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MUL, 0, 1, 2, 0));
+    image.push_back(encode(OP_MFP, 3, 0, 0, 0));
+    image.push_back(encode(OP_MFS, 3, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_VEC, 0, 1, 2, 0));
+    image.push_back(encode(OP_MFS, 4, 0, 0, SR_CX));
+    image.push_back(encode(OP_MFS, 4, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_DIV, 0, 1, 2, 0));
+    image.push_back(encode(OP_MFS, 5, 0, 0, SR_CZ));
+    image.push_back(encode(OP_MFS, 5, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_LDC, 6, 0, 0, 1));
+    image.push_back(encode(OP_ADD, 6, 6, 6, 0));
+    image.push_back(encode(OP_MFS, 6, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_JMP, 0, 0, 0, 32));
+    image.push_back(encode(OP_NOP, 0, 0, 0, 0));
+    image.push_back(encode(OP_MFS, 7, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_VEC, 0, 1, 2, 0));
+    image.push_back(encode(OP_MFS, 8, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MTS, 0, 1, 0, SR_AUX));
+    image.push_back(encode(OP_MFS, 9, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MFS, 10, 0, 0, SR_EPOCH));
+    image.push_back(encode(OP_MFS, 10, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_VEC, 0, 1, 2, 0));
+    image.push_back(encode(OP_MTS, 0, 1, 0, SR_CX));
+    image.push_back(encode(OP_MFS, 11, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MTS, 0, 1, 0, SR_CY));
+    image.push_back(encode(OP_MFS, 12, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MFS, 13, 0, 0, SR_FLAGS));
+    image.push_back(encode(OP_MFS, 13, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MFS, 14, 0, 0, 20));
+    image.push_back(encode(OP_MFS, 14, 0, 0, SR_CYCLES));
+    image.push_back(encode(OP_MTS, 0, 1, 0, SR_MODE));
+    image.push_back(encode(OP_MFS, 15, 0, 0, SR_CYCLES));
+    for (int r = 1; r < 16; r++) image.push_back(encode(OP_ST, 0, 0, r, 'h700 + r));
+    image.push_back(encode(OP_END, 0, 0, 0, 0));
+    proc.load_program(image);
+    proc.run_processor();
+    for (int a = 'h700; a < 'h710; a++) proc.write_ram(a, '0);
+    proc.generation_event(0, 0, 1);
+    dump.record = '0;
+    dump.record[REC_TYPE_LSB+:4] = REC_DUMP;
+    dump.record[REC_GENERATION_LSB+:4] = 4'd1;
+    dump.generation = 1;
+    proc.process(dump, out);
+    for (int r = 1; r < 16; r++) begin
+      proc.read_ram('h700 + r, value);
+      $display("cycles: r%0d is %0d, model %0d", r, value, proc.model.ram['h700+r]);
+      check(value == proc.model.ram['h700+r], "CYCLES read differs from the timing table");
+    end
+  endtask
+
+  // RUN
+  task run(string name);
+    real cn0 = 45.0;
+    real seconds = 60.0;
+    test_name = name;
+    void'($value$plusargs("cn0=%f", cn0));
+    void'($value$plusargs("seconds=%f", seconds));
+    // loop_cycles measures the offset from the fetch of the first instruction
+    // to its execution, which the specification leaves open, as 3.
+    proc.model.execute_offset = 3;
+    void'($value$plusargs("execute_offset=%d", proc.model.execute_offset));
+    start($sformatf("%s_%0d", name, int'(cn0 * 10.0)));
+    case (name)
+      "uc2_short": begin
+        test_dynamics(45.0, 4.0);
+      end
+      "uc2": test_dynamics(cn0, seconds);
+      "zero_doppler": test_zero_doppler();
+      "code_loop": test_code_loop(1'b0);
+      "code_loop_gated": test_code_loop(1'b1);
+      "pull_in": test_pull_in();
+      "detectors": test_detectors();
+      "xcorr": test_xcorr();
+      "refusals": test_refusals();
+      "burst": test_burst();
+      "stale": test_stale();
+      "cycles": test_cycles();
+      "limits": test_limits();
+      "random": begin
+        for (int b = 0; b < ML_BANDS; b++)
+        for (int c = 0; c < 4; c++) proc.generation_event(b, c, 1);
+        test_random_programs();
+      end
+      default: check(0, {"unknown test ", name});
+    endcase
+    finish_checks();
+    $display("routines checked against the model: %0d, longest %0d cycles", proc.routines_checked,
+             proc.max_rtl_cycles);
+    if (errors == 0 && proc.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors + proc.errors);
+  endtask
+endclass
