@@ -13,7 +13,7 @@ TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
 HEADER = [
     "# Deliberate test bugs. Each row is applied to a copy of the repository and never",
-    "# to the product. Columns: id, unit, class, file, line, test, old text, new text.",
+    "# to the product. Columns: id, unit, class, file, line, tests, old text, new text.",
 ]
 
 # UNITS AND THEIR CATCHING TESTS
@@ -24,6 +24,12 @@ UNITS = {
     "ml_cgen": (["rtl/cgen/ml_cgen.v", "rtl/cgen/ml_cgen_step.v"], "engine_random1"),
     "ml_cgen_slew": (["rtl/cgen/ml_cgen_slew"], "slew_model1"),
     "ml_host": (["rtl/host/"], "host_seed1"),
+    "ml_loop": (["rtl/loop/"], "loop_smoke_isa,loop_smoke_dumps,loop_smoke_mailbox,loop_smoke_limit,"
+                "loop_smoke_halt,loop_smoke_units"),
+    "ml_time": (["rtl/time/"], "time_basic,time_pps,time_event,time_latch"),
+    "ml_fft": (["rtl/fft/"], "fft_random1,fft_directed"),
+    "ml_acq": (["rtl/acq/"], "acq_smoke_ca"),
+    "ml_sym": (["rtl/sym/"], "sym_viterbi"),
 }
 
 # OPERATORS, TRIED IN THIS ORDER ON A DRAWN LINE
@@ -143,7 +149,7 @@ def run_one(row, root):
     with open(target, "w") as handle:
         handle.writelines(lines)
     env = dict(os.environ, JOBS="2", BUILDS="1")
-    result = subprocess.run(["scripts/run_tests.sh", test], cwd=copy, env=env,
+    result = subprocess.run(["scripts/run_tests.sh", *test.split(",")], cwd=copy, env=env,
                             capture_output=True, text=True)
     output = result.stdout + result.stderr
     # A build error or a wall-clock time-out is no kill. The testbenches' own
