@@ -8,7 +8,7 @@ FILELIST := rtl/ml_baseband.f
 # Space-separated test names, empty for every test in dv/tests/tests.list
 TESTS ?=
 
-.PHONY: ci lint test elab mutants full-sky-long loop-long synth clean
+.PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long synth clean
 
 # The test summary comes last, so it is the closing line of a CI run.
 ci:
@@ -39,6 +39,10 @@ full-sky-long:
 # 45 dB-Hz, outside CI
 loop-long:
 	TEST_LIST=dv/tests/loop_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# Use case 3: the full multipath sweep, gated against wide, outside CI
+multipath-long:
+	TEST_LIST=dv/tests/multipath_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
 
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:
