@@ -1,0 +1,219 @@
+Symbol path
+===========
+
+The symbol path (``ml_sym``) takes one soft value at a time from the loop processor and
+runs it to completion before it raises ``soft_ready`` again. A value reads its channel's
+state from SRAM, is placed by epoch, updates the bit or symbol being formed and, when a
+pair of symbols is complete, starts one step of the shared Viterbi decoder. The state is
+written back at the end. Values arrive at most a few hundred thousand times a second, and
+a value takes between 9 and 65 cycles, so one value in flight is enough and the design
+stays small. The decoder step itself is pipelined and never waits on a search.
+
+The unit has three parts:
+
+* ``ml_sym_job``, the sequencer, with the channel state RAMs and the record output,
+* ``ml_sym_viterbi``, the decoder step with its metric and decision RAMs,
+* ``ml_sym_regs``, the register page, the counters and the per-channel configuration and
+  status arrays.
+
+``ml_sym`` itself holds the copy of the schedulers' generations.
+
+Sequencer
+---------
+
+A value goes through the following states. The numbers are cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Cycles
+     - Work
+   * - CHECK
+     - 1
+     - invalid channel and generation check, configuration read, settings sampled
+   * - LOAD0, LOAD1
+     - 2
+     - words 0 and 2, then words 1 and 3, from the two state RAMs
+   * - PREP
+     - 1
+     - mode and kind check, fresh or stale state, epoch distance
+   * - PLACE
+     - 1 a placed value
+     - histogram, secondary match or sum, one per zero value and one for the value
+   * - SYMBOL, QUANT
+     - 2
+     - magnitude and quantization of a finished symbol
+   * - PAIR, STEP
+     - 1 + decoder
+     - first symbol held, or a decoder step started and awaited
+   * - APPEND
+     - 1
+     - one decoded bit into the record buffer
+   * - WINDOW
+     - 1
+     - end of a message window
+   * - RECORD
+     - 4
+     - one record, beat 0 built from the work words, beats 1 to 3 zero
+   * - WRITE0, WRITE1
+     - 2
+     - state back to SRAM and the status array
+
+A C/A value with 1 ms dumps raises ``soft_ready`` again 9 cycles after it was taken. The
+longest value measured in ``sym_throughput`` took 65 cycles, one that completes a decoder
+step with traceback. The settings (polynomials, thresholds, windows and the secondary code) are
+sampled in CHECK, so a register write never changes them halfway through a value.
+
+Decoder step
+------------
+
+A step reads the eight 64-bit words of the channel's old metrics from one bank and writes
+the new metrics to the other, chosen by the parity of the decision pointer. Each word
+feeds four butterflies. The add-compare-select stage is registered after the SRAM output
+register, and a two-level minimum tree follows it. Candidates compare as (metric, state),
+so the lowest state wins a tie whatever order the words arrive in.
+
+The new metrics of two consecutive words fill one low word and one high word, which are
+written in the two cycles that follow. A hold register carries the high word. The read
+and write banks are different macros, so a step reads one word a cycle without a
+conflict.
+
+After the last word the decision word (64 bits) is written to the decision RAM, and the
+traceback reads the 31 previous decision words one a cycle. Addresses do not depend on
+the state, so the reads are issued back to back and the state follows one cycle behind
+the SRAM output register. A step takes 15 cycles from start to done without traceback
+and 50 with it.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Macro
+     - Address
+     - Contents
+   * - state A
+     - 256x64 single port
+     - word (0, 1), channel index
+     - word 0: generation, mode, epoch, phase, sync, signs, sum. Word 1: bit buffer,
+       record epoch, held symbol, step count
+   * - state B
+     - 256x64 single port
+     - word (2, 3), channel index
+     - word 2: normalization, pointer, message window, result. Words 2 and 3: C/A
+       histogram. Word 3: L2 power sums
+   * - metrics
+     - 4 x 256x64 single port
+     - bank and slot bit 5 select the macro, slot bits 4:0 and word
+     - 64 metrics of 8 bits a slot and bank
+   * - decisions
+     - 2 x 2048x39 single port
+     - slot, step mod 32
+     - 64 decisions a step, 32 bits in each macro
+   * - configuration
+     - 3 x 32x46 1R1W
+     - channel, one macro a band
+     - mode, short flag, shift
+   * - status
+     - 3 x 32x46 1R1W
+     - channel, one macro a band
+     - status bits and the generation they belong to
+
+The decoder slot is the L5 flag and the channel, so L2 channels use slots 0 to 23 and L5
+channels 32 to 55. The configuration and status arrays are split by band so that their
+clear after reset takes 32 cycles and a register access never waits longer than 40. The
+state RAM clear writes word 0 of all 128 channel indices and holds ``soft_ready`` low for
+128 cycles.
+
+The generation copy (72 x 4 bits) is kept in flops with an asynchronous reset. All three
+bands can change a generation in the same cycle and every channel must read generation 0
+from the first cycle after reset, which a RAM could not give.
+
+Throughput
+----------
+
+The figure is 48 channels at 100 symbols/s with ten times margin, 48,000 symbols/s. In
+``sym_throughput`` the 48 coded channels (24 L2C CM and 24 L5 at one value a symbol)
+present symbols back to back. We measured 7,680 symbols in 242,496 cycles, 31.6 cycles a
+symbol and 63 cycles a decoder step with its two symbols. At 531.96 MHz that is
+16.8 million symbols/s, 351 times the figure.
+
+Flip-flops
+----------
+
+Yosys elaboration of ``ml_sym`` gives 1,579 flop bits and 28 bits in flop arrays, 1,607
+in all against the budget of 2,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Flop bits
+   * - generation copy and top level
+     - 320
+   * - sequencer (input, four work words, settings, symbol, records)
+     - 463
+   * - decoder (read register, results, holds, decisions, minimum)
+     - 485 + 28
+   * - registers and counters
+     - 311
+
+Verification
+------------
+
+``ml_sym_tb`` drives soft values, generation events and register accesses, and checks
+every record against ``ml_sym_model`` in order. The model is written from the
+specification with its own Viterbi decoder over all 64 states. The testbench also
+encodes its messages with an encoder of its own and checks the decoded bits against the
+message. Counters, interrupt events and stale events are compared at the end of every
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it shows
+   * - ``sym_viterbi``
+     - 15 channels of random messages with noise, lost values and weak symbols, and a
+       new quantization shift on two channels while they decode. Bit exact to the model
+       and error free where the signal allows
+   * - ``sym_viterbi_poly``
+     - the same with random generator polynomials
+   * - ``sym_viterbi_backpressure``
+     - the same with gaps in ``soft_valid`` and ``sym_record_ready`` low 30% of the time
+   * - ``sym_bit_sync``
+     - C/A bit sync on L1 and L2 at random bit offsets, bits checked against the data
+   * - ``sym_lost_value``
+     - one lost value each on C/A, L5 with the secondary code and L2C CM, counted once
+       as erased with no shift of later bits
+   * - ``sym_detect_l2``
+     - L2C, then C/A appearing on L2 in the middle of the track, and two windows exactly
+       at the ratio of two
+   * - ``sym_coded_uncoded``
+     - an uncoded message, a coded message one symbol out of phase, one in phase and a
+       channel with every symbol erased
+   * - ``sym_stale``
+     - stale values, a value and an event in the same cycle, an event during a value,
+       stale state
+   * - ``sym_registers``
+     - reset values, SLVERR, refused configurations, reset in mid-traffic and an access
+       in the first cycle after it
+   * - ``sym_throughput``
+     - the throughput figure above
+
+The bound checker ``ml_sym_checker`` covers the register bus (one done a request within
+64 cycles), the soft value handshake, record beats in order with zero tails, and the
+decoder's metric bound of 112 and its bank separation.
+
+Limits
+------
+
+* Only the started dump's value is missing from the epoch count, so the loop processor
+  must not pass it. Its epoch field holds the start block.
+* The bits of the 31 decoder steps before a window decides are not marked, so a record
+  made while the pair phase is still wrong carries wrong bits.
+* A tie between two transition bins is broken by arrival, because the first bin to reach
+  the threshold wins.

@@ -1,0 +1,13 @@
+dv/unit/sym/ml_sym_tb.vlt
++incdir+rtl/include
++incdir+dv/model
+-f dv/sim/ml_macros.f
+rtl/lib/ml_ram_sp.v
+rtl/lib/ml_ram_1r1w.v
+rtl/sym/ml_sym_regs.v
+rtl/sym/ml_sym_viterbi.v
+rtl/sym/ml_sym_job.v
+rtl/sym/ml_sym.v
+dv/sva/ml_sym_checker.sv
+dv/unit/sym/ml_sym_tb_pkg.sv
+dv/unit/sym/ml_sym_tb.sv

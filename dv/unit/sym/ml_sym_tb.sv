@@ -1,0 +1,943 @@
+// Unit testbench of ml_sym against the symbol path model.
+module ml_sym_tb;
+
+  import ml_sym_tb_pkg::*;
+
+  localparam int HalfPeriod = 940;
+  localparam real ClockHz = 531.96e6;
+  localparam int SymbolFigure = 48 * 100 * 10;  // symbols a second the decoder must take
+  localparam int IdleCycles = 4;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic sym_reg_request = 1'b0;
+  logic ureg_write = 1'b0;
+  logic [15:0] ureg_address = '0;
+  logic [31:0] ureg_write_data = '0;
+  logic sym_reg_done;
+  logic sym_reg_error;
+  logic [31:0] sym_reg_read_data;
+  logic soft_valid = 1'b0;
+  logic soft_ready;
+  logic [47:0] soft_data = '0;
+  logic [2:0] chan_event_valid = '0;
+  logic [14:0] chan_event_channel = '0;
+  logic [11:0] chan_event_generation = '0;
+  logic sym_record_valid;
+  logic [1:0] sym_record_beat;
+  logic [127:0] sym_record_data;
+  logic sym_record_ready = 1'b1;
+  logic [1:0] sym_irq_event;
+  logic sym_stale_event;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  ml_sym u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sym_reg_request      (sym_reg_request),
+      .ureg_write           (ureg_write),
+      .ureg_address         (ureg_address),
+      .ureg_write_data      (ureg_write_data),
+      .sym_reg_done         (sym_reg_done),
+      .sym_reg_error        (sym_reg_error),
+      .sym_reg_read_data    (sym_reg_read_data),
+      .soft_valid           (soft_valid),
+      .soft_ready           (soft_ready),
+      .soft_data            (soft_data),
+      .chan_event_valid     (chan_event_valid),
+      .chan_event_channel   (chan_event_channel),
+      .chan_event_generation(chan_event_generation),
+      .sym_record_valid     (sym_record_valid),
+      .sym_record_beat      (sym_record_beat),
+      .sym_record_data      (sym_record_data),
+      .sym_record_ready     (sym_record_ready),
+      .sym_irq_event        (sym_irq_event),
+      .sym_stale_event      (sym_stale_event)
+  );
+
+  // SCOREBOARD
+  ml_sym_model model = new();
+  bit [31:0] pending_config;
+  ml_sym_record_t got[$];
+  ml_sym_record_t assembling;
+  int errors = 0;
+  int compared = 0;
+  int ring_drops = 0;
+  int irq_seen[2] = '{0, 0};
+  int stale_seen = 0;
+  int accepted_values = 0;
+  longint cycle = 0;
+  bit [3:0] generation[3][24];
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycle, text);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      for (int b = 0; b < 3; b++) begin
+        if (chan_event_valid[b])
+          model.event_in(b, chan_event_channel[5*b+:5], chan_event_generation[4*b+:4]);
+      end
+      // A configuration write reaches the model in the cycle the design writes its
+      // array, so values on either side of it see the same settings in both.
+      if (u_dut.u_regs.config_write) void'(model.reg_write(REG_SYM_CONFIG, pending_config));
+      if (soft_valid && soft_ready) begin
+        model.soft_in(soft_data);
+        accepted_values++;
+      end
+      if (sym_record_valid) begin
+        assembling[128*sym_record_beat+:128] = sym_record_data;
+        if (sym_record_beat == 2'd0 && !sym_record_ready) ring_drops++;
+        if (sym_record_beat == 2'd3) got.push_back(assembling);
+      end
+      for (int i = 0; i < 2; i++) if (sym_irq_event[i]) irq_seen[i]++;
+      if (sym_stale_event) stale_seen++;
+    end
+  end
+
+  // Decoder step length, seen at the decoder's own ports
+  longint step_start;
+  int step_longest = 0;
+  int step_shortest = 1 << 30;
+  int value_longest = 0;
+  longint value_start;
+  logic ready_before = 1'b0;
+  bit value_pending = 1'b0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_viterbi.vit_start) step_start <= cycle;
+    if (u_dut.u_viterbi.vit_done) begin
+      if (cycle - step_start > step_longest) step_longest <= cycle - step_start;
+      if (cycle - step_start < step_shortest) step_shortest <= cycle - step_start;
+    end
+    ready_before <= soft_ready;
+    if (soft_valid && soft_ready) begin
+      value_start   <= cycle;
+      value_pending <= 1'b1;
+    end else if (soft_ready && !ready_before && value_pending) begin
+      value_pending <= 1'b0;
+      if (cycle - value_start > value_longest) value_longest <= cycle - value_start;
+    end
+  end
+
+  // Records are compared in order as soon as both sides have them.
+  always @(negedge clk) begin
+    while (got.size() > 0 && model.records.size() > 0) begin
+      automatic ml_sym_record_t from_design = got.pop_front();
+      automatic ml_sym_record_t expected = model.records.pop_front();
+      compared++;
+      if (from_design !== expected)
+        fail($sformatf(
+             "record %0d differs\n  from_design   %h\n  expected %h",
+             compared,
+             from_design[255:0],
+             expected[255:0]
+             ));
+    end
+    if (got.size() > 0 && model.records.size() == 0) begin
+      fail("from_design sent a record the model did not make");
+      void'(got.pop_front());
+    end
+  end
+
+  // STIMULUS DRIVERS
+  typedef struct {
+    int band;
+    int channel;
+    bit [3:0] generation;
+  } event_t;
+
+  bit [47:0] soft_queue[$];
+  bit soft_paired[$];
+  event_t paired_events[$];
+  event_t event_queue[$];
+  int soft_gap_percent = 0;
+  int ready_low_percent = 0;
+
+  function automatic void push_soft(bit [47:0] word, bit paired = 1'b0);
+    soft_queue.push_back(word);
+    soft_paired.push_back(paired);
+  endfunction
+
+  // A paired event is presented in the same cycle as its soft value.
+  always @(posedge clk) begin
+    automatic event_t presented;
+    automatic bit event_driven = 1'b0;
+    chan_event_valid <= '0;
+    if (!rst_n) begin
+      soft_valid <= 1'b0;
+    end else begin
+      if (!soft_valid || soft_ready) begin
+        if (soft_queue.size() > 0 && (soft_paired[0] || int'($urandom_range(
+                0, 99
+            )) >= soft_gap_percent)) begin
+          soft_valid <= 1'b1;
+          soft_data  <= soft_queue.pop_front();
+          if (soft_paired.pop_front()) begin
+            presented = paired_events.pop_front();
+            event_driven = 1'b1;
+          end
+        end else begin
+          soft_valid <= 1'b0;
+        end
+      end
+      if (!event_driven && event_queue.size() > 0) begin
+        presented = event_queue.pop_front();
+        event_driven = 1'b1;
+      end
+      if (event_driven) begin
+        chan_event_valid[presented.band] <= 1'b1;
+        chan_event_channel[5*presented.band+:5] <= 5'(presented.channel);
+        chan_event_generation[4*presented.band+:4] <= presented.generation;
+      end
+    end
+    sym_record_ready <= int'($urandom_range(0, 99)) >= ready_low_percent;
+  end
+
+  task automatic tick(int count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_idle();
+    int quiet = 0;
+    while (quiet < IdleCycles) begin
+      @(posedge clk);
+      if (soft_queue.size() == 0 && !soft_valid && soft_ready && !sym_record_valid) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic channel_event(int band, int channel);
+    generation[band][channel]++;
+    event_queue.push_back('{band, channel, generation[band][channel]});
+    while (event_queue.size() > 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // REGISTER ACCESS
+  task automatic reg_access(bit write, bit [15:0] address, bit [31:0] data,
+                            output bit [31:0] read_data, output bit error, input bit check = 1'b1);
+    int waited = 0;
+    bit [31:0] expected_data;
+    bit expected_error;
+    @(posedge clk);
+    sym_reg_request <= 1'b1;
+    ureg_write <= write;
+    ureg_address <= address;
+    ureg_write_data <= data;
+    @(posedge clk);
+    sym_reg_request <= 1'b0;
+    ureg_write_data <= '0;
+    if (write && address == REG_SYM_CONFIG) begin
+      automatic int select_band = int'(model.select[6:5]);
+      expected_error = !model.select_valid() || !ml_sym_model::config_legal(select_band, data);
+      pending_config = data;
+    end else if (write) begin
+      expected_error = model.reg_write(address, data);
+    end else begin
+      expected_error = model.reg_read(address, expected_data);
+    end
+    while (!sym_reg_done) begin
+      @(posedge clk);
+      waited++;
+      if (waited > 64) begin
+        fail($sformatf("register %h gave no done within 64 cycles", address));
+        break;
+      end
+    end
+    read_data = sym_reg_read_data;
+    error = sym_reg_error;
+    if (check) begin
+      if (error != expected_error)
+        fail($sformatf(
+             "register %h %s error %0d, model %0d",
+             address,
+             write ? "write" : "read",
+             error,
+             expected_error
+             ));
+      if (!write && !error && read_data != expected_data)
+        fail($sformatf("register %h read %h, model %h", address, read_data, expected_data));
+    end
+  endtask
+
+  task automatic reg_write(bit [15:0] address, bit [31:0] data);
+    bit [31:0] unused;
+    bit error;
+    reg_access(1'b1, address, data, unused, error);
+  endtask
+
+  task automatic reg_read(bit [15:0] address, output bit [31:0] data);
+    bit error;
+    reg_access(1'b0, address, 32'd0, data, error);
+  endtask
+
+  task automatic configure(int band, int channel, bit [2:0] mode, bit short_dumps, int shift);
+    reg_write(REG_SYM_SELECT, {25'd0, 2'(band), 5'(channel)});
+    reg_write(REG_SYM_CONFIG, {24'd0, 4'(shift), short_dumps, mode});
+  endtask
+
+  function automatic bit [7:0] status_of(int band, int channel);
+    return model.status(band, channel);
+  endfunction
+
+  task automatic read_status(int band, int channel, output bit [7:0] status);
+    bit [31:0] data;
+    reg_write(REG_SYM_SELECT, {25'd0, 2'(band), 5'(channel)});
+    reg_read(REG_SYM_STATUS, data);
+    status = data[7:0];
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    soft_queue.delete();
+    soft_paired.delete();
+    tick(3);
+    model.reset();
+    got.delete();
+    foreach (generation[b, c]) generation[b][c] = '0;
+    rst_n <= 1'b1;
+  endtask
+
+  // SIGNALS
+  // One channel's values, in epoch order, before interleaving.
+  typedef struct {bit [47:0] words[$];} stream_t;
+
+  bit message_bits[3][24] [$];
+  int first_epoch [3][24];
+
+  // Coded stream: message bits, encoded, symbols of one value (20 or 10 ms dumps)
+  // or ten 1 ms values with the secondary code. Lost values keep their epoch.
+  function automatic void coded_stream(
+      ref stream_t stream, input int band, int channel, int bits, int amplitude, int sigma,
+      int lose_permille, int values_per_symbol, bit [9:0] code, bit [6:0] g1, bit [6:0] g2,
+      int epoch_start, bit coded = 1'b1, int skip_symbols = 0);
+    ml_sym_encoder encoder = new(g1, g2);
+    int epoch = epoch_start;
+    bit symbols[$];
+    message_bits[band][channel].delete();
+    first_epoch[band][channel] = epoch_start;
+    for (int k = 0; k < bits; k++) begin
+      bit u = 1'($urandom_range(0, 1));
+      bit c1;
+      bit c2;
+      message_bits[band][channel].push_back(u);
+      if (coded) begin
+        encoder.encode(u, c1, c2);
+        symbols.push_back(c1);
+        symbols.push_back(c2);
+      end else begin
+        symbols.push_back(u);
+        symbols.push_back(1'($urandom_range(0, 1)));
+      end
+    end
+    for (int s = skip_symbols; s < symbols.size(); s++) begin
+      for (int v = 0; v < values_per_symbol; v++) begin
+        int chip = values_per_symbol == 10 ? code[v] : 0;
+        int level = (symbols[s] ^ chip[0]) ? -amplitude : amplitude;
+        int value = clip16(level + gauss(sigma));
+        // The first pair is never lost, so the pair phase starts right.
+        if (epoch - epoch_start < 2 || int'($urandom_range(0, 999)) >= lose_permille)
+          stream.words.push_back(
+              soft_word(
+              value, 16'(epoch), generation[band][channel], band, channel, SOFT_KIND_PROMPT));
+        epoch++;
+      end
+    end
+  endfunction
+
+  // C/A stream: 50 bps bits as 1 ms values starting offset values into a bit.
+  function automatic void ca_stream(ref stream_t stream, input int band, int channel, int bits,
+                                    int offset, int amplitude, int sigma, int epoch_start,
+                                    int lose_at = -1);
+    int epoch = epoch_start;
+    message_bits[band][channel].delete();
+    first_epoch[band][channel] = epoch_start - offset;
+    for (int k = 0; k < bits; k++) begin
+      bit u = 1'($urandom_range(0, 1));
+      message_bits[band][channel].push_back(u);
+      for (int v = (k == 0 ? offset : 0); v < 20; v++) begin
+        int value = clip16((u ? -amplitude : amplitude) + gauss(sigma));
+        if (epoch != lose_at)
+          stream.words.push_back(
+              soft_word(
+              value, 16'(epoch), generation[band][channel], band, channel, SOFT_KIND_PROMPT));
+        epoch++;
+      end
+    end
+  endfunction
+
+  task automatic play(ref stream_t streams[$]);
+    int left = 1;
+    while (left > 0) begin
+      left = 0;
+      foreach (streams[i]) begin
+        if (streams[i].words.size() > 0) begin
+          push_soft(streams[i].words.pop_front());
+          left++;
+        end
+      end
+    end
+  endtask
+
+  // Decoded bits of every record of one channel against the message sent.
+  int bit_errors;
+  int bits_checked;
+  ml_sym_record_t history[$];
+
+  always @(posedge clk) begin
+    if (rst_n && sym_record_valid && sym_record_beat == 2'd3) begin
+      history.push_back(assembling);
+      if ($test$plusargs("trace_records")) $display("record %h", assembling[127:0]);
+    end
+  end
+
+  // Records before the pair phase is found may sit off the bit grid, and
+  // off_grid_allowed skips them. Bits before first_index are not checked.
+  function automatic void check_bits(int band, int channel, int span, int max_errors,
+                                     int min_records, bit off_grid_allowed = 1'b0,
+                                     int first_index = 0);
+    int records = 0;
+    int errors_here = 0;
+    foreach (history[i]) begin
+      ml_sym_record_t r = history[i];
+      if (r[3:0] == REC_DECODED && r[5:4] == band && r[10:6] == channel) begin
+        int start = int'(16'(r[31:16] - 16'(first_epoch[band][channel])));
+        if (start % span != 0 && off_grid_allowed) continue;
+        records++;
+        if (start % span != 0) begin
+          fail($sformatf(
+               "channel %0d/%0d record epoch %0d is off the bit grid", band, channel, r[31:16]));
+          continue;
+        end
+        for (int k = 0; k < 32; k++) begin
+          int index = start / span + k;
+          if (index >= first_index && index < message_bits[band][channel].size()) begin
+            bits_checked++;
+            if (r[64+k] != message_bits[band][channel][index]) errors_here++;
+          end
+        end
+      end
+    end
+    bit_errors += errors_here;
+    if (errors_here > max_errors)
+      fail($sformatf("channel %0d/%0d: %0d decoded bit errors", band, channel, errors_here));
+    if (records < min_records)
+      fail($sformatf(
+           "channel %0d/%0d: %0d decoded records, expected at least %0d",
+           band,
+           channel,
+           records,
+           min_records
+           ));
+  endfunction
+
+  // TESTS
+  bit [6:0] g1 = 7'o171;
+  bit [6:0] g2 = 7'o133;
+  bit [9:0] nh10 = 10'b1010110000;
+
+  function automatic int gf2_gcd(int a, int b);
+    while (b != 0) begin
+      int remainder = a;
+      while ($clog2(
+          remainder + 1
+      ) >= $clog2(
+          b + 1
+      ))
+      remainder ^= b << ($clog2(remainder + 1) - $clog2(b + 1));
+      a = b;
+      b = remainder;
+    end
+    return a;
+  endfunction
+
+  task automatic setup_common();
+    reg_write(REG_SYM_POLY, {17'd0, g2, 1'b0, g1});
+    reg_write(REG_SYM_SYNC, {6'd0, nh10, 10'd0, 6'd16});
+  endtask
+
+  task automatic test_viterbi(bit random_polynomials);
+    stream_t streams[$];
+    if (random_polynomials) begin
+      // Both generators have odd weight and both end taps, and they share no factor,
+      // so the code is not catastrophic.
+      do begin
+        g1 = 7'($urandom_range(0, 127)) | 7'h41;
+        g2 = 7'($urandom_range(0, 127)) | 7'h41;
+      end while (!(^g1) || !(^g2) || g1 == g2 || g1 == 7'o171 || gf2_gcd(
+          g1, g2
+      ) != 1);
+    end
+    setup_common();
+    for (int c = 0; c < 6; c++) begin
+      stream_t stream;
+      channel_event(ML_BAND_L2, c);
+      configure(ML_BAND_L2, c, SYM_MODE_CM, 1'b0, 7);
+      coded_stream(stream, ML_BAND_L2, c, 400, 900, c < 3 ? 300 : 500, c == 5 ? 20 : 0, 1, '0, g1,
+                   g2, 1);
+      streams.push_back(stream);
+      channel_event(ML_BAND_L5, c);
+      configure(ML_BAND_L5, c, SYM_MODE_L5, 1'b0, 7);
+      coded_stream(stream, ML_BAND_L5, c, 400, 900, 400, c == 4 ? 30 : 0, 1, '0, g1, g2, 1);
+      streams.push_back(stream);
+    end
+    // weak channels with many erasures, where ties between paths are common
+    for (int c = 6; c < 9; c++) begin
+      stream_t stream;
+      channel_event(ML_BAND_L2, c);
+      configure(ML_BAND_L2, c, SYM_MODE_CM, 1'b0, 7);
+      coded_stream(stream, ML_BAND_L2, c, 400, 300, 500, 150, 1, '0, g1, g2, 1);
+      streams.push_back(stream);
+    end
+    play(streams);
+    // new quantization shifts while the channels decode
+    tick(30000);
+    configure(ML_BAND_L2, 1, SYM_MODE_CM, 1'b0, 6);
+    configure(ML_BAND_L5, 1, SYM_MODE_L5, 1'b0, 8);
+    wait_idle();
+    for (int c = 0; c < 6; c++) begin
+      check_bits(ML_BAND_L2, c, 2, c == 5 ? 40 : 4, 8);
+      check_bits(ML_BAND_L5, c, 2, c == 4 ? 40 : 4, 8);
+    end
+  endtask
+
+  task automatic test_bit_sync();
+    stream_t streams[$];
+    bit [7:0] status;
+    setup_common();
+    for (int c = 0; c < 4; c++) begin
+      stream_t stream;
+      channel_event(c < 2 ? ML_BAND_L1 : ML_BAND_L2, c);
+      configure(c < 2 ? ML_BAND_L1 : ML_BAND_L2, c, SYM_MODE_CA, 1'b1, 0);
+      ca_stream(stream, c < 2 ? ML_BAND_L1 : ML_BAND_L2, c, 120, int'($urandom_range(0, 19)), 2000,
+                c == 3 ? 1500 : 600, 1);
+      streams.push_back(stream);
+    end
+    play(streams);
+    wait_idle();
+    for (int c = 0; c < 4; c++) begin
+      read_status(c < 2 ? ML_BAND_L1 : ML_BAND_L2, c, status);
+      if (!status[STATUS_SYNC_BIT]) fail($sformatf("C/A channel %0d not in bit sync", c));
+      check_bits(c < 2 ? ML_BAND_L1 : ML_BAND_L2, c, 20, 2, 2);
+    end
+  endtask
+
+  task automatic test_lost_value();
+    stream_t streams[$];
+    stream_t stream;
+    bit [31:0] erased_before;
+    bit [31:0] erased_after;
+    setup_common();
+    reg_read(REG_SYM_COUNTER_BASE + 4 * SYM_COUNT_ERASED, erased_before);
+
+    // C/A after sync, one value lost in the middle of a bit
+    channel_event(ML_BAND_L1, 3);
+    configure(ML_BAND_L1, 3, SYM_MODE_CA, 1'b1, 0);
+    ca_stream(stream, ML_BAND_L1, 3, 240, 7, 2000, 300, 1, 3407);
+    streams.push_back(stream);
+
+    // L5 with 1 ms dumps and the secondary code, one value lost after alignment
+    stream.words.delete();
+    channel_event(ML_BAND_L5, 7);
+    configure(ML_BAND_L5, 7, SYM_MODE_L5, 1'b1, 10);
+    reg_write(REG_SYM_DETECT, {13'd0, 3'd5, 8'd16, 8'd32});
+    coded_stream(stream, ML_BAND_L5, 7, 200, 900, 200, 0, 10, nh10, g1, g2, 1);
+    stream.words.delete(1200);
+    streams.push_back(stream);
+
+    // L2C CM, one symbol lost
+    stream.words.delete();
+    channel_event(ML_BAND_L2, 9);
+    configure(ML_BAND_L2, 9, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 9, 200, 900, 250, 0, 1, '0, g1, g2, 1);
+    stream.words.delete(150);
+    streams.push_back(stream);
+
+    play(streams);
+    wait_idle();
+    reg_read(REG_SYM_COUNTER_BASE + 4 * SYM_COUNT_ERASED, erased_after);
+    if (erased_after - erased_before != 3)
+      fail($sformatf("%0d zero values placed for three lost values", erased_after - erased_before));
+    check_bits(ML_BAND_L1, 3, 20, 1, 5);
+    check_bits(ML_BAND_L5, 7, 20, 0, 2, 1'b1, 64);
+    check_bits(ML_BAND_L2, 9, 2, 2, 4);
+  endtask
+
+  task automatic test_detect_l2();
+    bit [7:0] status;
+    int epoch = 1;
+    setup_common();
+    reg_write(REG_SYM_DETECT, {13'd0, 3'd5, 8'd64, 8'd20});
+    channel_event(ML_BAND_L2, 4);
+    configure(ML_BAND_L2, 4, SYM_MODE_DETECT, 1'b0, 0);
+    // L2C first, then C/A appears on L2 in the middle of the track
+    for (int d = 0; d < 200; d++) begin
+      bit ca = d >= 90;
+      int data_power = ca ? 200 + int'($urandom_range(
+          0, 200
+      )) : 5000 + int'($urandom_range(
+          0, 900
+      ));
+      int pilot_power = ca ? 6000 + int'($urandom_range(
+          0, 900
+      )) : 150 + int'($urandom_range(
+          0, 250
+      ));
+      push_soft(
+          soft_word(
+          data_power, 16'(epoch), generation[ML_BAND_L2][4], ML_BAND_L2, 4, SOFT_KIND_DATA_POWER));
+      push_soft(
+          soft_word(
+          pilot_power, 16'(epoch), generation[ML_BAND_L2][4], ML_BAND_L2, 4, SOFT_KIND_PILOT_POWER
+          ));
+      if (d % 7 == 0)
+        push_soft(soft_word(
+                  1000, 16'(epoch), generation[ML_BAND_L2][4], ML_BAND_L2, 4, SOFT_KIND_PROMPT));
+      epoch++;
+    end
+    wait_idle();
+    read_status(ML_BAND_L2, 4, status);
+    if (status[STATUS_L2_LSB+:2] != SYM_L2_CA) fail("C/A on L2 was not detected");
+
+    // windows exactly at the ratio of two, which stay undecided
+    for (int w = 0; w < 2; w++) begin
+      for (int d = 0; d < 20; d++) begin
+        push_soft(soft_word(
+                  w == 0 ? 1000 : 2000,
+                  16'(epoch),
+                  generation[ML_BAND_L2][4],
+                  ML_BAND_L2,
+                  4,
+                  SOFT_KIND_DATA_POWER
+                  ));
+        push_soft(soft_word(
+                  w == 0 ? 2000 : 1000,
+                  16'(epoch),
+                  generation[ML_BAND_L2][4],
+                  ML_BAND_L2,
+                  4,
+                  SOFT_KIND_PILOT_POWER
+                  ));
+        epoch++;
+      end
+      wait_idle();
+      read_status(ML_BAND_L2, 4, status);
+      if (status[STATUS_L2_LSB+:2] != SYM_L2_UNDECIDED) fail("a ratio of exactly two was decided");
+    end
+    begin
+      int l2c_windows = 0;
+      int ca_windows = 0;
+      foreach (history[i]) begin
+        if (history[i][3:0] == REC_DETECTION && history[i][17:16] == SYM_DETECTION_L2) begin
+          if (history[i][21:20] == SYM_L2_L2C) l2c_windows++;
+          if (history[i][21:20] == SYM_L2_CA) ca_windows++;
+        end
+      end
+      if (l2c_windows != 4 || ca_windows != 5)
+        fail($sformatf("L2 detection windows: %0d L2C, %0d C/A", l2c_windows, ca_windows));
+    end
+  endtask
+
+  task automatic test_coded_uncoded();
+    stream_t streams[$];
+    stream_t stream;
+    bit [7:0] status;
+    setup_common();
+    reg_write(REG_SYM_DETECT, {13'd0, 3'd5, 8'd64, 8'd32});
+    // uncoded NAV on CM
+    channel_event(ML_BAND_L2, 1);
+    configure(ML_BAND_L2, 1, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 1, 300, 900, 250, 0, 1, '0, g1, g2, 1, 1'b0);
+    streams.push_back(stream);
+    // coded, entered one symbol into a pair
+    stream.words.delete();
+    channel_event(ML_BAND_L2, 2);
+    configure(ML_BAND_L2, 2, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 2, 400, 900, 250, 0, 1, '0, g1, g2, 1, 1'b1, 1);
+    streams.push_back(stream);
+    // coded, in phase
+    stream.words.delete();
+    channel_event(ML_BAND_L2, 3);
+    configure(ML_BAND_L2, 3, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 3, 400, 900, 250, 0, 1, '0, g1, g2, 1);
+    streams.push_back(stream);
+    // no signal at all: every symbol is erased and no window can pass
+    stream.words.delete();
+    channel_event(ML_BAND_L2, 4);
+    configure(ML_BAND_L2, 4, SYM_MODE_CM, 1'b0, 7);
+    for (int e = 1; e <= 300; e++)
+      stream.words.push_back(
+          soft_word(0, 16'(e), generation[ML_BAND_L2][4], ML_BAND_L2, 4, SOFT_KIND_PROMPT));
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+    read_status(ML_BAND_L2, 1, status);
+    if (status[STATUS_MESSAGE_LSB+:2] != SYM_MESSAGE_UNCODED) fail("uncoded message not detected");
+    read_status(ML_BAND_L2, 4, status);
+    if (status[STATUS_MESSAGE_LSB+:2] != SYM_MESSAGE_UNCODED) fail("erased symbols taken as coded");
+    read_status(ML_BAND_L2, 2, status);
+    if (status[STATUS_MESSAGE_LSB+:2] != SYM_MESSAGE_CODED || !status[STATUS_PAIR_BIT])
+      fail($sformatf("coded message off by one symbol: status %h", status));
+    read_status(ML_BAND_L2, 3, status);
+    if (status[STATUS_MESSAGE_LSB+:2] != SYM_MESSAGE_CODED || status[STATUS_PAIR_BIT])
+      fail($sformatf("coded message in phase: status %h", status));
+    check_bits(ML_BAND_L2, 3, 2, 2, 8);
+  endtask
+
+  task automatic test_stale();
+    stream_t streams[$];
+    stream_t stream;
+    int stale_before = stale_seen;
+    bit [31:0] value_word;
+    setup_common();
+    channel_event(ML_BAND_L2, 6);
+    configure(ML_BAND_L2, 6, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 6, 60, 900, 200, 0, 1, '0, g1, g2, 1);
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+
+    // values of the old generation after a disable
+    channel_event(ML_BAND_L2, 6);
+    for (int k = 0; k < 5; k++)
+      push_soft(soft_word(
+                700, 16'(200 + k), generation[ML_BAND_L2][6] - 4'd1, ML_BAND_L2, 6, SOFT_KIND_PROMPT
+                ));
+    wait_idle();
+
+    begin
+      bit [7:0] status;
+      read_status(ML_BAND_L2, 6, status);
+      if (status != 0) fail("status of a channel with stale state is not 0");
+    end
+
+    // a value and an event for its channel in the same cycle
+    generation[ML_BAND_L2][6]++;
+    paired_events.push_back('{ML_BAND_L2, 6, generation[ML_BAND_L2][6]});
+    push_soft(soft_word(
+              600, 16'd300, generation[ML_BAND_L2][6] - 4'd1, ML_BAND_L2, 6, SOFT_KIND_PROMPT),
+              1'b1);
+    wait_idle();
+
+    // new generation: the old state counts as stale once, then decoding restarts
+    stream.words.delete();
+    streams.delete();
+    coded_stream(stream, ML_BAND_L2, 6, 80, 900, 200, 0, 1, '0, g1, g2, 500);
+    streams.push_back(stream);
+    play(streams);
+
+    // an event while a value of the channel is in process
+    stream.words.delete();
+    wait_idle();
+    push_soft(soft_word(-800, 16'd660, generation[ML_BAND_L2][6], ML_BAND_L2, 6, SOFT_KIND_PROMPT));
+    push_soft(soft_word(-800, 16'd661, generation[ML_BAND_L2][6], ML_BAND_L2, 6, SOFT_KIND_PROMPT));
+    tick(3);
+    channel_event(ML_BAND_L2, 6);
+    wait_idle();
+    push_soft(soft_word(800, 16'd662, generation[ML_BAND_L2][6], ML_BAND_L2, 6, SOFT_KIND_PROMPT));
+    wait_idle();
+    if (stale_seen - stale_before < 7)
+      fail($sformatf("only %0d stale events", stale_seen - stale_before));
+    reg_read(REG_SYM_COUNTER_BASE + 4 * SYM_COUNT_STALE, value_word);
+  endtask
+
+  task automatic test_registers();
+    bit [31:0] data;
+    bit error;
+    // reset values and read-back
+    reg_read(REG_SYM_POLY, data);
+    reg_read(REG_SYM_SYNC, data);
+    reg_read(REG_SYM_DETECT, data);
+    reg_write(REG_SYM_POLY, 32'hFFFF_FFFF);
+    reg_read(REG_SYM_POLY, data);
+    reg_write(REG_SYM_DETECT, 32'h0007_4020);
+    reg_read(REG_SYM_DETECT, data);
+    // undefined addresses
+    begin
+      bit [15:0] undefined[5] = '{16'h070C, 16'h071C, 16'h0740, 16'h07FC, 16'h0780};
+      foreach (undefined[i]) begin
+        reg_access(1'b0, undefined[i], 0, data, error);
+        reg_access(1'b1, undefined[i], 32'h1234, data, error);
+      end
+    end
+    // configurations that the mode table refuses
+    for (int band = 0; band < 4; band++) begin
+      for (int mode = 0; mode < 8; mode++) begin
+        reg_write(REG_SYM_SELECT, {25'd0, 2'(band), 5'(band == 3 ? 1 : 5)});
+        reg_access(1'b1, REG_SYM_CONFIG, {24'd0, 4'd3, 1'(mode & 1), 3'(mode)}, data, error);
+        reg_access(1'b0, REG_SYM_CONFIG, 0, data, error);
+        reg_access(1'b0, REG_SYM_STATUS, 0, data, error);
+      end
+    end
+    reg_write(REG_SYM_SELECT, {25'd0, 2'd1, 5'd24});
+    reg_access(1'b1, REG_SYM_CONFIG, 32'd1, data, error);
+    reg_access(1'b0, REG_SYM_STATUS, 0, data, error);
+    reg_access(1'b1, REG_SYM_STATUS, 32'd3, data, error);
+    reg_write(REG_SYM_SELECT, {25'd0, 2'd1, 5'd2});
+    reg_access(1'b1, REG_SYM_CONFIG, 32'h100, data, error);
+    // read-only registers ignore writes
+    reg_access(1'b1, REG_SYM_STATUS, 32'hFF, data, error);
+    reg_access(1'b1, REG_SYM_COUNTER_BASE + 8, 32'hFF, data, error);
+    for (int k = 0; k < SYM_COUNTERS; k++) reg_read(REG_SYM_COUNTER_BASE + 16'(4 * k), data);
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    begin
+      stream_t streams[$];
+      stream_t stream;
+      setup_common();
+      channel_event(ML_BAND_L5, 2);
+      configure(ML_BAND_L5, 2, SYM_MODE_L5, 1'b0, 7);
+      coded_stream(stream, ML_BAND_L5, 2, 100, 900, 200, 0, 1, '0, g1, g2, 1);
+      streams.push_back(stream);
+      play(streams);
+      tick(3000);
+      rst_n <= 1'b0;
+      soft_queue.delete();
+      soft_paired.delete();
+      tick(2);
+      model.reset();
+      got.delete();
+      foreach (generation[b, c]) generation[b][c] = '0;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      sym_reg_request <= 1'b1;
+      ureg_write <= 1'b0;
+      ureg_address <= REG_SYM_CONFIG;
+      @(posedge clk);
+      sym_reg_request <= 1'b0;
+      begin
+        int waited = 1;
+        while (!sym_reg_done) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited > 40 || sym_reg_error || sym_reg_read_data != 0)
+          fail($sformatf(
+               "config read after reset: %0d cycles, error %0d, data %h",
+               waited,
+               sym_reg_error,
+               sym_reg_read_data
+               ));
+      end
+      // soft values wait for the clear
+      push_soft(soft_word(5, 16'd1, 4'd0, ML_BAND_L5, 2, SOFT_KIND_PROMPT));
+      wait_idle();
+      for (int k = 0; k < SYM_COUNTERS; k++) reg_read(REG_SYM_COUNTER_BASE + 16'(4 * k), data);
+      setup_common();
+      configure(ML_BAND_L5, 2, SYM_MODE_L5, 1'b0, 7);
+      read_status(ML_BAND_L5, 2, data[7:0]);
+    end
+  endtask
+
+  task automatic test_throughput();
+    stream_t streams[$];
+    longint start_cycle;
+    longint cycles;
+    int values_before;
+    bit [31:0] steps_before;
+    bit [31:0] steps_after;
+    real cycles_per_value;
+    real capacity;
+    setup_common();
+    for (int c = 0; c < 24; c++) begin
+      stream_t stream;
+      channel_event(ML_BAND_L2, c);
+      configure(ML_BAND_L2, c, SYM_MODE_CM, 1'b0, 7);
+      coded_stream(stream, ML_BAND_L2, c, 80, 900, 300, 0, 1, '0, g1, g2, 1);
+      streams.push_back(stream);
+      stream.words.delete();
+      channel_event(ML_BAND_L5, c);
+      configure(ML_BAND_L5, c, SYM_MODE_L5, 1'b0, 7);
+      coded_stream(stream, ML_BAND_L5, c, 80, 900, 300, 0, 1, '0, g1, g2, 1);
+      streams.push_back(stream);
+    end
+    reg_read(REG_SYM_COUNTER_BASE + 4 * SYM_COUNT_STEPS, steps_before);
+    wait_idle();
+    values_before = accepted_values;
+    start_cycle   = cycle;
+    play(streams);
+    wait_idle();
+    cycles = cycle - start_cycle - IdleCycles;
+    reg_read(REG_SYM_COUNTER_BASE + 4 * SYM_COUNT_STEPS, steps_after);
+    cycles_per_value = real'(cycles) / real'(accepted_values - values_before);
+    capacity = ClockHz / cycles_per_value;
+    $display(
+        "THROUGHPUT: %0d symbols of 48 channels in %0d cycles, %.1f cycles a symbol, %0d steps",
+        accepted_values - values_before, cycles, cycles_per_value, steps_after - steps_before);
+    $display(
+        "THROUGHPUT: %.0f symbols/s, figure %0d symbols/s (48 channels x 100 x 10), margin %.1f",
+        capacity, SymbolFigure, capacity / SymbolFigure);
+    $display("THROUGHPUT: decoder step %0d to %0d cycles, longest value %0d cycles", step_shortest,
+             step_longest, value_longest);
+    if (capacity < SymbolFigure) fail("decoder throughput below the figure");
+    for (int c = 0; c < 24; c++) check_bits(ML_BAND_L2, c, 2, 3, 1);
+  endtask
+
+  // FINAL CHECKS
+  task automatic finish_checks();
+    bit [31:0] data;
+    wait_idle();
+    tick(10);
+    for (int k = 0; k < SYM_COUNTERS; k++) reg_read(REG_SYM_COUNTER_BASE + 16'(4 * k), data);
+    if (model.records.size() != 0)
+      fail($sformatf("%0d model records never sent", model.records.size()));
+    if (got.size() != 0) fail($sformatf("%0d from_design records not matched", got.size()));
+    if (irq_seen[0] != model.irq_count[0] || irq_seen[1] != model.irq_count[1])
+      fail($sformatf(
+           "interrupt events %0d/%0d, model %0d/%0d",
+           irq_seen[0],
+           irq_seen[1],
+           model.irq_count[0],
+           model.irq_count[1]
+           ));
+    if (stale_seen != model.stale_events)
+      fail($sformatf("stale events %0d, model %0d", stale_seen, model.stale_events));
+    if (compared == 0 && history.size() > 0) fail("no record was compared");
+  endtask
+
+  initial begin
+    automatic string test = "viterbi";
+    automatic int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("soft_gap=%d", soft_gap_percent));
+    void'($value$plusargs("ready_low=%d", ready_low_percent));
+    do_reset();
+    // every page register is reachable at once, soft values after the clear
+    case (test)
+      "viterbi": test_viterbi(1'b0);
+      "viterbi_poly": test_viterbi(1'b1);
+      "bit_sync": test_bit_sync();
+      "lost_value": test_lost_value();
+      "detect_l2": test_detect_l2();
+      "coded_uncoded": test_coded_uncoded();
+      "stale": test_stale();
+      "registers": test_registers();
+      "throughput": test_throughput();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+    finish_checks();
+    $display(
+        "records compared %0d, dropped by the ring %0d, decoded bits checked %0d, bit errors %0d",
+        compared, ring_drops, bits_checked, bit_errors);
+    $display("interrupt events %0d detection, %0d sync, stale events %0d", irq_seen[0],
+             irq_seen[1], stale_seen);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(64'd2_000_000_000_000);
+    $display("TEST FAILED: time limit");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,55 @@
+// Symbol path model and stimulus helpers for the unit testbench.
+package ml_sym_tb_pkg;
+
+  `include "ml_sizes.vh"
+  `include "ml_record.vh"
+  `include "ml_sym.vh"
+
+  `include "ml_sym_model.svh"
+
+  // Convolutional encoder written from the code definition, independent of the model.
+  class ml_sym_encoder;
+    bit [6:0] g1;
+    bit [6:0] g2;
+    bit [5:0] state;
+
+    function new(bit [6:0] first, bit [6:0] second);
+      g1 = first;
+      g2 = second;
+      state = '0;
+    endfunction
+
+    function void encode(bit u, output bit c1, output bit c2);
+      bit [6:0] r = {u, state};
+      c1 = ^(r & g1);
+      c2 = ^(r & g2);
+      state = r[6:1];
+    endfunction
+  endclass
+
+  // Gaussian noise from twelve uniform draws.
+  function automatic int gauss(int sigma);
+    int total = 0;
+    for (int k = 0; k < 12; k++) total += int'($urandom_range(0, 4095));
+    return ((total - 6 * 4096) * sigma) / 4096;
+  endfunction
+
+  function automatic int clip16(int value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return value;
+  endfunction
+
+  function automatic bit [SOFT_BITS-1:0] soft_word(
+      int value, bit [15:0] epoch, bit [3:0] generation, int band, int channel, bit [1:0] kind);
+    bit [SOFT_BITS-1:0] word = '0;
+    word[SOFT_VALUE_LSB+:16] = 16'(value);
+    word[SOFT_EPOCH_LSB+:16] = epoch;
+    word[SOFT_GENERATION_LSB+:4] = generation;
+    word[SOFT_CHANNEL_LSB+:5] = 5'(channel);
+    word[SOFT_BAND_LSB+:2] = 2'(band);
+    word[SOFT_KIND_LSB+:2] = kind;
+    return word;
+  endfunction
+
+endpackage

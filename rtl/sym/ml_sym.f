@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/lib/ml_ram_sp.v
+rtl/lib/ml_ram_1r1w.v
+rtl/sym/ml_sym_regs.v
+rtl/sym/ml_sym_viterbi.v
+rtl/sym/ml_sym_job.v
+rtl/sym/ml_sym.v
