@@ -8,7 +8,7 @@ FILELIST := rtl/ml_baseband.f
 # Space-separated test names, empty for every test in dv/tests/tests.list
 TESTS ?=
 
-.PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long synth clean
+.PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials synth clean
 
 # The test summary comes last, so it is the closing line of a CI run.
 ci:
@@ -43,6 +43,11 @@ loop-long:
 # Use case 3: the full multipath sweep, gated against wide, outside CI
 multipath-long:
 	TEST_LIST=dv/tests/multipath_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# Use case 4, first part: 200 seeded C/A trials on the acquisition RTL, each
+# record compared with the model, outside CI
+acq-trials:
+	scripts/acq_trials.sh
 
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:
