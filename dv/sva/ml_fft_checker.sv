@@ -65,11 +65,17 @@ module ml_fft_checker (
       fft_done |-> int'(fft_exponent) <= 3 * FFT_PASSES);
 
   // PORTS WHILE IDLE
+  // The user must leave the ports alone while busy. A unit test that drives
+  // them anyway, to check that they are ignored, says so with +busy_traffic.
+  bit busy_traffic;
+
+  initial busy_traffic = $test$plusargs("busy_traffic");
+
   a_load_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_load_valid |-> !fft_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) fft_load_valid && !busy_traffic |-> !fft_busy);
 
   a_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_read_valid |-> !fft_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) fft_read_valid && !busy_traffic |-> !fft_busy);
 
   // BUFFERS
   // Each buffer is single-ported, so a read and a write must not meet.

@@ -439,9 +439,13 @@ loss_done:
 
 ; SOFT VALUE
 ; A refused value is not repeated, because its epoch would be wrong. The
-; symbol path erases the missing epoch.
+; symbol path erases the missing epoch. The first dump after activation
+; carries the start block in its epoch field, so it passes no value.
         andi r3, r1, M_SOFT
         beq  r3, r0, job
+        drd  r3, 0
+        andi r3, r3, 0x8000
+        bne  r3, r0, job
         add  r28, r12, r0
         andi r3, r1, M_DATA_Q
         beq  r3, r0, soft_scale

@@ -390,6 +390,7 @@ class ml_loop_tests;
     longint budget = 8 * ML_BLOCK_CYCLES - 552;
     bit [31:0] value;
     int bursts = 3;
+    int soft_total = 0;
     proc.check_cycles = 1'b0;
     for (int b = 0; b < ML_BANDS; b++)
       for (int k = 0; k < ML_CHANNELS; k++) begin
@@ -457,7 +458,15 @@ class ml_loop_tests;
                 "band %0d channel %0d: update %0d cycles after its dump", b, k, latency));
         end
       end
-      check(proc.softs_seen.size() == ML_BANDS * ML_CHANNELS, "soft values missing in the burst");
+      begin
+        int expected_softs = 0;
+        for (int b = 0; b < ML_BANDS; b++)
+          for (int k = 0; k < ML_CHANNELS; k++) expected_softs += expected[b][k].softs.size();
+        soft_total += proc.softs_seen.size();
+        check(proc.softs_seen.size() == expected_softs, $sformatf(
+              "%0d soft values in the burst, the model gave %0d", proc.softs_seen.size(),
+              expected_softs));
+      end
       foreach (proc.softs_seen[i]) begin
         int b = int'(proc.softs_seen[i][SOFT_BAND_LSB+:2]);
         int k = int'(proc.softs_seen[i][SOFT_CHANNEL_LSB+:5]);
@@ -482,6 +491,7 @@ class ml_loop_tests;
         "burst: %0d dumps in %0d bursts, worst update %0d cycles after its dump, budget %0d, longest routine %0d cycles (model %0d)",
         bursts * 72, bursts, worst, budget, proc.max_rtl_cycles, proc.model.max_cycles);
     check(proc.irq_count[LOOP_IRQ_DROP] == 0, "drop interrupt in the burst");
+    check(soft_total > 0, "no soft value in any burst");
   endtask
 
   // STALE GENERATION
