@@ -15,8 +15,14 @@ rtl/corr/ml_corr.v
 rtl/fe/ml_fe_fifo.v
 rtl/fe/ml_fe_input.v
 rtl/fe/ml_fe_dc.v
+rtl/fe/ml_fe_blank.v
+rtl/fe/ml_fe_notch_table.v
+rtl/fe/ml_fe_notch.v
 rtl/fe/ml_fe_halfband.v
 rtl/fe/ml_fe_requant.v
+rtl/fe/ml_fe_cic.v
+rtl/fe/ml_fe_hist.v
+rtl/fe/ml_fe_regs.v
 rtl/fe/ml_fe.v
 rtl/sched/ml_sched_buffer.v
 rtl/sched/ml_sched_seq.v
@@ -25,10 +31,41 @@ rtl/sched/ml_sched_queue.v
 rtl/sched/ml_sched_cmd.v
 rtl/sched/ml_sched_slew.v
 rtl/sched/ml_sched.v
+rtl/loop/ml_loop_alu.v
+rtl/loop/ml_loop_mul.v
+rtl/loop/ml_loop_cordic.v
+rtl/loop/ml_loop_core.v
+rtl/loop/ml_loop_mailbox.v
+rtl/loop/ml_loop_dram.v
+rtl/loop/ml_loop_dispatch.v
+rtl/loop/ml_loop_regs.v
+rtl/loop/ml_loop.v
+rtl/fft/ml_fft_address.v
+rtl/fft/ml_fft_memory.v
+rtl/fft/ml_fft_butterfly.v
+rtl/fft/ml_fft_twiddle_rom.v
+rtl/fft/ml_fft_twiddle.v
+rtl/fft/ml_fft_multiply.v
+rtl/fft/ml_fft.v
+rtl/acq/ml_acq_snap.v
+rtl/acq/ml_acq_wipe.v
+rtl/acq/ml_acq_code.v
+rtl/acq/ml_acq_spectrum.v
+rtl/acq/ml_acq_power.v
+rtl/acq/ml_acq_peak.v
+rtl/acq/ml_acq.v
+rtl/sym/ml_sym_regs.v
+rtl/sym/ml_sym_viterbi.v
+rtl/sym/ml_sym_job.v
+rtl/sym/ml_sym.v
+rtl/time/ml_time_base.v
+rtl/time/ml_time_record.v
+rtl/time/ml_time.v
 rtl/host/ml_host_axil.v
 rtl/host/ml_host_regs.v
 rtl/host/ml_host_irq.v
 rtl/host/ml_host_channel.v
+rtl/host/ml_host_units.v
 rtl/host/ml_host_intake.v
 rtl/host/ml_host_ring.v
 rtl/host/ml_host_axim.v

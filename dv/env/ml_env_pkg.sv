@@ -8,6 +8,11 @@ package ml_env_pkg;
   `include "ml_profile.vh"
   `include "ml_record.vh"
   `include "ml_regs.vh"
+  `include "ml_fe.vh"
+  `include "ml_loop.vh"
+  `include "ml_sym.vh"
+  `include "ml_acq.vh"
+  `include "ml_time.vh"
 
   // CHECK COUNTERS
   int unsigned error_count = 0;

@@ -17,3 +17,8 @@ dv/sva/ml_fe_checker.sv
 dv/sva/ml_fe_input_checker.sv
 dv/sva/ml_host_checker.sv
 dv/sva/ml_sched_checker.sv
+dv/sva/ml_loop_checker.sv
+dv/sva/ml_fft_checker.sv
+dv/sva/ml_acq_checker.sv
+dv/sva/ml_sym_checker.sv
+dv/sva/ml_time_checker.sv

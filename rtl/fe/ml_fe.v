@@ -46,11 +46,11 @@ module ml_fe (
   output wire [ML_INDEX_BITS-1:0] track_index;
   input wire fe_reg_request;
   input wire ureg_write;
-  input wire [15:0] ureg_address;
-  input wire [31:0] ureg_write_data;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
   output wire fe_reg_done;
   output wire fe_reg_error;
-  output wire [31:0] fe_reg_read_data;
+  output wire [ML_AXIL_DATA_BITS-1:0] fe_reg_read_data;
   input wire cfg_apply;
   output wire acq_valid;
   output wire [ML_SAMPLE_BITS-1:0] acq_sample;

@@ -38,7 +38,7 @@ module ml_fe_regs (
   input wire rst_n;
   input wire fe_reg_request;
   input wire ureg_write;
-  input wire [15:0] ureg_address;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
   input wire [DATA_BITS-1:0] ureg_write_data;
   output wire fe_reg_done;
   output wire fe_reg_error;

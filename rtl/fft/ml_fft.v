@@ -1,24 +1,41 @@
 // Memory-based 4,096-point transform of the acquisition unit.
 module ml_fft (
-    input  wire         clk,
-    input  wire         rst_n,
-    // CONTROL
-    input  wire         fft_start,
-    input  wire         fft_inverse,
-    output wire         fft_busy,
-    output wire         fft_done,
-    output wire [  5:0] fft_exponent,
-    // LOAD
-    input  wire         fft_load_valid,
-    input  wire [  9:0] fft_load_address,
-    input  wire [127:0] fft_load_data,
-    // READ
-    input  wire         fft_read_valid,
-    input  wire [  9:0] fft_read_address,
-    output wire [127:0] fft_read_data
+    clk,
+    rst_n,
+    fft_start,
+    fft_inverse,
+    fft_busy,
+    fft_done,
+    fft_exponent,
+    fft_load_valid,
+    fft_load_address,
+    fft_load_data,
+    fft_read_valid,
+    fft_read_address,
+    fft_read_data
 );
 
   `include "ml_fft.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // CONTROL
+  input wire fft_start;
+  input wire fft_inverse;
+  output wire fft_busy;
+  output wire fft_done;
+  output wire [FFT_EXPONENT_BITS-1:0] fft_exponent;
+
+  // LOAD
+  input wire fft_load_valid;
+  input wire [FFT_ADDRESS_BITS-1:0] fft_load_address;
+  input wire [FFT_WORD_BITS-1:0] fft_load_data;
+
+  // READ
+  input wire fft_read_valid;
+  input wire [FFT_ADDRESS_BITS-1:0] fft_read_address;
+  output wire [FFT_WORD_BITS-1:0] fft_read_data;
 
   localparam integer LANES = FFT_WORD_POINTS;
   localparam integer POINT = FFT_POINT_BITS;

@@ -1,12 +1,17 @@
 // Bank addresses and lane rotation of one butterfly.
 module ml_fft_address (
-    input  wire [ 9:0] address_butterfly,
-    input  wire [ 2:0] address_pass,
-    output wire [39:0] address_bank,       // bank b in bits 10b+9:10b
-    output wire [ 1:0] address_rotation    // bank of lane 0
+    address_butterfly,
+    address_pass,
+    address_bank,
+    address_rotation
 );
 
   `include "ml_fft.vh"
+
+  input wire [FFT_ADDRESS_BITS-1:0] address_butterfly;
+  input wire [FFT_PASS_BITS-1:0] address_pass;
+  output wire [FFT_WORD_POINTS*FFT_ADDRESS_BITS-1:0] address_bank;  // bank b in bits 10b+9:10b
+  output wire [FFT_LANE_BITS-1:0] address_rotation;  // bank of lane 0
 
   localparam integer LANES = FFT_WORD_POINTS;
   localparam integer INDEX_BITS = FFT_POINT_INDEX_BITS;
@@ -16,7 +21,7 @@ module ml_fft_address (
   function [INDEX_BITS-1:0] lane_index;
     input [BANK_ADDRESS_BITS-1:0] butterfly;
     input [FFT_PASS_BITS-1:0] pass;
-    input [1:0] lane;
+    input [FFT_LANE_BITS-1:0] lane;
     begin
       case (pass)
         3'd0: lane_index = {lane, butterfly};

@@ -1,15 +1,23 @@
 // Radix-2^2 butterfly and block shift over two stages.
 module ml_fft_butterfly (
-    input  wire         clk,
-    input  wire [ 16:0] butterfly_first_i_s4,  // lane 0 with the rounding constant
-    input  wire [ 16:0] butterfly_first_q_s4,
-    input  wire [ 95:0] butterfly_other_s4,    // lanes 1 to 3
-    input  wire         butterfly_inverse,
-    input  wire [  1:0] butterfly_shift,
-    output wire [127:0] butterfly_result_s6
+    clk,
+    butterfly_first_i_s4,
+    butterfly_first_q_s4,
+    butterfly_other_s4,
+    butterfly_inverse,
+    butterfly_shift,
+    butterfly_result_s6
 );
 
   `include "ml_fft.vh"
+
+  input wire clk;
+  input wire [FFT_SAMPLE_BITS:0] butterfly_first_i_s4;  // lane 0 with the rounding constant
+  input wire [FFT_SAMPLE_BITS:0] butterfly_first_q_s4;
+  input wire [(FFT_WORD_POINTS-1)*FFT_POINT_BITS-1:0] butterfly_other_s4;  // lanes 1 to 3
+  input wire butterfly_inverse;
+  input wire [FFT_SHIFT_BITS-1:0] butterfly_shift;
+  output wire [FFT_WORD_BITS-1:0] butterfly_result_s6;
 
   localparam integer SAMPLE = FFT_SAMPLE_BITS;
   localparam integer FIRST = SAMPLE + 1;

@@ -1,18 +1,29 @@
 // Two transform buffers of four banks each, on 256x32 macros.
 module ml_fft_memory (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         memory_read_valid,
-    input  wire         memory_read_buffer,
-    input  wire [ 39:0] memory_read_address,
-    input  wire         memory_write_valid,
-    input  wire         memory_write_buffer,
-    input  wire [ 39:0] memory_write_address,
-    input  wire [127:0] memory_write_data,
-    output wire [127:0] memory_read_data       // two cycles after the read
+    clk,
+    rst_n,
+    memory_read_valid,
+    memory_read_buffer,
+    memory_read_address,
+    memory_write_valid,
+    memory_write_buffer,
+    memory_write_address,
+    memory_write_data,
+    memory_read_data
 );
 
   `include "ml_fft.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire memory_read_valid;
+  input wire memory_read_buffer;
+  input wire [FFT_WORD_POINTS*FFT_ADDRESS_BITS-1:0] memory_read_address;
+  input wire memory_write_valid;
+  input wire memory_write_buffer;
+  input wire [FFT_WORD_POINTS*FFT_ADDRESS_BITS-1:0] memory_write_address;
+  input wire [FFT_WORD_BITS-1:0] memory_write_data;
+  output wire [FFT_WORD_BITS-1:0] memory_read_data;  // two cycles after the read
 
   localparam integer BUFFERS = 2;
   localparam integer BANKS = FFT_WORD_POINTS;

@@ -1,12 +1,17 @@
 // Complex twiddle product of one lane, three stages and a rounded output.
 module ml_fft_multiply (
-    input  wire        clk,
-    input  wire [31:0] multiply_point_s6,    // I in 15:0, Q in 31:16
-    input  wire [31:0] multiply_twiddle_s6,  // real in 15:0, imaginary in 31:16
-    output wire [31:0] multiply_result_s9
+    clk,
+    multiply_point_s6,
+    multiply_twiddle_s6,
+    multiply_result_s9
 );
 
   `include "ml_fft.vh"
+
+  input wire clk;
+  input wire [FFT_POINT_BITS-1:0] multiply_point_s6;  // I in 15:0, Q in 31:16
+  input wire [2*FFT_TWIDDLE_BITS-1:0] multiply_twiddle_s6;  // real in 15:0, imaginary in 31:16
+  output wire [FFT_POINT_BITS-1:0] multiply_result_s9;
 
   localparam integer SAMPLE = FFT_SAMPLE_BITS;
   localparam integer TWIDDLE = FFT_TWIDDLE_BITS;

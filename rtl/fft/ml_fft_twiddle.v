@@ -1,22 +1,30 @@
 // Twiddles of lanes 1 to 3, four stages from the butterfly count.
 module ml_fft_twiddle (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        twiddle_clear,    // first cycle of a pass
-    input  wire        twiddle_step_s2,  // a butterfly is at stage 2
-    input  wire [ 2:0] twiddle_pass,
-    input  wire        twiddle_inverse,
-    output wire [95:0] twiddle_value_s6  // lane m at 32(m-1), real in the low half
+    clk,
+    rst_n,
+    twiddle_clear,
+    twiddle_step_s2,
+    twiddle_pass,
+    twiddle_inverse,
+    twiddle_value_s6
 );
 
   `include "ml_fft.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire twiddle_clear;  // first cycle of a pass
+  input wire twiddle_step_s2;  // a butterfly is at stage 2
+  input wire [FFT_PASS_BITS-1:0] twiddle_pass;
+  input wire twiddle_inverse;
+  output wire [(FFT_WORD_POINTS-1)*2*FFT_TWIDDLE_BITS-1:0] twiddle_value_s6;  // lane m at 32(m-1), real in the low half
+
   localparam integer LANES = FFT_WORD_POINTS - 1;
   localparam integer INDEX = FFT_TWIDDLE_INDEX_BITS;
   localparam integer COUNT = FFT_ADDRESS_BITS;
-  localparam integer QUARTER_BITS = 10;
+  localparam integer QUARTER_BITS = FFT_TWIDDLE_QUARTER_BITS;
   localparam [QUARTER_BITS-1:0] OCTANT = 10'd512;
-  localparam integer TABLE = 15;  // unsigned magnitudes up to 16384
+  localparam integer TABLE = FFT_TWIDDLE_MAGNITUDE_BITS;
   localparam integer TWIDDLE = FFT_TWIDDLE_BITS;
 
   // BUTTERFLY COUNT

@@ -1,146 +1,271 @@
 // Host interface: register map, channel commands, record rings and interrupt.
 module ml_host (
-    input wire clk,
-    input wire rst_n,
-
-    // AXI4-LITE SUBORDINATE
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [15:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    output wire        s_axil_bvalid,
-    input  wire        s_axil_bready,
-    output wire [ 1:0] s_axil_bresp,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    input  wire [15:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    output wire        s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output wire [31:0] s_axil_rdata,
-    output wire [ 1:0] s_axil_rresp,
-
-    // AXI4 MANAGER
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [  1:0] m_axi_awid,
-    output wire [ 31:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire [  3:0] m_axi_awcache,
-    output wire [  2:0] m_axi_awprot,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    output wire [127:0] m_axi_wdata,
-    output wire [ 15:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    input  wire [  1:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-
-    output wire irq,
-
-    // FRONT END
-    input  wire [ 31:0] fe_block,
-    input  wire         fe_block_boundary,
-    input  wire         fe_running,
-    input  wire [ 31:0] fe_start_index,
-    input  wire [ 31:0] fe_gap_count,
-    input  wire [ 31:0] fe_slip_count,
-    input  wire [ 31:0] fe_restart_count,
-    input  wire         fe_stream_event,
-    output wire [  2:0] cfg_dc_enable,
-    output wire [ 11:0] cfg_dc_shift,
-    output wire [ 23:0] cfg_gain,
-    output wire [863:0] profile_bus,
-    output wire         cfg_apply,
-
-    // SCHEDULERS
-    input  wire         sched_pass_start,
-    output wire [  2:0] host_cmd_valid,
-    input  wire [  2:0] host_cmd_ready,
-    output wire [347:0] host_cmd_data,
-    input  wire [  2:0] host_result_valid,
-    input  wire [134:0] host_result_data,
-    output wire [ 14:0] status_channel,
-    input  wire [ 95:0] status_word,
-    input  wire [ 95:0] sched_cmd_status,
-    input  wire [ 95:0] sched_reject_count,
-    input  wire [ 95:0] sched_overrun_count,
-    input  wire [ 95:0] sched_stale_count,
-    input  wire [  2:0] sched_reject_event,
-    input  wire [  2:0] sched_overrun_event,
-
-    // RECORD SOURCES
-    input  wire [  2:0] dump_valid,
-    input  wire [  5:0] dump_beat,
-    input  wire [383:0] dump_data,
-    input  wire [  2:0] dump_raw_log,
-    input  wire         meas_record_valid,
-    input  wire [  1:0] meas_record_beat,
-    input  wire [127:0] meas_record_data,
-    output wire         meas_record_ready,
-    input  wire         acq_record_valid,
-    input  wire [  1:0] acq_record_beat,
-    input  wire [127:0] acq_record_data,
-    output wire         acq_record_ready,
-    input  wire         loop_record_valid,
-    input  wire [  1:0] loop_record_beat,
-    input  wire [127:0] loop_record_data,
-    output wire         loop_record_ready,
-    input  wire         sym_record_valid,
-    input  wire [  1:0] sym_record_beat,
-    input  wire [127:0] sym_record_data,
-    output wire         sym_record_ready,
-
-    // UNIT REGISTER BUS
-    output wire [  2:0] fe_reg_request,
-    output wire         loop_reg_request,
-    output wire         sym_reg_request,
-    output wire         acq_reg_request,
-    output wire         time_reg_request,
-    output wire         ureg_write,
-    output wire [ 15:0] ureg_address,
-    output wire [ 31:0] ureg_write_data,
-    input  wire [  2:0] fe_reg_done,
-    input  wire [  2:0] fe_reg_error,
-    input  wire [ 95:0] fe_reg_read_data,
-    input  wire         loop_reg_done,
-    input  wire         loop_reg_error,
-    input  wire [ 31:0] loop_reg_read_data,
-    input  wire         sym_reg_done,
-    input  wire         sym_reg_error,
-    input  wire [ 31:0] sym_reg_read_data,
-    input  wire         acq_reg_done,
-    input  wire         acq_reg_error,
-    input  wire [ 31:0] acq_reg_read_data,
-    input  wire         time_reg_done,
-    input  wire         time_reg_error,
-    input  wire [ 31:0] time_reg_read_data,
-
-    // UNIT EVENTS
-    input wire [2:0] fe_irq_event,
-    input wire [2:0] loop_irq_event,
-    input wire [1:0] acq_irq_event,
-    input wire [1:0] sym_irq_event,
-    input wire [1:0] time_irq_event,
-    input wire       loop_stale_event,
-    input wire       sym_stale_event
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    irq,
+    fe_block,
+    fe_block_boundary,
+    fe_running,
+    fe_start_index,
+    fe_gap_count,
+    fe_slip_count,
+    fe_restart_count,
+    fe_stream_event,
+    cfg_dc_enable,
+    cfg_dc_shift,
+    cfg_gain,
+    profile_bus,
+    cfg_apply,
+    sched_pass_start,
+    host_cmd_valid,
+    host_cmd_ready,
+    host_cmd_data,
+    host_result_valid,
+    host_result_data,
+    status_channel,
+    status_word,
+    sched_cmd_status,
+    sched_reject_count,
+    sched_overrun_count,
+    sched_stale_count,
+    sched_reject_event,
+    sched_overrun_event,
+    dump_valid,
+    dump_beat,
+    dump_data,
+    dump_raw_log,
+    meas_record_valid,
+    meas_record_beat,
+    meas_record_data,
+    meas_record_ready,
+    acq_record_valid,
+    acq_record_beat,
+    acq_record_data,
+    acq_record_ready,
+    loop_record_valid,
+    loop_record_beat,
+    loop_record_data,
+    loop_record_ready,
+    sym_record_valid,
+    sym_record_beat,
+    sym_record_data,
+    sym_record_ready,
+    fe_reg_request,
+    loop_reg_request,
+    sym_reg_request,
+    acq_reg_request,
+    time_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    fe_reg_done,
+    fe_reg_error,
+    fe_reg_read_data,
+    loop_reg_done,
+    loop_reg_error,
+    loop_reg_read_data,
+    sym_reg_done,
+    sym_reg_error,
+    sym_reg_read_data,
+    acq_reg_done,
+    acq_reg_error,
+    acq_reg_read_data,
+    time_reg_done,
+    time_reg_error,
+    time_reg_read_data,
+    fe_irq_event,
+    loop_irq_event,
+    acq_irq_event,
+    sym_irq_event,
+    time_irq_event,
+    loop_stale_event,
+    sym_stale_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
+  `include "ml_fe.vh"
+  `include "ml_cmd.vh"
+  `include "ml_profile.vh"
+  `include "ml_loop.vh"
+  `include "ml_acq.vh"
+  `include "ml_sym.vh"
+  `include "ml_time.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // AXI4-LITE SUBORDINATE
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [ML_AXIL_ADDR_BITS-1:0] s_axil_awaddr;
+  input wire [ML_AXI_PROT_BITS-1:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [ML_AXIL_DATA_BITS-1:0] s_axil_wdata;
+  input wire [ML_AXIL_DATA_BITS/8-1:0] s_axil_wstrb;
+  output wire s_axil_bvalid;
+  input wire s_axil_bready;
+  output wire [ML_AXI_RESP_BITS-1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [ML_AXIL_ADDR_BITS-1:0] s_axil_araddr;
+  input wire [ML_AXI_PROT_BITS-1:0] s_axil_arprot;
+  output wire s_axil_rvalid;
+  input wire s_axil_rready;
+  output wire [ML_AXIL_DATA_BITS-1:0] s_axil_rdata;
+  output wire [ML_AXI_RESP_BITS-1:0] s_axil_rresp;
+
+  // AXI4 MANAGER
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [ML_AXI_ID_BITS-1:0] m_axi_awid;
+  output wire [ML_AXI_ADDR_BITS-1:0] m_axi_awaddr;
+  output wire [ML_AXI_LEN_BITS-1:0] m_axi_awlen;
+  output wire [ML_AXI_SIZE_BITS-1:0] m_axi_awsize;
+  output wire [ML_AXI_BURST_BITS-1:0] m_axi_awburst;
+  output wire [ML_AXI_CACHE_BITS-1:0] m_axi_awcache;
+  output wire [ML_AXI_PROT_BITS-1:0] m_axi_awprot;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [ML_AXI_DATA_BITS-1:0] m_axi_wdata;
+  output wire [ML_AXI_DATA_BITS/8-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [ML_AXI_ID_BITS-1:0] m_axi_bid;
+  input wire [ML_AXI_RESP_BITS-1:0] m_axi_bresp;
+
+  output wire irq;
+
+  // FRONT END
+  input wire [ML_INDEX_BITS-1:0] fe_block;
+  input wire fe_block_boundary;
+  input wire fe_running;
+  input wire [ML_INDEX_BITS-1:0] fe_start_index;
+  input wire [ML_INDEX_BITS-1:0] fe_gap_count;
+  input wire [ML_INDEX_BITS-1:0] fe_slip_count;
+  input wire [ML_INDEX_BITS-1:0] fe_restart_count;
+  input wire fe_stream_event;
+  output wire [ML_BANDS-1:0] cfg_dc_enable;
+  output wire [ML_BANDS*FE_DC_SHIFT_BITS-1:0] cfg_dc_shift;
+  output wire [ML_BANDS*FE_GAIN_BITS-1:0] cfg_gain;
+  output wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
+  output wire cfg_apply;
+
+  // SCHEDULERS
+  input wire sched_pass_start;
+  output wire [ML_BANDS-1:0] host_cmd_valid;
+  input wire [ML_BANDS-1:0] host_cmd_ready;
+  output wire [ML_BANDS*CMD_BITS-1:0] host_cmd_data;
+  input wire [ML_BANDS-1:0] host_result_valid;
+  input wire [ML_BANDS*RESULT_BITS-1:0] host_result_data;
+  output wire [ML_BANDS*ML_CHANNEL_BITS-1:0] status_channel;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] status_word;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_cmd_status;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_reject_count;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_overrun_count;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_stale_count;
+  input wire [ML_BANDS-1:0] sched_reject_event;
+  input wire [ML_BANDS-1:0] sched_overrun_event;
+
+  // RECORD SOURCES
+  input wire [ML_BANDS-1:0] dump_valid;
+  input wire [ML_BANDS*ML_RECORD_BEAT_BITS-1:0] dump_beat;
+  input wire [ML_BANDS*ML_BEAT_BITS-1:0] dump_data;
+  input wire [ML_BANDS-1:0] dump_raw_log;
+  input wire meas_record_valid;
+  input wire [ML_RECORD_BEAT_BITS-1:0] meas_record_beat;
+  input wire [ML_BEAT_BITS-1:0] meas_record_data;
+  output wire meas_record_ready;
+  input wire acq_record_valid;
+  input wire [ML_RECORD_BEAT_BITS-1:0] acq_record_beat;
+  input wire [ML_BEAT_BITS-1:0] acq_record_data;
+  output wire acq_record_ready;
+  input wire loop_record_valid;
+  input wire [ML_RECORD_BEAT_BITS-1:0] loop_record_beat;
+  input wire [ML_BEAT_BITS-1:0] loop_record_data;
+  output wire loop_record_ready;
+  input wire sym_record_valid;
+  input wire [ML_RECORD_BEAT_BITS-1:0] sym_record_beat;
+  input wire [ML_BEAT_BITS-1:0] sym_record_data;
+  output wire sym_record_ready;
+
+  // UNIT REGISTER BUS
+  output wire [ML_BANDS-1:0] fe_reg_request;
+  output wire loop_reg_request;
+  output wire sym_reg_request;
+  output wire acq_reg_request;
+  output wire time_reg_request;
+  output wire ureg_write;
+  output wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  output wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  input wire [ML_BANDS-1:0] fe_reg_done;
+  input wire [ML_BANDS-1:0] fe_reg_error;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] fe_reg_read_data;
+  input wire loop_reg_done;
+  input wire loop_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] loop_reg_read_data;
+  input wire sym_reg_done;
+  input wire sym_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] sym_reg_read_data;
+  input wire acq_reg_done;
+  input wire acq_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] acq_reg_read_data;
+  input wire time_reg_done;
+  input wire time_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] time_reg_read_data;
+
+  // UNIT EVENTS
+  input wire [ML_BANDS-1:0] fe_irq_event;
+  input wire [LOOP_IRQ_BITS-1:0] loop_irq_event;
+  input wire [ACQ_IRQ_BITS-1:0] acq_irq_event;
+  input wire [SYM_IRQ_BITS-1:0] sym_irq_event;
+  input wire [TIME_IRQ_BITS-1:0] time_irq_event;
+  input wire loop_stale_event;
+  input wire sym_stale_event;
 
   // Every intake holds 16 records, which is the shape of the 64x64 register
   // file, so no intake costs flops.
   localparam integer INTAKE_RECORDS = 16;
-  localparam integer QUEUES = 7;
+  localparam integer QUEUES = HOST_QUEUES;
   localparam integer QUEUE_MEASUREMENT = 3;
   localparam integer QUEUE_ACQUISITION = 4;
   localparam integer QUEUE_LOOP = 5;

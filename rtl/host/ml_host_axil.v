@@ -1,51 +1,91 @@
 // AXI4-Lite subordinate with a registered address decode, one access at a time.
 module ml_host_axil (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        s_axil_awvalid,
-    output wire        s_axil_awready,
-    input  wire [15:0] s_axil_awaddr,
-    input  wire [ 2:0] s_axil_awprot,
-    input  wire        s_axil_wvalid,
-    output wire        s_axil_wready,
-    input  wire [31:0] s_axil_wdata,
-    input  wire [ 3:0] s_axil_wstrb,
-    output reg         s_axil_bvalid,
-    input  wire        s_axil_bready,
-    output reg  [ 1:0] s_axil_bresp,
-    input  wire        s_axil_arvalid,
-    output wire        s_axil_arready,
-    input  wire [15:0] s_axil_araddr,
-    input  wire [ 2:0] s_axil_arprot,
-    output reg         s_axil_rvalid,
-    input  wire        s_axil_rready,
-    output reg  [31:0] s_axil_rdata,
-    output reg  [ 1:0] s_axil_rresp,
-
-    output reg         host_access_valid_s2,
-    output wire        host_access_write_s2,
-    output wire [15:0] host_access_address_s2,
-    output wire [31:0] host_access_data_s2,
-    output reg         host_select_global_s2,
-    output reg         host_select_fe_s2,
-    output reg         host_select_profile_s2,
-    output reg  [ 2:0] host_select_ring_s2,
-    output reg         host_select_channel_s2,
-    output reg         host_select_unit_s2,
-
-    input wire [31:0] host_read_data_s3,
-    input wire        host_error_s3,
-    input wire        channel_done,
-    input wire        channel_error,
-    input wire [31:0] channel_read_data,
-    input wire        unit_done,
-    input wire        unit_error,
-    input wire [31:0] unit_read_data
+    clk,
+    rst_n,
+    s_axil_awvalid,
+    s_axil_awready,
+    s_axil_awaddr,
+    s_axil_awprot,
+    s_axil_wvalid,
+    s_axil_wready,
+    s_axil_wdata,
+    s_axil_wstrb,
+    s_axil_bvalid,
+    s_axil_bready,
+    s_axil_bresp,
+    s_axil_arvalid,
+    s_axil_arready,
+    s_axil_araddr,
+    s_axil_arprot,
+    s_axil_rvalid,
+    s_axil_rready,
+    s_axil_rdata,
+    s_axil_rresp,
+    host_access_valid_s2,
+    host_access_write_s2,
+    host_access_address_s2,
+    host_access_data_s2,
+    host_select_global_s2,
+    host_select_fe_s2,
+    host_select_profile_s2,
+    host_select_ring_s2,
+    host_select_channel_s2,
+    host_select_unit_s2,
+    host_read_data_s3,
+    host_error_s3,
+    channel_done,
+    channel_error,
+    channel_read_data,
+    unit_done,
+    unit_error,
+    unit_read_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axil_awvalid;
+  output wire s_axil_awready;
+  input wire [ML_AXIL_ADDR_BITS-1:0] s_axil_awaddr;
+  input wire [ML_AXI_PROT_BITS-1:0] s_axil_awprot;
+  input wire s_axil_wvalid;
+  output wire s_axil_wready;
+  input wire [ML_AXIL_DATA_BITS-1:0] s_axil_wdata;
+  input wire [ML_AXIL_DATA_BITS/8-1:0] s_axil_wstrb;
+  output reg s_axil_bvalid;
+  input wire s_axil_bready;
+  output reg [ML_AXI_RESP_BITS-1:0] s_axil_bresp;
+  input wire s_axil_arvalid;
+  output wire s_axil_arready;
+  input wire [ML_AXIL_ADDR_BITS-1:0] s_axil_araddr;
+  input wire [ML_AXI_PROT_BITS-1:0] s_axil_arprot;
+  output reg s_axil_rvalid;
+  input wire s_axil_rready;
+  output reg [ML_AXIL_DATA_BITS-1:0] s_axil_rdata;
+  output reg [ML_AXI_RESP_BITS-1:0] s_axil_rresp;
+
+  output reg host_access_valid_s2;
+  output wire host_access_write_s2;
+  output wire [ML_AXIL_ADDR_BITS-1:0] host_access_address_s2;
+  output wire [ML_AXIL_DATA_BITS-1:0] host_access_data_s2;
+  output reg host_select_global_s2;
+  output reg host_select_fe_s2;
+  output reg host_select_profile_s2;
+  output reg [ML_RINGS-1:0] host_select_ring_s2;
+  output reg host_select_channel_s2;
+  output reg host_select_unit_s2;
+
+  input wire [ML_AXIL_DATA_BITS-1:0] host_read_data_s3;
+  input wire host_error_s3;
+  input wire channel_done;
+  input wire channel_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] channel_read_data;
+  input wire unit_done;
+  input wire unit_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] unit_read_data;
 
   localparam [7:0] PAGE_GLOBAL = 8'h00;
   localparam [7:0] PAGE_FE = REG_FE_BASE[15:8];

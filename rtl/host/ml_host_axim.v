@@ -1,52 +1,90 @@
 // Write-only AXI4 manager that moves whole records from the intakes to the rings.
 module ml_host_axim (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [  6:0] queue_available,
-    input  wire [  6:0] queue_settled,
-    output reg  [  6:0] queue_admit,
-    output reg  [  6:0] queue_discard,
-    output reg  [  6:0] queue_read,
-    output wire [  1:0] queue_read_beat,
-    output wire         queue_read_last,
-    input  wire [895:0] queue_read_data,
-
-    input  wire [ 2:0] ring_open,
-    input  wire [ 2:0] ring_room,
-    input  wire [47:0] ring_alloc,
-    input  wire [77:0] ring_base,
-    output reg  [ 2:0] ring_admit,
-    output reg  [ 2:0] ring_refuse,
-    output reg  [ 2:0] ring_response_valid,
-    output reg  [ 1:0] ring_response_code,
-
-    output reg          m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output reg  [  1:0] m_axi_awid,
-    output wire [ 31:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire [  3:0] m_axi_awcache,
-    output wire [  2:0] m_axi_awprot,
-    output reg          m_axi_wvalid,
-    input  wire         m_axi_wready,
-    output reg  [127:0] m_axi_wdata,
-    output wire [ 15:0] m_axi_wstrb,
-    output reg          m_axi_wlast,
-    input  wire         m_axi_bvalid,
-    output reg          m_axi_bready,
-    input  wire [  1:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp
+    clk,
+    rst_n,
+    queue_available,
+    queue_settled,
+    queue_admit,
+    queue_discard,
+    queue_read,
+    queue_read_beat,
+    queue_read_last,
+    queue_read_data,
+    ring_open,
+    ring_room,
+    ring_alloc,
+    ring_base,
+    ring_admit,
+    ring_refuse,
+    ring_response_valid,
+    ring_response_code,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awcache,
+    m_axi_awprot,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp
 );
 
   `include "ml_sizes.vh"
+  `include "ml_regs.vh"
 
-  localparam integer QUEUES = 7;
+  input wire clk;
+  input wire rst_n;
+
+  input wire [HOST_QUEUES-1:0] queue_available;
+  input wire [HOST_QUEUES-1:0] queue_settled;
+  output reg [HOST_QUEUES-1:0] queue_admit;
+  output reg [HOST_QUEUES-1:0] queue_discard;
+  output reg [HOST_QUEUES-1:0] queue_read;
+  output wire [ML_RECORD_BEAT_BITS-1:0] queue_read_beat;
+  output wire queue_read_last;
+  input wire [HOST_QUEUES*ML_BEAT_BITS-1:0] queue_read_data;
+
+  input wire [ML_RINGS-1:0] ring_open;
+  input wire [ML_RINGS-1:0] ring_room;
+  input wire [ML_RINGS*ML_RING_INDEX_BITS-1:0] ring_alloc;
+  input wire [ML_RINGS*RING_BASE_BITS-1:0] ring_base;
+  output reg [ML_RINGS-1:0] ring_admit;
+  output reg [ML_RINGS-1:0] ring_refuse;
+  output reg [ML_RINGS-1:0] ring_response_valid;
+  output reg [ML_AXI_RESP_BITS-1:0] ring_response_code;
+
+  output reg m_axi_awvalid;
+  input wire m_axi_awready;
+  output reg [ML_AXI_ID_BITS-1:0] m_axi_awid;
+  output wire [ML_AXI_ADDR_BITS-1:0] m_axi_awaddr;
+  output wire [ML_AXI_LEN_BITS-1:0] m_axi_awlen;
+  output wire [ML_AXI_SIZE_BITS-1:0] m_axi_awsize;
+  output wire [ML_AXI_BURST_BITS-1:0] m_axi_awburst;
+  output wire [ML_AXI_CACHE_BITS-1:0] m_axi_awcache;
+  output wire [ML_AXI_PROT_BITS-1:0] m_axi_awprot;
+  output reg m_axi_wvalid;
+  input wire m_axi_wready;
+  output reg [ML_AXI_DATA_BITS-1:0] m_axi_wdata;
+  output wire [ML_AXI_DATA_BITS/8-1:0] m_axi_wstrb;
+  output reg m_axi_wlast;
+  input wire m_axi_bvalid;
+  output reg m_axi_bready;
+  input wire [ML_AXI_ID_BITS-1:0] m_axi_bid;
+  input wire [ML_AXI_RESP_BITS-1:0] m_axi_bresp;
+
+  localparam integer QUEUES = HOST_QUEUES;
   localparam integer QUEUE_BITS = 3;
-  localparam integer BASE_BITS = 26;
-  localparam integer INDEX_BITS = 16;
+  localparam integer BASE_BITS = RING_BASE_BITS;
+  localparam integer INDEX_BITS = ML_RING_INDEX_BITS;
   localparam integer OUTSTANDING = 8;  // records between admission and response
   localparam integer OUTSTANDING_BITS = 4;
   localparam integer ISSUE_DEPTH = 4;

@@ -1,32 +1,51 @@
 // Channel windows, turned into scheduler commands and lane reads.
 module ml_host_channel (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        host_access_valid_s2,
-    input wire        host_access_write_s2,
-    input wire        host_select_channel_s2,
-    input wire [15:0] host_access_address_s2,
-    input wire [31:0] host_access_data_s2,
-    input wire [95:0] regs_cmd_arguments,
-
-    output reg        channel_done,
-    output reg        channel_error,
-    output reg [31:0] channel_read_data,
-
-    output reg  [  2:0] host_cmd_valid,
-    input  wire [  2:0] host_cmd_ready,
-    output wire [347:0] host_cmd_data,
-    input  wire [  2:0] host_result_valid,
-    input  wire [134:0] host_result_data,
-    output wire [ 14:0] status_channel,
-    input  wire [ 95:0] status_word
+    clk,
+    rst_n,
+    host_access_valid_s2,
+    host_access_write_s2,
+    host_select_channel_s2,
+    host_access_address_s2,
+    host_access_data_s2,
+    regs_cmd_arguments,
+    channel_done,
+    channel_error,
+    channel_read_data,
+    host_cmd_valid,
+    host_cmd_ready,
+    host_cmd_data,
+    host_result_valid,
+    host_result_data,
+    status_channel,
+    status_word
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
   `include "ml_cmd.vh"
   `include "ml_ctx.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_access_valid_s2;
+  input wire host_access_write_s2;
+  input wire host_select_channel_s2;
+  input wire [ML_AXIL_ADDR_BITS-1:0] host_access_address_s2;
+  input wire [ML_AXIL_DATA_BITS-1:0] host_access_data_s2;
+  input wire [CMD_ARGUMENT_BITS-1:0] regs_cmd_arguments;
+
+  output reg channel_done;
+  output reg channel_error;
+  output reg [ML_AXIL_DATA_BITS-1:0] channel_read_data;
+
+  output reg [ML_BANDS-1:0] host_cmd_valid;
+  input wire [ML_BANDS-1:0] host_cmd_ready;
+  output wire [ML_BANDS*CMD_BITS-1:0] host_cmd_data;
+  input wire [ML_BANDS-1:0] host_result_valid;
+  input wire [ML_BANDS*RESULT_BITS-1:0] host_result_data;
+  output wire [ML_BANDS*ML_CHANNEL_BITS-1:0] status_channel;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] status_word;
 
   localparam integer PENDING_BITS = 4;
 

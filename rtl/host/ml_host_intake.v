@@ -2,29 +2,46 @@
 module ml_host_intake #(
     parameter integer RECORDS = 16
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire         intake_valid,
-    input wire [  1:0] intake_beat,
-    input wire [127:0] intake_data,
-    input wire         intake_keep,
-
-    output reg  intake_drop,
-    output wire intake_ready,
-
-    output wire intake_available,
-    output wire intake_settled,
-    input  wire intake_admit,
-    input  wire intake_discard,
-
-    input  wire         intake_read,
-    input  wire [  1:0] intake_read_beat,
-    input  wire         intake_read_last,
-    output wire [127:0] intake_read_data
+    clk,
+    rst_n,
+    intake_valid,
+    intake_beat,
+    intake_data,
+    intake_keep,
+    intake_drop,
+    intake_ready,
+    intake_available,
+    intake_settled,
+    intake_admit,
+    intake_discard,
+    intake_read,
+    intake_read_beat,
+    intake_read_last,
+    intake_read_data
 );
 
   `include "ml_sizes.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire intake_valid;
+  input wire [ML_RECORD_BEAT_BITS-1:0] intake_beat;
+  input wire [ML_BEAT_BITS-1:0] intake_data;
+  input wire intake_keep;
+
+  output reg intake_drop;
+  output wire intake_ready;
+
+  output wire intake_available;
+  output wire intake_settled;
+  input wire intake_admit;
+  input wire intake_discard;
+
+  input wire intake_read;
+  input wire [ML_RECORD_BEAT_BITS-1:0] intake_read_beat;
+  input wire intake_read_last;
+  output wire [ML_BEAT_BITS-1:0] intake_read_data;
 
   localparam integer RECORD_BITS = $clog2(RECORDS);
   localparam integer POINTER_BITS = RECORD_BITS + 1;

@@ -1,22 +1,34 @@
 // Interrupt status, enables and the level interrupt output.
 module ml_host_irq (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        host_access_valid_s2,
-    input wire        host_access_write_s2,
-    input wire        host_select_global_s2,
-    input wire [15:0] host_access_address_s2,
-    input wire [31:0] host_access_data_s2,
-
-    output reg [31:0] irq_read_data_s3,
-
-    input wire [29:0] irq_event,
-
-    output reg irq
+    clk,
+    rst_n,
+    host_access_valid_s2,
+    host_access_write_s2,
+    host_select_global_s2,
+    host_access_address_s2,
+    host_access_data_s2,
+    irq_read_data_s3,
+    irq_event,
+    irq
 );
 
   `include "ml_regs.vh"
+  `include "ml_sizes.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_access_valid_s2;
+  input wire host_access_write_s2;
+  input wire host_select_global_s2;
+  input wire [ML_AXIL_ADDR_BITS-1:0] host_access_address_s2;
+  input wire [ML_AXIL_DATA_BITS-1:0] host_access_data_s2;
+
+  output reg [ML_AXIL_DATA_BITS-1:0] irq_read_data_s3;
+
+  input wire [IRQ_BITS-1:0] irq_event;
+
+  output reg irq;
 
   reg  [IRQ_BITS-1:0] irq_status;
   reg  [IRQ_BITS-1:0] irq_enable;

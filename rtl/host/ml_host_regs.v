@@ -1,49 +1,85 @@
 // Global registers, front-end and profile shadows, and the commit sequence.
 module ml_host_regs (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        host_access_valid_s2,
-    input wire        host_access_write_s2,
-    input wire        host_select_global_s2,
-    input wire        host_select_fe_s2,
-    input wire        host_select_profile_s2,
-    input wire [15:0] host_access_address_s2,
-    input wire [31:0] host_access_data_s2,
-
-    output reg [31:0] regs_read_data_s3,
-    output reg        regs_error_s3,
-
-    input wire [31:0] fe_block,
-    input wire        fe_block_boundary,
-    input wire        fe_running,
-    input wire [31:0] fe_start_index,
-    input wire [31:0] fe_gap_count,
-    input wire [31:0] fe_slip_count,
-    input wire [31:0] fe_restart_count,
-
-    input wire        sched_pass_start,
-    input wire [95:0] sched_cmd_status,
-    input wire [95:0] sched_reject_count,
-    input wire [95:0] sched_overrun_count,
-    input wire [95:0] sched_stale_count,
-
-    input wire [2:0] intake_drop,
-    input wire [1:0] unit_stale_event,
-
-    output wire [ 95:0] regs_cmd_arguments,
-    output reg          regs_commit_event,
-    output reg          regs_dump_drop_event,
-    output wire         cfg_apply,
-    output reg  [  2:0] cfg_dc_enable,
-    output reg  [ 11:0] cfg_dc_shift,
-    output reg  [ 23:0] cfg_gain,
-    output reg  [863:0] profile_bus
+    clk,
+    rst_n,
+    host_access_valid_s2,
+    host_access_write_s2,
+    host_select_global_s2,
+    host_select_fe_s2,
+    host_select_profile_s2,
+    host_access_address_s2,
+    host_access_data_s2,
+    regs_read_data_s3,
+    regs_error_s3,
+    fe_block,
+    fe_block_boundary,
+    fe_running,
+    fe_start_index,
+    fe_gap_count,
+    fe_slip_count,
+    fe_restart_count,
+    sched_pass_start,
+    sched_cmd_status,
+    sched_reject_count,
+    sched_overrun_count,
+    sched_stale_count,
+    intake_drop,
+    unit_stale_event,
+    regs_cmd_arguments,
+    regs_commit_event,
+    regs_dump_drop_event,
+    cfg_apply,
+    cfg_dc_enable,
+    cfg_dc_shift,
+    cfg_gain,
+    profile_bus
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
   `include "ml_profile.vh"
+  `include "ml_cmd.vh"
+  `include "ml_fe.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_access_valid_s2;
+  input wire host_access_write_s2;
+  input wire host_select_global_s2;
+  input wire host_select_fe_s2;
+  input wire host_select_profile_s2;
+  input wire [ML_AXIL_ADDR_BITS-1:0] host_access_address_s2;
+  input wire [ML_AXIL_DATA_BITS-1:0] host_access_data_s2;
+
+  output reg [ML_AXIL_DATA_BITS-1:0] regs_read_data_s3;
+  output reg regs_error_s3;
+
+  input wire [ML_INDEX_BITS-1:0] fe_block;
+  input wire fe_block_boundary;
+  input wire fe_running;
+  input wire [ML_INDEX_BITS-1:0] fe_start_index;
+  input wire [ML_INDEX_BITS-1:0] fe_gap_count;
+  input wire [ML_INDEX_BITS-1:0] fe_slip_count;
+  input wire [ML_INDEX_BITS-1:0] fe_restart_count;
+
+  input wire sched_pass_start;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_cmd_status;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_reject_count;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_overrun_count;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_stale_count;
+
+  input wire [ML_BANDS-1:0] intake_drop;
+  input wire [STALE_SOURCES-1:0] unit_stale_event;
+
+  output wire [CMD_ARGUMENT_BITS-1:0] regs_cmd_arguments;
+  output reg regs_commit_event;
+  output reg regs_dump_drop_event;
+  output wire cfg_apply;
+  output reg [ML_BANDS-1:0] cfg_dc_enable;
+  output reg [ML_BANDS*FE_DC_SHIFT_BITS-1:0] cfg_dc_shift;
+  output reg [ML_BANDS*FE_GAIN_BITS-1:0] cfg_gain;
+  output reg [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
 
   localparam integer PROFILE_BUS_BITS = ML_PROFILES * PBUS_BITS;
   localparam integer FE_SHIFT_BITS = 4;

@@ -1,37 +1,60 @@
 // Registers, indices and response accounting of one memory ring.
 module ml_host_ring (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        host_access_valid_s2,
-    input wire        host_access_write_s2,
-    input wire        host_select_ring_s2,
-    input wire [15:0] host_access_address_s2,
-    input wire [31:0] host_access_data_s2,
-
-    output reg [31:0] ring_read_data_s3,
-    output reg        ring_error_s3,
-
-    output wire        ring_open,
-    output wire        ring_room,
-    output wire [15:0] ring_alloc,
-    output wire [25:0] ring_base,
-
-    input wire       ring_admit,
-    input wire       ring_refuse,
-    input wire       ring_intake_drop,
-    input wire       ring_response_valid,
-    input wire [1:0] ring_response_code,
-
-    output reg ring_mark_event,
-    output reg ring_error_event,
-    output reg ring_drop_event
+    clk,
+    rst_n,
+    host_access_valid_s2,
+    host_access_write_s2,
+    host_select_ring_s2,
+    host_access_address_s2,
+    host_access_data_s2,
+    ring_read_data_s3,
+    ring_error_s3,
+    ring_open,
+    ring_room,
+    ring_alloc,
+    ring_base,
+    ring_admit,
+    ring_refuse,
+    ring_intake_drop,
+    ring_response_valid,
+    ring_response_code,
+    ring_mark_event,
+    ring_error_event,
+    ring_drop_event
 );
 
   `include "ml_regs.vh"
+  `include "ml_sizes.vh"
 
-  localparam integer INDEX_BITS = 16;
-  localparam integer BASE_BITS = 26;
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_access_valid_s2;
+  input wire host_access_write_s2;
+  input wire host_select_ring_s2;
+  input wire [ML_AXIL_ADDR_BITS-1:0] host_access_address_s2;
+  input wire [ML_AXIL_DATA_BITS-1:0] host_access_data_s2;
+
+  output reg [ML_AXIL_DATA_BITS-1:0] ring_read_data_s3;
+  output reg ring_error_s3;
+
+  output wire ring_open;
+  output wire ring_room;
+  output wire [ML_RING_INDEX_BITS-1:0] ring_alloc;
+  output wire [RING_BASE_BITS-1:0] ring_base;
+
+  input wire ring_admit;
+  input wire ring_refuse;
+  input wire ring_intake_drop;
+  input wire ring_response_valid;
+  input wire [ML_AXI_RESP_BITS-1:0] ring_response_code;
+
+  output reg ring_mark_event;
+  output reg ring_error_event;
+  output reg ring_drop_event;
+
+  localparam integer INDEX_BITS = ML_RING_INDEX_BITS;
+  localparam integer BASE_BITS = RING_BASE_BITS;
   localparam integer COUNT_BITS = 4;
 
   localparam [2:0] RING_ADDR = RING_ADDR_OFFSET[4:2];

@@ -1,46 +1,80 @@
 // Unit register bus: forwards unit-page accesses and collects their answers.
 module ml_host_units (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        host_access_valid_s2,
-    input wire        host_access_write_s2,
-    input wire        host_select_unit_s2,
-    input wire [15:0] host_access_address_s2,
-    input wire [31:0] host_access_data_s2,
-
-    output reg         unit_done,
-    output reg         unit_error,
-    output reg  [31:0] unit_read_data,
-
-    // UNIT REGISTER BUS
-    output reg  [ 2:0] fe_reg_request,
-    output reg         loop_reg_request,
-    output reg         sym_reg_request,
-    output reg         acq_reg_request,
-    output reg         time_reg_request,
-    output reg         ureg_write,
-    output reg  [15:0] ureg_address,
-    output reg  [31:0] ureg_write_data,
-    input  wire [ 2:0] fe_reg_done,
-    input  wire [ 2:0] fe_reg_error,
-    input  wire [95:0] fe_reg_read_data,
-    input  wire        loop_reg_done,
-    input  wire        loop_reg_error,
-    input  wire [31:0] loop_reg_read_data,
-    input  wire        sym_reg_done,
-    input  wire        sym_reg_error,
-    input  wire [31:0] sym_reg_read_data,
-    input  wire        acq_reg_done,
-    input  wire        acq_reg_error,
-    input  wire [31:0] acq_reg_read_data,
-    input  wire        time_reg_done,
-    input  wire        time_reg_error,
-    input  wire [31:0] time_reg_read_data
+    clk,
+    rst_n,
+    host_access_valid_s2,
+    host_access_write_s2,
+    host_select_unit_s2,
+    host_access_address_s2,
+    host_access_data_s2,
+    unit_done,
+    unit_error,
+    unit_read_data,
+    fe_reg_request,
+    loop_reg_request,
+    sym_reg_request,
+    acq_reg_request,
+    time_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    fe_reg_done,
+    fe_reg_error,
+    fe_reg_read_data,
+    loop_reg_done,
+    loop_reg_error,
+    loop_reg_read_data,
+    sym_reg_done,
+    sym_reg_error,
+    sym_reg_read_data,
+    acq_reg_done,
+    acq_reg_error,
+    acq_reg_read_data,
+    time_reg_done,
+    time_reg_error,
+    time_reg_read_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_access_valid_s2;
+  input wire host_access_write_s2;
+  input wire host_select_unit_s2;
+  input wire [ML_AXIL_ADDR_BITS-1:0] host_access_address_s2;
+  input wire [ML_AXIL_DATA_BITS-1:0] host_access_data_s2;
+
+  output reg unit_done;
+  output reg unit_error;
+  output reg [ML_AXIL_DATA_BITS-1:0] unit_read_data;
+
+  // UNIT REGISTER BUS
+  output reg [ML_BANDS-1:0] fe_reg_request;
+  output reg loop_reg_request;
+  output reg sym_reg_request;
+  output reg acq_reg_request;
+  output reg time_reg_request;
+  output reg ureg_write;
+  output reg [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  output reg [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  input wire [ML_BANDS-1:0] fe_reg_done;
+  input wire [ML_BANDS-1:0] fe_reg_error;
+  input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] fe_reg_read_data;
+  input wire loop_reg_done;
+  input wire loop_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] loop_reg_read_data;
+  input wire sym_reg_done;
+  input wire sym_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] sym_reg_read_data;
+  input wire acq_reg_done;
+  input wire acq_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] acq_reg_read_data;
+  input wire time_reg_done;
+  input wire time_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] time_reg_read_data;
 
   localparam integer WAIT_BITS = 7;
   localparam [WAIT_BITS-1:0] WAIT_LIMIT = ML_UREG_TIMEOUT[WAIT_BITS-1:0];
@@ -71,10 +105,10 @@ module ml_host_units (
       ureg_address     <= 16'd0;
       ureg_write_data  <= 32'd0;
     end else begin
-      fe_reg_request <= {3{unit_start && unit_page == PAGE_FE_UNIT}} & (3'd1 << unit_band);
+      fe_reg_request   <= {3{unit_start && unit_page == PAGE_FE_UNIT}} & (3'd1 << unit_band);
       loop_reg_request <= unit_start && unit_page == PAGE_LOOP;
-      sym_reg_request <= unit_start && unit_page == PAGE_SYMBOL;
-      acq_reg_request <= unit_start && unit_page == PAGE_ACQ;
+      sym_reg_request  <= unit_start && unit_page == PAGE_SYMBOL;
+      acq_reg_request  <= unit_start && unit_page == PAGE_ACQ;
       time_reg_request <= unit_start && unit_page == PAGE_TIME;
       if (unit_start) begin
         ureg_write      <= host_access_write_s2;

@@ -36,6 +36,7 @@ localparam [2:0] CMD_UNSUPPORTED = 3'd5;
 localparam integer CMD_ARG0_LSB = 0;  // 32 bits
 localparam integer CMD_ARG1_LSB = 32;  // 32 bits
 localparam integer CMD_ARG2_LSB = 64;  // 32 bits
+localparam integer CMD_ARGUMENT_BITS = 96;  // arguments 0 to 2
 // The data written to a channel register travels in argument 2. Only INIT takes
 // argument 2 from CMD_ARG2.
 localparam integer CMD_DATA_LSB = 64;

@@ -17,6 +17,7 @@ localparam integer LOOP_MAILBOX_ADDR_BITS = 8;
 localparam integer LOOP_QUEUE_DEPTH = 128;
 localparam integer LOOP_QUEUE_ADDR_BITS = 7;
 localparam integer LOOP_QUEUE_WIDTH = 64;  // macro width, bits 6:0 used
+localparam integer LOOP_LANE_BITS = 2;  // 32-bit words of a 128-bit mailbox row
 localparam integer LOOP_ENTRIES = 72;
 localparam integer LOOP_EFFECTIVE_DELAY = 8;  // blocks from a dump to its NCO update
 localparam integer LOOP_PRODUCT_BITS = 48;
@@ -151,6 +152,7 @@ localparam integer LOOP_STATUS_CAUSE_LSB = 4;  // 2 bits
 localparam integer LOOP_STATUS_PC_LSB = 16;  // 11 bits
 localparam [1:0] LOOP_HALT_OPCODE = 2'd1;
 localparam [1:0] LOOP_HALT_ADDRESS = 2'd2;
+localparam integer LOOP_HALT_CAUSE_BITS = 2;
 localparam integer LOOP_LIMIT_RESET = 1200;
 
 // INTERRUPT EVENTS, loop_irq_event BITS
@@ -195,6 +197,7 @@ localparam [959:0] LOOP_ATAN_TABLE = {
 };
 
 // EXECUTE FUNCTIONS, INTERNAL
+localparam integer ALU_FUNCTION_BITS = 4;
 localparam [3:0] ALU_ADD = 4'd0;
 localparam [3:0] ALU_SUB = 4'd1;
 localparam [3:0] ALU_AND = 4'd2;
@@ -211,10 +214,12 @@ localparam [3:0] ALU_ABS = 4'd12;
 localparam [3:0] ALU_EXT = 4'd13;
 localparam [3:0] ALU_PASS = 4'd15;  // result is operand b
 
+localparam integer MUL_KIND_BITS = 2;
 localparam [1:0] MUL_SET = 2'd0;
 localparam [1:0] MUL_ADD = 2'd1;
 localparam [1:0] MUL_SUBTRACT = 2'd2;
 
+localparam integer CORDIC_KIND_BITS = 2;
 localparam [1:0] CORDIC_VECTOR = 2'd0;
 localparam [1:0] CORDIC_ROTATE = 2'd1;
 localparam [1:0] CORDIC_DIVIDE = 2'd2;

@@ -20,6 +20,7 @@ localparam integer ML_BLOCK_CYCLES = 13312;
 localparam integer ML_SLOT_OVERHEAD_MAX = 40;
 localparam integer ML_INDEX_BITS = 32;  // input and tracking sample indices, block numbers
 localparam integer ML_BLOCK_TAG_BITS = 16;  // start and effective blocks, modular compare
+localparam integer ML_EPOCH_BITS = 16;  // epoch count of a channel, as in the dump
 
 // SAMPLES
 localparam integer ML_RF_BITS = 4;  // per component, two's complement
@@ -78,6 +79,7 @@ localparam integer ML_RECORD_BITS = 512;
 localparam integer ML_RECORD_BYTES = 64;
 localparam integer ML_BEAT_BITS = 128;
 localparam integer ML_RECORD_BEATS = 4;
+localparam integer ML_RECORD_BEAT_BITS = 2;  // beat number within a record
 localparam integer ML_RINGS = 3;
 localparam integer ML_RING_DUMP = 0;
 localparam integer ML_RING_MEASUREMENT = 1;
@@ -90,6 +92,12 @@ localparam integer ML_AXIL_DATA_BITS = 32;
 localparam integer ML_AXI_ADDR_BITS = 32;
 localparam integer ML_AXI_DATA_BITS = 128;
 localparam integer ML_AXI_ID_BITS = 2;
+localparam integer ML_AXI_LEN_BITS = 8;
+localparam integer ML_AXI_SIZE_BITS = 3;
+localparam integer ML_AXI_BURST_BITS = 2;
+localparam integer ML_AXI_CACHE_BITS = 4;
+localparam integer ML_AXI_PROT_BITS = 3;
+localparam integer ML_AXI_RESP_BITS = 2;
 localparam [1:0] ML_AXI_RESP_OKAY = 2'b00;
 localparam [1:0] ML_AXI_RESP_SLVERR = 2'b10;
 

@@ -14,6 +14,10 @@ localparam integer PPS_PERIOD_SAMPLE_BITS = 26;
 localparam integer PPS_WIDTH_BITS = 27;
 localparam [25:0] PPS_PERIOD_MIN = 26'd2;  // samples
 
+// EVENTS AND INTERRUPTS
+localparam integer TIME_EVENT_COUNT_BITS = 16;  // recorded events
+localparam integer TIME_IRQ_BITS = 2;
+
 // REGISTER OFFSETS IN THE TIME PAGE
 localparam [7:0] TIME_SAMPLE_OFFSET = 8'h00;
 localparam [7:0] TIME_CYCLE_OFFSET = 8'h04;

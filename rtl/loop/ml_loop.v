@@ -1,44 +1,79 @@
 // Microcoded loop processor serving the dumps of all 72 channels.
 module ml_loop (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         loop_reg_request,
-    input  wire         ureg_write,
-    input  wire [ 15:0] ureg_address,
-    input  wire [ 31:0] ureg_write_data,
-    output wire         loop_reg_done,
-    output wire         loop_reg_error,
-    output wire [ 31:0] loop_reg_read_data,
-    input  wire [  2:0] dump_valid,
-    input  wire [  5:0] dump_beat,
-    input  wire [383:0] dump_data,
-    input  wire [  2:0] chan_event_valid,
-    input  wire [ 14:0] chan_event_channel,
-    input  wire [ 11:0] chan_event_generation,
-    output wire [  2:0] loop_cmd_valid,
-    input  wire [  2:0] loop_cmd_ready,
-    output wire [347:0] loop_cmd_data,
-    input  wire [  2:0] loop_result_valid,
-    input  wire [134:0] loop_result_data,
-    output wire         loop_job_valid,
-    input  wire         loop_job_ready,
-    output wire [191:0] loop_job_data,
-    input  wire         acq_loop_valid,
-    input  wire [159:0] acq_loop_data,
-    output wire         soft_valid,
-    input  wire         soft_ready,
-    output wire [ 47:0] soft_data,
-    output wire         loop_record_valid,
-    output wire [  1:0] loop_record_beat,
-    output wire [127:0] loop_record_data,
-    input  wire         loop_record_ready,
-    output wire [  2:0] loop_irq_event,
-    output wire         loop_stale_event
+    clk,
+    rst_n,
+    loop_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    loop_reg_done,
+    loop_reg_error,
+    loop_reg_read_data,
+    dump_valid,
+    dump_beat,
+    dump_data,
+    chan_event_valid,
+    chan_event_channel,
+    chan_event_generation,
+    loop_cmd_valid,
+    loop_cmd_ready,
+    loop_cmd_data,
+    loop_result_valid,
+    loop_result_data,
+    loop_job_valid,
+    loop_job_ready,
+    loop_job_data,
+    acq_loop_valid,
+    acq_loop_data,
+    soft_valid,
+    soft_ready,
+    soft_data,
+    loop_record_valid,
+    loop_record_beat,
+    loop_record_data,
+    loop_record_ready,
+    loop_irq_event,
+    loop_stale_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_cmd.vh"
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_reg_request;
+  input wire ureg_write;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  output wire loop_reg_done;
+  output wire loop_reg_error;
+  output wire [ML_AXIL_DATA_BITS-1:0] loop_reg_read_data;
+  input wire [ML_BANDS-1:0] dump_valid;
+  input wire [ML_BANDS*ML_RECORD_BEAT_BITS-1:0] dump_beat;
+  input wire [ML_BANDS*ML_BEAT_BITS-1:0] dump_data;
+  input wire [ML_BANDS-1:0] chan_event_valid;
+  input wire [ML_BANDS*ML_CHANNEL_BITS-1:0] chan_event_channel;
+  input wire [ML_BANDS*ML_GENERATION_BITS-1:0] chan_event_generation;
+  output wire [ML_BANDS-1:0] loop_cmd_valid;
+  input wire [ML_BANDS-1:0] loop_cmd_ready;
+  output wire [ML_BANDS*CMD_BITS-1:0] loop_cmd_data;
+  input wire [ML_BANDS-1:0] loop_result_valid;
+  input wire [ML_BANDS*RESULT_BITS-1:0] loop_result_data;
+  output wire loop_job_valid;
+  input wire loop_job_ready;
+  output wire [ML_ACQ_JOB_BITS-1:0] loop_job_data;
+  input wire acq_loop_valid;
+  input wire [ML_ACQ_RESULT_BITS-1:0] acq_loop_data;
+  output wire soft_valid;
+  input wire soft_ready;
+  output wire [SOFT_BITS-1:0] soft_data;
+  output wire loop_record_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] loop_record_beat;
+  output wire [ML_BEAT_BITS-1:0] loop_record_data;
+  input wire loop_record_ready;
+  output wire [LOOP_IRQ_BITS-1:0] loop_irq_event;
+  output wire loop_stale_event;
 
   // REGISTER PAGE
   wire        loop_run;

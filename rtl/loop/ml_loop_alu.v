@@ -1,13 +1,19 @@
 // Integer unit of the loop processor execute stage.
 module ml_loop_alu (
-    input  wire [ 3:0] loop_alu_function,
-    input  wire [31:0] loop_alu_a,
-    input  wire [31:0] loop_alu_b,
-    input  wire [10:0] loop_alu_field,
-    output reg  [31:0] loop_alu_result
+    loop_alu_function,
+    loop_alu_a,
+    loop_alu_b,
+    loop_alu_field,
+    loop_alu_result
 );
 
   `include "ml_loop.vh"
+
+  input wire [ALU_FUNCTION_BITS-1:0] loop_alu_function;
+  input wire [LOOP_WORD_BITS-1:0] loop_alu_a;
+  input wire [LOOP_WORD_BITS-1:0] loop_alu_b;
+  input wire [INS_IMM11_BITS-1:0] loop_alu_field;
+  output reg [LOOP_WORD_BITS-1:0] loop_alu_result;
 
   localparam integer WORD_BITS = LOOP_WORD_BITS;
   localparam [WORD_BITS-1:0] MOST_POSITIVE = {1'b0, {(WORD_BITS - 1) {1'b1}}};

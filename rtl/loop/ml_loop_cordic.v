@@ -1,20 +1,33 @@
 // Iterative CORDIC and divider of the loop processor, one step a cycle.
 module ml_loop_cordic (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        loop_cordic_start,
-    input  wire [ 1:0] loop_cordic_kind,
-    input  wire [31:0] loop_cordic_x,
-    input  wire [31:0] loop_cordic_y,
-    input  wire        loop_cordic_z_write,
-    input  wire [31:0] loop_cordic_z_data,
-    output wire        loop_cordic_busy,
-    output wire [31:0] loop_cordic_cx,
-    output wire [31:0] loop_cordic_cy,
-    output wire [31:0] loop_cordic_cz
+    clk,
+    rst_n,
+    loop_cordic_start,
+    loop_cordic_kind,
+    loop_cordic_x,
+    loop_cordic_y,
+    loop_cordic_z_write,
+    loop_cordic_z_data,
+    loop_cordic_busy,
+    loop_cordic_cx,
+    loop_cordic_cy,
+    loop_cordic_cz
 );
 
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_cordic_start;
+  input wire [CORDIC_KIND_BITS-1:0] loop_cordic_kind;
+  input wire [LOOP_WORD_BITS-1:0] loop_cordic_x;
+  input wire [LOOP_WORD_BITS-1:0] loop_cordic_y;
+  input wire loop_cordic_z_write;
+  input wire [LOOP_WORD_BITS-1:0] loop_cordic_z_data;
+  output wire loop_cordic_busy;
+  output wire [LOOP_WORD_BITS-1:0] loop_cordic_cx;
+  output wire [LOOP_WORD_BITS-1:0] loop_cordic_cy;
+  output wire [LOOP_WORD_BITS-1:0] loop_cordic_cz;
 
   localparam integer WORD_BITS = LOOP_WORD_BITS;
   localparam integer WIDE_BITS = LOOP_CORDIC_BITS;

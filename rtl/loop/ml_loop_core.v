@@ -1,73 +1,136 @@
 // Instruction pipeline of the loop processor: fetch, decode, execute and write-back.
 module ml_loop_core (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         loop_start,
-    input  wire [  3:0] loop_entry,
-    input  wire         loop_abort,
-    input  wire [ 11:0] loop_prog_size,
-    input  wire [  1:0] loop_serve_band,
-    input  wire [  4:0] loop_serve_channel,
-    input  wire [  3:0] loop_serve_generation,
-    input  wire [ 15:0] loop_effblock,
-    input  wire [ 15:0] loop_epoch,
-    input  wire [ 31:0] loop_mode_word,
-    input  wire [ 15:0] loop_cycles,
-    output wire         loop_end_event,
-    output wire         loop_halt_event,
-    output wire [  1:0] loop_halt_cause,
-    output wire [ 10:0] loop_halt_pc,
-    output wire         loop_refusal_event,
-    input  wire         loop_host_cs_enable,
-    input  wire         loop_host_cs_write,
-    input  wire [ 10:0] loop_host_cs_address,
-    input  wire [ 31:0] loop_host_cs_write_data,
-    output wire [ 31:0] loop_cs_read_data,
-    output wire         loop_dram_request,
-    output wire         loop_dram_write,
-    output wire [ 10:0] loop_dram_address,
-    output wire [ 31:0] loop_dram_write_data,
-    input  wire         loop_dram_grant,
-    input  wire [ 31:0] loop_dram_read_data,
-    output wire         loop_mb_read,
-    output wire [  6:0] loop_mb_row,
-    output wire [  1:0] loop_mb_lane,
-    input  wire         loop_mb_grant,
-    input  wire [ 31:0] loop_mb_word,
-    output wire         loop_mul_issue,
-    output wire [  1:0] loop_mul_kind,
-    output wire [ 17:0] loop_mul_a,
-    output wire [ 17:0] loop_mul_b,
-    input  wire         loop_mul_busy,
-    input  wire [ 47:0] loop_mul_product,
-    output wire         loop_cordic_start,
-    output wire [  1:0] loop_cordic_kind,
-    output wire [ 31:0] loop_cordic_x,
-    output wire [ 31:0] loop_cordic_y,
-    output wire         loop_cordic_z_write,
-    input  wire         loop_cordic_busy,
-    input  wire [ 31:0] loop_cordic_cx,
-    input  wire [ 31:0] loop_cordic_cy,
-    input  wire [ 31:0] loop_cordic_cz,
-    output wire [  2:0] loop_cmd_valid,
-    input  wire [  2:0] loop_cmd_ready,
-    output wire [347:0] loop_cmd_data,
-    output wire         loop_job_valid,
-    input  wire         loop_job_ready,
-    output wire [191:0] loop_job_data,
-    output wire         soft_valid,
-    input  wire         soft_ready,
-    output wire [ 47:0] soft_data,
-    output wire         loop_record_valid,
-    output wire [  1:0] loop_record_beat,
-    output wire [127:0] loop_record_data,
-    input  wire         loop_record_ready
+    clk,
+    rst_n,
+    loop_start,
+    loop_entry,
+    loop_abort,
+    loop_prog_size,
+    loop_serve_band,
+    loop_serve_channel,
+    loop_serve_generation,
+    loop_effblock,
+    loop_epoch,
+    loop_mode_word,
+    loop_cycles,
+    loop_end_event,
+    loop_halt_event,
+    loop_halt_cause,
+    loop_halt_pc,
+    loop_refusal_event,
+    loop_host_cs_enable,
+    loop_host_cs_write,
+    loop_host_cs_address,
+    loop_host_cs_write_data,
+    loop_cs_read_data,
+    loop_dram_request,
+    loop_dram_write,
+    loop_dram_address,
+    loop_dram_write_data,
+    loop_dram_grant,
+    loop_dram_read_data,
+    loop_mb_read,
+    loop_mb_row,
+    loop_mb_lane,
+    loop_mb_grant,
+    loop_mb_word,
+    loop_mul_issue,
+    loop_mul_kind,
+    loop_mul_a,
+    loop_mul_b,
+    loop_mul_busy,
+    loop_mul_product,
+    loop_cordic_start,
+    loop_cordic_kind,
+    loop_cordic_x,
+    loop_cordic_y,
+    loop_cordic_z_write,
+    loop_cordic_busy,
+    loop_cordic_cx,
+    loop_cordic_cy,
+    loop_cordic_cz,
+    loop_cmd_valid,
+    loop_cmd_ready,
+    loop_cmd_data,
+    loop_job_valid,
+    loop_job_ready,
+    loop_job_data,
+    soft_valid,
+    soft_ready,
+    soft_data,
+    loop_record_valid,
+    loop_record_beat,
+    loop_record_data,
+    loop_record_ready
 );
 
   `include "ml_sizes.vh"
   `include "ml_cmd.vh"
   `include "ml_record.vh"
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_start;
+  input wire [MODE_ROUTINE_BITS-1:0] loop_entry;
+  input wire loop_abort;
+  input wire [LOOP_PC_BITS:0] loop_prog_size;
+  input wire [ML_BAND_BITS-1:0] loop_serve_band;
+  input wire [ML_CHANNEL_BITS-1:0] loop_serve_channel;
+  input wire [ML_GENERATION_BITS-1:0] loop_serve_generation;
+  input wire [ML_BLOCK_TAG_BITS-1:0] loop_effblock;
+  input wire [ML_EPOCH_BITS-1:0] loop_epoch;
+  input wire [LOOP_WORD_BITS-1:0] loop_mode_word;
+  input wire [LOOP_CYCLE_BITS-1:0] loop_cycles;
+  output wire loop_end_event;
+  output wire loop_halt_event;
+  output wire [LOOP_HALT_CAUSE_BITS-1:0] loop_halt_cause;
+  output wire [LOOP_PC_BITS-1:0] loop_halt_pc;
+  output wire loop_refusal_event;
+  input wire loop_host_cs_enable;
+  input wire loop_host_cs_write;
+  input wire [LOOP_PC_BITS-1:0] loop_host_cs_address;
+  input wire [LOOP_WORD_BITS-1:0] loop_host_cs_write_data;
+  output wire [LOOP_WORD_BITS-1:0] loop_cs_read_data;
+  output wire loop_dram_request;
+  output wire loop_dram_write;
+  output wire [LOOP_DATA_ADDR_BITS-1:0] loop_dram_address;
+  output wire [LOOP_WORD_BITS-1:0] loop_dram_write_data;
+  input wire loop_dram_grant;
+  input wire [LOOP_WORD_BITS-1:0] loop_dram_read_data;
+  output wire loop_mb_read;
+  output wire [ML_CHANNEL_BITS+ML_RECORD_BEAT_BITS-1:0] loop_mb_row;
+  output wire [LOOP_LANE_BITS-1:0] loop_mb_lane;
+  input wire loop_mb_grant;
+  input wire [LOOP_WORD_BITS-1:0] loop_mb_word;
+  output wire loop_mul_issue;
+  output wire [MUL_KIND_BITS-1:0] loop_mul_kind;
+  output wire [LOOP_MUL_BITS-1:0] loop_mul_a;
+  output wire [LOOP_MUL_BITS-1:0] loop_mul_b;
+  input wire loop_mul_busy;
+  input wire [LOOP_PRODUCT_BITS-1:0] loop_mul_product;
+  output wire loop_cordic_start;
+  output wire [CORDIC_KIND_BITS-1:0] loop_cordic_kind;
+  output wire [LOOP_WORD_BITS-1:0] loop_cordic_x;
+  output wire [LOOP_WORD_BITS-1:0] loop_cordic_y;
+  output wire loop_cordic_z_write;
+  input wire loop_cordic_busy;
+  input wire [LOOP_WORD_BITS-1:0] loop_cordic_cx;
+  input wire [LOOP_WORD_BITS-1:0] loop_cordic_cy;
+  input wire [LOOP_WORD_BITS-1:0] loop_cordic_cz;
+  output wire [ML_BANDS-1:0] loop_cmd_valid;
+  input wire [ML_BANDS-1:0] loop_cmd_ready;
+  output wire [ML_BANDS*CMD_BITS-1:0] loop_cmd_data;
+  output wire loop_job_valid;
+  input wire loop_job_ready;
+  output wire [ML_ACQ_JOB_BITS-1:0] loop_job_data;
+  output wire soft_valid;
+  input wire soft_ready;
+  output wire [SOFT_BITS-1:0] soft_data;
+  output wire loop_record_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] loop_record_beat;
+  output wire [ML_BEAT_BITS-1:0] loop_record_data;
+  input wire loop_record_ready;
 
   localparam integer W = LOOP_WORD_BITS;
   localparam integer PC_BITS = LOOP_PC_BITS;

@@ -1,51 +1,93 @@
 // Dispatch of mailbox entries to routines, with the cycle limit and the abort flag write.
 module ml_loop_dispatch (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         loop_run,
-    input  wire [ 15:0] loop_limit,
-    input  wire         loop_queue_ready,
-    output wire         loop_queue_pop,
-    input  wire         loop_pop_valid,
-    input  wire [  1:0] loop_pop_band,
-    input  wire [  4:0] loop_pop_channel,
-    input  wire         loop_pop_full,
-    input  wire [  3:0] loop_present_generation,
-    output wire         loop_header_read,
-    output wire [  6:0] loop_header_row,
-    input  wire         loop_header_grant,
-    input  wire [127:0] loop_header_data,
-    output wire         loop_mode_request,
-    output wire         loop_mode_write,
-    output wire [ 10:0] loop_mode_address,
-    output wire [ 31:0] loop_mode_write_data,
-    input  wire         loop_mode_grant,
-    input  wire [ 31:0] loop_dram_read_data,
-    output reg          loop_serve_valid,
-    output reg  [  1:0] loop_serve_band,
-    output reg  [  4:0] loop_serve_channel,
-    output reg  [  3:0] loop_serve_generation,
-    output reg  [ 15:0] loop_effblock,
-    output reg  [ 15:0] loop_epoch,
-    output reg  [ 31:0] loop_mode_word,
-    output reg  [ 15:0] loop_cycles,
-    output wire         loop_start,
-    output wire [  3:0] loop_entry,
-    output wire         loop_abort,
-    input  wire         loop_end_event,
-    input  wire         loop_halt_event,
-    output wire         loop_release,
-    output wire         loop_stale_found,
-    output wire         loop_busy,
-    output wire         loop_dispatch_event,
-    output wire         loop_abort_event,
-    output wire         loop_finish_event,
-    output wire [ 15:0] loop_finish_cycles
+    clk,
+    rst_n,
+    loop_run,
+    loop_limit,
+    loop_queue_ready,
+    loop_queue_pop,
+    loop_pop_valid,
+    loop_pop_band,
+    loop_pop_channel,
+    loop_pop_full,
+    loop_present_generation,
+    loop_header_read,
+    loop_header_row,
+    loop_header_grant,
+    loop_header_data,
+    loop_mode_request,
+    loop_mode_write,
+    loop_mode_address,
+    loop_mode_write_data,
+    loop_mode_grant,
+    loop_dram_read_data,
+    loop_serve_valid,
+    loop_serve_band,
+    loop_serve_channel,
+    loop_serve_generation,
+    loop_effblock,
+    loop_epoch,
+    loop_mode_word,
+    loop_cycles,
+    loop_start,
+    loop_entry,
+    loop_abort,
+    loop_end_event,
+    loop_halt_event,
+    loop_release,
+    loop_stale_found,
+    loop_busy,
+    loop_dispatch_event,
+    loop_abort_event,
+    loop_finish_event,
+    loop_finish_cycles
 );
 
   `include "ml_sizes.vh"
   `include "ml_record.vh"
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_run;
+  input wire [LOOP_CYCLE_BITS-1:0] loop_limit;
+  input wire loop_queue_ready;
+  output wire loop_queue_pop;
+  input wire loop_pop_valid;
+  input wire [ML_BAND_BITS-1:0] loop_pop_band;
+  input wire [ML_CHANNEL_BITS-1:0] loop_pop_channel;
+  input wire loop_pop_full;
+  input wire [ML_GENERATION_BITS-1:0] loop_present_generation;
+  output wire loop_header_read;
+  output wire [ML_CHANNEL_BITS+ML_RECORD_BEAT_BITS-1:0] loop_header_row;
+  input wire loop_header_grant;
+  input wire [ML_BEAT_BITS-1:0] loop_header_data;
+  output wire loop_mode_request;
+  output wire loop_mode_write;
+  output wire [LOOP_DATA_ADDR_BITS-1:0] loop_mode_address;
+  output wire [LOOP_WORD_BITS-1:0] loop_mode_write_data;
+  input wire loop_mode_grant;
+  input wire [LOOP_WORD_BITS-1:0] loop_dram_read_data;
+  output reg loop_serve_valid;
+  output reg [ML_BAND_BITS-1:0] loop_serve_band;
+  output reg [ML_CHANNEL_BITS-1:0] loop_serve_channel;
+  output reg [ML_GENERATION_BITS-1:0] loop_serve_generation;
+  output reg [ML_BLOCK_TAG_BITS-1:0] loop_effblock;
+  output reg [ML_EPOCH_BITS-1:0] loop_epoch;
+  output reg [LOOP_WORD_BITS-1:0] loop_mode_word;
+  output reg [LOOP_CYCLE_BITS-1:0] loop_cycles;
+  output wire loop_start;
+  output wire [MODE_ROUTINE_BITS-1:0] loop_entry;
+  output wire loop_abort;
+  input wire loop_end_event;
+  input wire loop_halt_event;
+  output wire loop_release;
+  output wire loop_stale_found;
+  output wire loop_busy;
+  output wire loop_dispatch_event;
+  output wire loop_abort_event;
+  output wire loop_finish_event;
+  output wire [LOOP_CYCLE_BITS-1:0] loop_finish_cycles;
 
   localparam integer STATE_BITS = 4;
   localparam [STATE_BITS-1:0] ST_IDLE = 4'd0;

@@ -1,25 +1,41 @@
 // Data RAM of the loop processor with its port arbiter and acquisition result writer.
 module ml_loop_dram (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         acq_loop_valid,
-    input  wire [159:0] acq_loop_data,
-    input  wire         loop_host_request,
-    input  wire         loop_host_write,
-    input  wire [ 10:0] loop_host_address,
-    input  wire [ 31:0] loop_host_write_data,
-    output wire         loop_host_grant,
-    input  wire         loop_user_request,
-    input  wire         loop_user_write,
-    input  wire [ 10:0] loop_user_address,
-    input  wire [ 31:0] loop_user_write_data,
-    output wire         loop_user_grant,
-    output wire [ 31:0] loop_dram_read_data
+    clk,
+    rst_n,
+    acq_loop_valid,
+    acq_loop_data,
+    loop_host_request,
+    loop_host_write,
+    loop_host_address,
+    loop_host_write_data,
+    loop_host_grant,
+    loop_user_request,
+    loop_user_write,
+    loop_user_address,
+    loop_user_write_data,
+    loop_user_grant,
+    loop_dram_read_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_record.vh"
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire acq_loop_valid;
+  input wire [ML_ACQ_RESULT_BITS-1:0] acq_loop_data;
+  input wire loop_host_request;
+  input wire loop_host_write;
+  input wire [LOOP_DATA_ADDR_BITS-1:0] loop_host_address;
+  input wire [LOOP_WORD_BITS-1:0] loop_host_write_data;
+  output wire loop_host_grant;
+  input wire loop_user_request;
+  input wire loop_user_write;
+  input wire [LOOP_DATA_ADDR_BITS-1:0] loop_user_address;
+  input wire [LOOP_WORD_BITS-1:0] loop_user_write_data;
+  output wire loop_user_grant;
+  output wire [LOOP_WORD_BITS-1:0] loop_dram_read_data;
 
   localparam integer ADDR_BITS = LOOP_DATA_ADDR_BITS;
   localparam integer WORD_BITS = LOOP_WORD_BITS;

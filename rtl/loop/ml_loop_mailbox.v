@@ -1,41 +1,73 @@
 // Dump mailbox of the loop processor with its dispatch queue.
 module ml_loop_mailbox (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  2:0] dump_valid,
-    input  wire [  5:0] dump_beat,
-    input  wire [383:0] dump_data,
-    input  wire [  2:0] chan_event_valid,
-    input  wire [ 14:0] chan_event_channel,
-    input  wire [ 11:0] chan_event_generation,
-    input  wire         loop_serve_valid,
-    input  wire [  1:0] loop_serve_band,
-    input  wire [  4:0] loop_serve_channel,
-    input  wire         loop_release,
-    input  wire         loop_stale_found,
-    input  wire         loop_queue_pop,
-    output wire         loop_queue_ready,
-    output reg          loop_pop_valid,
-    output reg  [  1:0] loop_pop_band,
-    output reg  [  4:0] loop_pop_channel,
-    output wire         loop_pop_full,
-    output wire [  3:0] loop_serve_generation,
-    input  wire         loop_read,
-    input  wire [  1:0] loop_read_band,
-    input  wire [  6:0] loop_read_row,
-    input  wire [  1:0] loop_read_lane,
-    output wire         loop_read_grant,
-    output wire [127:0] loop_read_row_data,
-    output wire [ 31:0] loop_read_word,
-    output wire [  7:0] loop_queue_level,
-    output wire [  1:0] loop_drop_count,
-    output reg          loop_drop_event,
-    output reg          loop_stale_event
+    clk,
+    rst_n,
+    dump_valid,
+    dump_beat,
+    dump_data,
+    chan_event_valid,
+    chan_event_channel,
+    chan_event_generation,
+    loop_serve_valid,
+    loop_serve_band,
+    loop_serve_channel,
+    loop_release,
+    loop_stale_found,
+    loop_queue_pop,
+    loop_queue_ready,
+    loop_pop_valid,
+    loop_pop_band,
+    loop_pop_channel,
+    loop_pop_full,
+    loop_serve_generation,
+    loop_read,
+    loop_read_band,
+    loop_read_row,
+    loop_read_lane,
+    loop_read_grant,
+    loop_read_row_data,
+    loop_read_word,
+    loop_queue_level,
+    loop_drop_count,
+    loop_drop_event,
+    loop_stale_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_record.vh"
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ML_BANDS-1:0] dump_valid;
+  input wire [ML_BANDS*ML_RECORD_BEAT_BITS-1:0] dump_beat;
+  input wire [ML_BANDS*ML_BEAT_BITS-1:0] dump_data;
+  input wire [ML_BANDS-1:0] chan_event_valid;
+  input wire [ML_BANDS*ML_CHANNEL_BITS-1:0] chan_event_channel;
+  input wire [ML_BANDS*ML_GENERATION_BITS-1:0] chan_event_generation;
+  input wire loop_serve_valid;
+  input wire [ML_BAND_BITS-1:0] loop_serve_band;
+  input wire [ML_CHANNEL_BITS-1:0] loop_serve_channel;
+  input wire loop_release;
+  input wire loop_stale_found;
+  input wire loop_queue_pop;
+  output wire loop_queue_ready;
+  output reg loop_pop_valid;
+  output reg [ML_BAND_BITS-1:0] loop_pop_band;
+  output reg [ML_CHANNEL_BITS-1:0] loop_pop_channel;
+  output wire loop_pop_full;
+  output wire [ML_GENERATION_BITS-1:0] loop_serve_generation;
+  input wire loop_read;
+  input wire [ML_BAND_BITS-1:0] loop_read_band;
+  input wire [ML_CHANNEL_BITS+ML_RECORD_BEAT_BITS-1:0] loop_read_row;
+  input wire [LOOP_LANE_BITS-1:0] loop_read_lane;
+  output wire loop_read_grant;
+  output wire [ML_BEAT_BITS-1:0] loop_read_row_data;
+  output wire [LOOP_WORD_BITS-1:0] loop_read_word;
+  output wire [LOOP_QUEUE_ADDR_BITS:0] loop_queue_level;
+  output wire [ML_BAND_BITS-1:0] loop_drop_count;
+  output reg loop_drop_event;
+  output reg loop_stale_event;
 
   localparam integer CHANNELS = ML_CHANNELS;
   localparam integer GEN_BITS = ML_GENERATION_BITS;

@@ -1,16 +1,25 @@
 // Pipelined 18x18 multiplier with the 48-bit product register of the loop processor.
 module ml_loop_mul (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        loop_mul_issue,
-    input  wire [ 1:0] loop_mul_kind,
-    input  wire [17:0] loop_mul_a,
-    input  wire [17:0] loop_mul_b,
-    output wire        loop_mul_busy,
-    output wire [47:0] loop_mul_product
+    clk,
+    rst_n,
+    loop_mul_issue,
+    loop_mul_kind,
+    loop_mul_a,
+    loop_mul_b,
+    loop_mul_busy,
+    loop_mul_product
 );
 
   `include "ml_loop.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_mul_issue;
+  input wire [MUL_KIND_BITS-1:0] loop_mul_kind;
+  input wire [LOOP_MUL_BITS-1:0] loop_mul_a;
+  input wire [LOOP_MUL_BITS-1:0] loop_mul_b;
+  output wire loop_mul_busy;
+  output wire [LOOP_PRODUCT_BITS-1:0] loop_mul_product;
 
   localparam integer OPERAND_BITS = LOOP_MUL_BITS;
   localparam integer HALF_BITS = OPERAND_BITS / 2;

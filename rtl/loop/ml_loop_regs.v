@@ -1,46 +1,86 @@
 // Register page of the loop processor with the control-store and data RAM windows.
 module ml_loop_regs (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        loop_reg_request,
-    input  wire        ureg_write,
-    input  wire [15:0] ureg_address,
-    input  wire [31:0] ureg_write_data,
-    output reg         loop_reg_done,
-    output reg         loop_reg_error,
-    output reg  [31:0] loop_reg_read_data,
-    output reg         loop_run,
-    output reg  [15:0] loop_limit,
-    output reg  [11:0] loop_prog_size,
-    input  wire        loop_busy,
-    input  wire        loop_halt_event,
-    input  wire [ 1:0] loop_halt_cause,
-    input  wire [10:0] loop_halt_pc,
-    output wire        loop_host_cs_enable,
-    output wire        loop_host_cs_write,
-    output wire [10:0] loop_host_cs_address,
-    output wire [31:0] loop_host_cs_write_data,
-    input  wire [31:0] loop_cs_read_data,
-    output wire        loop_host_request,
-    output wire        loop_host_write,
-    output wire [10:0] loop_host_address,
-    output wire [31:0] loop_host_write_data,
-    input  wire        loop_host_grant,
-    input  wire [31:0] loop_dram_read_data,
-    input  wire        loop_dispatch_event,
-    input  wire        loop_abort_event,
-    input  wire [ 1:0] loop_abort_band,
-    input  wire [ 4:0] loop_abort_channel,
-    input  wire [ 1:0] loop_drop_count,
-    input  wire        loop_stale_event,
-    input  wire        loop_refusal_event,
-    input  wire [ 1:0] loop_result_error_count,
-    input  wire        loop_finish_event,
-    input  wire [15:0] loop_finish_cycles,
-    input  wire [ 7:0] loop_queue_level
+    clk,
+    rst_n,
+    loop_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    loop_reg_done,
+    loop_reg_error,
+    loop_reg_read_data,
+    loop_run,
+    loop_limit,
+    loop_prog_size,
+    loop_busy,
+    loop_halt_event,
+    loop_halt_cause,
+    loop_halt_pc,
+    loop_host_cs_enable,
+    loop_host_cs_write,
+    loop_host_cs_address,
+    loop_host_cs_write_data,
+    loop_cs_read_data,
+    loop_host_request,
+    loop_host_write,
+    loop_host_address,
+    loop_host_write_data,
+    loop_host_grant,
+    loop_dram_read_data,
+    loop_dispatch_event,
+    loop_abort_event,
+    loop_abort_band,
+    loop_abort_channel,
+    loop_drop_count,
+    loop_stale_event,
+    loop_refusal_event,
+    loop_result_error_count,
+    loop_finish_event,
+    loop_finish_cycles,
+    loop_queue_level
 );
 
   `include "ml_loop.vh"
+  `include "ml_sizes.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire loop_reg_request;
+  input wire ureg_write;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  output reg loop_reg_done;
+  output reg loop_reg_error;
+  output reg [ML_AXIL_DATA_BITS-1:0] loop_reg_read_data;
+  output reg loop_run;
+  output reg [LOOP_CYCLE_BITS-1:0] loop_limit;
+  output reg [LOOP_PC_BITS:0] loop_prog_size;
+  input wire loop_busy;
+  input wire loop_halt_event;
+  input wire [LOOP_HALT_CAUSE_BITS-1:0] loop_halt_cause;
+  input wire [LOOP_PC_BITS-1:0] loop_halt_pc;
+  output wire loop_host_cs_enable;
+  output wire loop_host_cs_write;
+  output wire [LOOP_PC_BITS-1:0] loop_host_cs_address;
+  output wire [LOOP_WORD_BITS-1:0] loop_host_cs_write_data;
+  input wire [LOOP_WORD_BITS-1:0] loop_cs_read_data;
+  output wire loop_host_request;
+  output wire loop_host_write;
+  output wire [LOOP_DATA_ADDR_BITS-1:0] loop_host_address;
+  output wire [LOOP_WORD_BITS-1:0] loop_host_write_data;
+  input wire loop_host_grant;
+  input wire [LOOP_WORD_BITS-1:0] loop_dram_read_data;
+  input wire loop_dispatch_event;
+  input wire loop_abort_event;
+  input wire [ML_BAND_BITS-1:0] loop_abort_band;
+  input wire [ML_CHANNEL_BITS-1:0] loop_abort_channel;
+  input wire [ML_BAND_BITS-1:0] loop_drop_count;
+  input wire loop_stale_event;
+  input wire loop_refusal_event;
+  input wire [ML_BAND_BITS-1:0] loop_result_error_count;
+  input wire loop_finish_event;
+  input wire [LOOP_CYCLE_BITS-1:0] loop_finish_cycles;
+  input wire [LOOP_QUEUE_ADDR_BITS:0] loop_queue_level;
 
   localparam integer W = LOOP_WORD_BITS;
   localparam integer C = LOOP_COUNTER_BITS;

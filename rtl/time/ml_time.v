@@ -1,45 +1,79 @@
 // Time base, PPS, event stamps and measurement latch.
 module ml_time (
-    input  wire         clk,
-    input  wire         rst_n,
-    // UNIT REGISTER BUS
-    input  wire         time_reg_request,
-    input  wire         ureg_write,
-    input  wire [ 15:0] ureg_address,
-    input  wire [ 31:0] ureg_write_data,
-    output reg          time_reg_done,
-    output reg          time_reg_error,
-    output reg  [ 31:0] time_reg_read_data,
-    // PINS
-    input  wire         event_in,
-    output wire         pps,
-    // TIMING
-    input  wire         track_valid,
-    input  wire [ 31:0] track_index,
-    input  wire         sched_pass_start,
-    // LATCH BROADCAST
-    output wire         latch_armed,
-    output wire [ 31:0] latch_block,
-    output wire [  8:0] latch_position,
-    // CAPTURES, BAND B AT SLICE B
-    input  wire [  2:0] capture_valid,
-    input  wire [ 14:0] capture_channel,
-    input  wire [ 11:0] capture_generation,
-    input  wire [383:0] capture_data,
-    // MEASUREMENT RING
-    output wire         meas_record_valid,
-    output wire [  1:0] meas_record_beat,
-    output wire [127:0] meas_record_data,
-    input  wire         meas_record_ready,
-    // INTERRUPTS
-    output reg  [  1:0] time_irq_event
+    clk,
+    rst_n,
+    time_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    time_reg_done,
+    time_reg_error,
+    time_reg_read_data,
+    event_in,
+    pps,
+    track_valid,
+    track_index,
+    sched_pass_start,
+    latch_armed,
+    latch_block,
+    latch_position,
+    capture_valid,
+    capture_channel,
+    capture_generation,
+    capture_data,
+    meas_record_valid,
+    meas_record_beat,
+    meas_record_data,
+    meas_record_ready,
+    time_irq_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_regs.vh"
   `include "ml_time.vh"
 
-  localparam integer EVENT_COUNT_BITS = 16;
+  input wire clk;
+  input wire rst_n;
+
+  // UNIT REGISTER BUS
+  input wire time_reg_request;
+  input wire ureg_write;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  output reg time_reg_done;
+  output reg time_reg_error;
+  output reg [ML_AXIL_DATA_BITS-1:0] time_reg_read_data;
+
+  // PINS
+  input wire event_in;
+  output wire pps;
+
+  // TIMING
+  input wire track_valid;
+  input wire [ML_INDEX_BITS-1:0] track_index;
+  input wire sched_pass_start;
+
+  // LATCH BROADCAST
+  output wire latch_armed;
+  output wire [ML_INDEX_BITS-1:0] latch_block;
+  output wire [ML_BLOCK_SAMPLE_BITS-1:0] latch_position;
+
+  // CAPTURES, BAND B AT SLICE B
+  input wire [ML_BANDS-1:0] capture_valid;
+  input wire [ML_BANDS*ML_CHANNEL_BITS-1:0] capture_channel;
+  input wire [ML_BANDS*ML_GENERATION_BITS-1:0] capture_generation;
+  input wire [ML_BANDS*CAPTURE_BITS-1:0] capture_data;
+
+  // MEASUREMENT RING
+  output wire meas_record_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] meas_record_beat;
+  output wire [ML_BEAT_BITS-1:0] meas_record_data;
+  input wire meas_record_ready;
+
+  // INTERRUPTS
+  output reg [TIME_IRQ_BITS-1:0] time_irq_event;
+
+  localparam integer EVENT_COUNT_BITS = TIME_EVENT_COUNT_BITS;
   localparam integer LATCH_COUNT_BITS = 16;
   localparam [7:0] TIME_PAGE = REG_TIME_BASE[15:8];
   localparam [TIME_CYCLE_BITS-1:0] CYCLE_LIMIT = TIME_CYCLE_LAST;

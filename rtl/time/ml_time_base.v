@@ -1,40 +1,72 @@
 // Sample and cycle time, the 1.5 s frame and the PPS schedule.
 module ml_time_base (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        track_valid,
-    input  wire [31:0] track_index,
-    // SETTINGS
-    input  wire [31:0] base_write_data,
-    input  wire        base_write_frame_sample,
-    input  wire        base_write_frame_phase,
-    input  wire        base_write_pps_ctrl,
-    input  wire        base_write_pps_next_sample,
-    input  wire        base_write_pps_next_cycle,
-    input  wire        base_write_pps_period,
-    input  wire        base_write_pps_width,
-    // TIME
-    output reg  [31:0] time_sample,
-    output reg  [ 4:0] time_cycle,
-    output reg  [24:0] time_frame,
-    // FRAME SET
-    output reg  [31:0] frame_set_sample,
-    output reg  [24:0] frame_set_phase,
-    output reg         frame_armed,
-    output reg         frame_missed,
-    // PPS
-    output reg         pps_enable,
-    output reg  [31:0] pps_next_sample,
-    output reg  [ 4:0] pps_next_cycle,
-    output reg  [25:0] pps_period_samples,
-    output reg  [ 4:0] pps_period_cycles,
-    output reg  [26:0] pps_width,
-    output reg         pps_missed,
-    output reg         pps
+    clk,
+    rst_n,
+    track_valid,
+    track_index,
+    base_write_data,
+    base_write_frame_sample,
+    base_write_frame_phase,
+    base_write_pps_ctrl,
+    base_write_pps_next_sample,
+    base_write_pps_next_cycle,
+    base_write_pps_period,
+    base_write_pps_width,
+    time_sample,
+    time_cycle,
+    time_frame,
+    frame_set_sample,
+    frame_set_phase,
+    frame_armed,
+    frame_missed,
+    pps_enable,
+    pps_next_sample,
+    pps_next_cycle,
+    pps_period_samples,
+    pps_period_cycles,
+    pps_width,
+    pps_missed,
+    pps
 );
 
   `include "ml_sizes.vh"
   `include "ml_time.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire track_valid;
+  input wire [ML_INDEX_BITS-1:0] track_index;
+
+  // SETTINGS
+  input wire [ML_AXIL_DATA_BITS-1:0] base_write_data;
+  input wire base_write_frame_sample;
+  input wire base_write_frame_phase;
+  input wire base_write_pps_ctrl;
+  input wire base_write_pps_next_sample;
+  input wire base_write_pps_next_cycle;
+  input wire base_write_pps_period;
+  input wire base_write_pps_width;
+
+  // TIME
+  output reg [ML_INDEX_BITS-1:0] time_sample;
+  output reg [TIME_CYCLE_BITS-1:0] time_cycle;
+  output reg [FRAME_BITS-1:0] time_frame;
+
+  // FRAME SET
+  output reg [ML_INDEX_BITS-1:0] frame_set_sample;
+  output reg [FRAME_BITS-1:0] frame_set_phase;
+  output reg frame_armed;
+  output reg frame_missed;
+
+  // PPS
+  output reg pps_enable;
+  output reg [ML_INDEX_BITS-1:0] pps_next_sample;
+  output reg [TIME_CYCLE_BITS-1:0] pps_next_cycle;
+  output reg [PPS_PERIOD_SAMPLE_BITS-1:0] pps_period_samples;
+  output reg [TIME_CYCLE_BITS-1:0] pps_period_cycles;
+  output reg [PPS_WIDTH_BITS-1:0] pps_width;
+  output reg pps_missed;
+  output reg pps;
 
   localparam [ML_INDEX_BITS-1:0] PPS_PERIOD_RESET = 32'd20460000;
   localparam [PPS_WIDTH_BITS-1:0] PPS_WIDTH_RESET = 27'd53196000;

@@ -1,34 +1,59 @@
 // Capture store of the three bands and the measurement and event record source.
 module ml_time_record (
-    input  wire         clk,
-    input  wire         rst_n,
-    // CAPTURES
-    input  wire         record_capture,
-    input  wire [  2:0] capture_valid,
-    input  wire [ 14:0] capture_channel,
-    input  wire [ 11:0] capture_generation,
-    input  wire [383:0] capture_data,
-    // LATCH
-    input  wire         record_start,
-    input  wire [ 22:0] record_block,
-    input  wire [  8:0] record_position,
-    output wire         record_latch_done,
-    // EVENT SLOT
-    input  wire         record_event_full,
-    input  wire [ 31:0] record_event_sample,
-    input  wire [  4:0] record_event_cycle,
-    input  wire [ 15:0] record_event_count,
-    output wire         record_event_sent,
-    // RECORD SOURCE
-    output wire         meas_record_valid,
-    output wire [  1:0] meas_record_beat,
-    output reg  [127:0] meas_record_data,
-    input  wire         meas_record_ready
+    clk,
+    rst_n,
+    record_capture,
+    capture_valid,
+    capture_channel,
+    capture_generation,
+    capture_data,
+    record_start,
+    record_block,
+    record_position,
+    record_latch_done,
+    record_event_full,
+    record_event_sample,
+    record_event_cycle,
+    record_event_count,
+    record_event_sent,
+    meas_record_valid,
+    meas_record_beat,
+    meas_record_data,
+    meas_record_ready
 );
 
   `include "ml_sizes.vh"
   `include "ml_record.vh"
   `include "ml_time.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // CAPTURES
+  input wire record_capture;
+  input wire [ML_BANDS-1:0] capture_valid;
+  input wire [ML_BANDS*ML_CHANNEL_BITS-1:0] capture_channel;
+  input wire [ML_BANDS*ML_GENERATION_BITS-1:0] capture_generation;
+  input wire [ML_BANDS*CAPTURE_BITS-1:0] capture_data;
+
+  // LATCH
+  input wire record_start;
+  input wire [TIME_BLOCK_BITS-1:0] record_block;
+  input wire [ML_BLOCK_SAMPLE_BITS-1:0] record_position;
+  output wire record_latch_done;
+
+  // EVENT SLOT
+  input wire record_event_full;
+  input wire [ML_INDEX_BITS-1:0] record_event_sample;
+  input wire [TIME_CYCLE_BITS-1:0] record_event_cycle;
+  input wire [TIME_EVENT_COUNT_BITS-1:0] record_event_count;
+  output wire record_event_sent;
+
+  // RECORD SOURCE
+  output wire meas_record_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] meas_record_beat;
+  output reg [ML_BEAT_BITS-1:0] meas_record_data;
+  input wire meas_record_ready;
 
   localparam integer STEP_BITS = 3;
   localparam [STEP_BITS-1:0] STEP_READ0 = 3'd0;

@@ -287,4 +287,76 @@ static inline int32_t ml_dump_corr_q(const ml_record_t *record, unsigned k) {
   return ml_record_signed(record, ML_DUMP_CORR_Q_LSB(k), ML_DUMP_ACC_BITS);
 }
 
+/* FRONT-END UNIT PAGE, CONTROLS SHADOWED */
+#define ML_REG_FE_UNIT(b, o)   (0x0300u + 64u * (uint32_t)(b) + (uint32_t)(o))
+#define ML_FE_BLANK_CTRL        0x00u
+#define ML_FE_NOTCH0_CTRL       0x04u
+#define ML_FE_NOTCH1_CTRL       0x08u
+#define ML_FE_HIST_CTRL         0x0Cu
+#define ML_FE_NOTCH0_FREQ       0x10u
+#define ML_FE_NOTCH0_DEPTH      0x14u
+#define ML_FE_NOTCH1_FREQ       0x18u
+#define ML_FE_NOTCH1_DEPTH      0x1Cu
+#define ML_FE_HIST_STATUS       0x20u
+#define ML_FE_HIST_INDEX        0x24u
+#define ML_FE_HIST_DATA         0x28u
+
+/* LOOP PAGE */
+#define ML_REG_LOOP_CTRL           0x0600u
+#define ML_REG_LOOP_STATUS         0x0604u
+#define ML_REG_LOOP_LIMIT          0x0608u
+#define ML_REG_LOOP_PROG_SIZE      0x060Cu
+#define ML_REG_LOOP_CS_ADDR        0x0610u
+#define ML_REG_LOOP_CS_DATA        0x0614u
+#define ML_REG_LOOP_DATA_ADDR      0x0618u
+#define ML_REG_LOOP_DATA_DATA      0x061Cu
+#define ML_REG_LOOP_DISPATCHES     0x0620u
+#define ML_REG_LOOP_ABORTS         0x0624u
+#define ML_REG_LOOP_ABORT_CHANNEL  0x0628u
+#define ML_REG_LOOP_MAILBOX_DROPS  0x062Cu
+#define ML_REG_LOOP_STALE          0x0630u
+#define ML_REG_LOOP_REFUSALS       0x0634u
+#define ML_REG_LOOP_RESULT_ERRORS  0x0638u
+#define ML_REG_LOOP_LAST_CYCLES    0x063Cu
+#define ML_REG_LOOP_MAX_CYCLES     0x0640u
+#define ML_REG_LOOP_QUEUE          0x0644u
+
+/* SYMBOL PAGE */
+#define ML_REG_SYM_POLY            0x0700u
+#define ML_REG_SYM_SYNC            0x0704u
+#define ML_REG_SYM_DETECT          0x0708u
+#define ML_REG_SYM_SELECT          0x0710u
+#define ML_REG_SYM_CONFIG          0x0714u
+#define ML_REG_SYM_STATUS          0x0718u
+#define ML_REG_SYM_COUNTER_BASE    0x0720u
+
+/* ACQUISITION PAGE */
+#define ML_REG_ACQ_JOB0            0x0800u
+#define ML_REG_ACQ_POST            0x0818u
+#define ML_REG_ACQ_STATUS          0x081Cu
+#define ML_REG_ACQ_DONE            0x0820u
+#define ML_REG_ACQ_REJECTS         0x0824u
+#define ML_REG_ACQ_CANCEL          0x0828u
+
+/* TIME PAGE */
+#define ML_REG_TIME_SAMPLE         0x0900u
+#define ML_REG_TIME_CYCLE          0x0904u
+#define ML_REG_TIME_FRAME          0x0908u
+#define ML_REG_TIME_STATUS         0x090Cu
+#define ML_REG_FRAME_SET_SAMPLE    0x0910u
+#define ML_REG_FRAME_SET_PHASE     0x0914u
+#define ML_REG_PPS_CTRL            0x0920u
+#define ML_REG_PPS_NEXT_SAMPLE     0x0924u
+#define ML_REG_PPS_NEXT_CYCLE      0x0928u
+#define ML_REG_PPS_PERIOD          0x092Cu
+#define ML_REG_PPS_WIDTH           0x0930u
+#define ML_REG_EVENT_CTRL          0x0940u
+#define ML_REG_EVENT_COUNT         0x0944u
+#define ML_REG_EVENT_SAMPLE        0x0948u
+#define ML_REG_EVENT_CYCLE         0x094Cu
+#define ML_REG_LATCH_BLOCK         0x0960u
+#define ML_REG_LATCH_POSITION      0x0964u
+#define ML_REG_LATCH_CTRL          0x0968u
+#define ML_REG_LATCH_STATUS        0x096Cu
+
 #endif
