@@ -28,8 +28,9 @@ UNITS = {
                 "loop_smoke_halt,loop_smoke_units"),
     "ml_time": (["rtl/time/"], "time_basic,time_pps,time_event,time_latch"),
     "ml_fft": (["rtl/fft/"], "fft_random1,fft_directed"),
-    "ml_acq": (["rtl/acq/"], "acq_smoke_ca"),
-    "ml_sym": (["rtl/sym/"], "sym_viterbi"),
+    "ml_acq": (["rtl/acq/"], "acq_jobs,acq_random1"),
+    "ml_sym": (["rtl/sym/"], "sym_viterbi,sym_bit_sync,sym_lost_value,sym_detect_l2,"
+               "sym_coded_uncoded,sym_stale,sym_registers"),
 }
 
 # OPERATORS, TRIED IN THIS ORDER ON A DRAWN LINE
