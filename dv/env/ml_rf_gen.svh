@@ -85,6 +85,11 @@ class ml_rf_gen;
   int unsigned samples                       = 0;
   bit          identical_bands               = 0;  // L1 samples copied to L2 and L5
 
+  // Pulsed interference, pulse_length samples at the start of every pulse_period
+  int unsigned pulse_period   [ML_BANDS]     = '{0, 0, 0};
+  int unsigned pulse_length   [ML_BANDS]     = '{0, 0, 0};
+  real         pulse_level    [ML_BANDS]     = '{0.0, 0.0, 0.0};
+
   function new(longint unsigned seed);
     random = new(seed);
   endfunction
@@ -113,6 +118,10 @@ class ml_rf_gen;
       noise_i = noise_sigma[band] * random.gaussian();
       noise_q = noise_sigma[band] * random.gaussian();
       foreach (satellites[band][index]) satellites[band][index].contribute(sum_i, sum_q);
+      if (pulse_period[band] != 0 && samples % pulse_period[band] < pulse_length[band]) begin
+        sum_i += pulse_level[band];
+        sum_q -= pulse_level[band];
+      end
       codes[2*band]   = quantize(sum_i + noise_i);
       codes[2*band+1] = quantize(sum_q + noise_q);
       foreach (satellites[band][index]) satellites[band][index].advance(1.0 / SAMPLE_RATE);

@@ -78,6 +78,8 @@ endfunction
 `include "ml_tb_host_tests.svh"
 `include "ml_tb_track_tests.svh"
 `include "ml_tb_burst_test.svh"
+`include "ml_tb_cl_tests.svh"
+`include "ml_tb_unit_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -90,6 +92,12 @@ task automatic run_test(string name, int seed);
     "full_sky": test_full_sky(seed);
     "dump_burst": test_dump_burst(seed);
     "commands": test_commands(seed);
+    "cl_phase": test_cl_phase(seed);
+    "cl_late": test_cl_late(seed);
+    "time_latch": test_time_latch(seed);
+    "loop_monitor": test_loop_monitor(seed);
+    "fe_blank": test_fe_blank(seed);
+    "acq_job": test_acq_job(seed);
     default: fail($sformatf("no test named %s", name));
   endcase
 endtask

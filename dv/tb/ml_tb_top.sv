@@ -1,5 +1,7 @@
 `timescale 1ps / 10fs
 
+`include "ml_acq_ref_pkg.svh"
+
 module ml_tb_top;
   import ml_env_pkg::*;
 
@@ -169,9 +171,25 @@ module ml_tb_top;
       .event_in      (event_in)
   );
 
+  // CORE EDGES AND PPS
+  // At a falling edge, core_edges is the number of the rising edge that began the cycle.
+  longint unsigned core_edges = 0;
+  bit pps_allowed = 0;  // set by a test that programs PPS
+  bit pps_high = 0;
+  longint unsigned pps_rises[$];
+  longint unsigned pps_falls[$];
+
+  always @(posedge clk_core) core_edges <= core_edges + 1;
+
+  always @(negedge clk_core) begin
+    if (pps === 1'b1 && !pps_high) pps_rises.push_back(core_edges);
+    if (pps === 1'b0 && pps_high) pps_falls.push_back(core_edges);
+    pps_high <= pps === 1'b1;
+  end
+
   // PORT CHECKS
   always @(negedge clk_core) begin
-    if (pps !== 1'b0) fail("pps is not held low");
+    if (!pps_allowed && pps !== 1'b0) fail("pps is not held low");
     if (!rst_core_n && (axil_if.awready || axil_if.wready || axil_if.bvalid || axil_if.arready ||
                         axil_if.rvalid || irq))
       fail("AXI4-Lite ready or valid, or irq, high during core reset");
