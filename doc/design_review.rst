@@ -23,7 +23,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - high
      - Loop instructions never block and return accepted or refused. Each band's command
        queue reserves entries for the loop. A halted ring drops and counts.
-     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts). The loop side is not yet written (loop processor not built).
+     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts), ``loop_refusals`` (command queue full, acquisition port, symbol port and ring not ready, each refused and retried at the channel's next dump), ``loop_smoke_units``
    * - R2
      - L5 with a 1,023-chip dump period dumps every four blocks. Updates written eight
        blocks ahead replace each other, and in a 72-dump burst the mailbox is still full
@@ -32,7 +32,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - Dump periods from 1 ms to 20 ms of code on every signal, others rejected, so dumps
        of one channel are at least 20,460 samples apart. One pending update and a
        one-entry mailbox then suffice, and a replaced update is reported.
-     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected), ``top_dump_burst`` (72 channels with 1 ms periods dump in one block three times, every dump reaches the ring bit exact with no drop or overrun). The same burst into the loop mailbox is not yet written (loop processor not built).
+     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected), ``top_dump_burst`` (72 channels with 1 ms periods dump in one block three times, every dump reaches the ring bit exact with no drop or overrun), ``loop_burst`` and ``loop_smoke_burst`` (72 dumps in one block into the mailbox, no drop, every update before its effective block)
    * - R3
      - A channel parked in mid-slot and slewed at once has its slew overwritten by the
        engine's slot-end store. A start block that passes during a long slew never
@@ -63,7 +63,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - A 4-bit generation per channel, incremented on enable and disable, carried by
        dumps, mailbox entries, loop commands and symbols. Stale items are dropped and
        counted.
-     - ``top_commands`` (disable and re-enable, generation checked in the dumps), ``sched_random1`` (stale loop commands dropped and counted). Stale mailbox entries and symbols are not yet written (loop processor not built).
+     - ``top_commands`` (disable and re-enable, generation checked in the dumps), ``sched_random1`` (stale loop commands dropped and counted), ``loop_stale`` and ``loop_smoke_mailbox`` (stale mailbox entries dropped and counted), ``sym_stale`` (stale soft values and symbol state)
    * - R7
      - A sample-domain reset loses samples. Blocks, time and PPS shift by the lost time
        and channels return tens of chips off.
@@ -79,7 +79,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - medium
      - Replica dither, zero-mean and up to one sample. S2 changed it from one value per
        integration to one value per sample.
-     - ``engine_long`` (dither smoothing check)
+     - ``engine_long`` (dither smoothing check), ``mp_zero_doppler`` and ``mp_doppler`` (gated against wide code error with the code loop closed, at zero code Doppler and with Doppler), ``make multipath-long`` (the full sweep)
    * - R9
      - L5 at 2.046 Msps is five chips a sample, so an aided L5 search locates the code
        only to 2.5 chips, beyond the engine's window.
@@ -131,7 +131,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - high
      - Soft values carry their dump's epoch. The symbol path places them by epoch and
        inserts a zero-confidence value for a missing one.
-     - not yet written (loop processor and symbol path not built)
+     - ``sym_lost_value`` (one missing value costs one weak symbol and no shift), ``loop_refusals`` (a refused soft value is dropped, never sent late with a wrong epoch)
    * - S4
      - CL phase requests were accepted only for parked channels, but the CM-to-CL
        handover needs them on an active channel, and the result had no owner there.

@@ -72,12 +72,12 @@ Ports
      - out
      - 1
      - core
-     - pulse per second (*not built*, held low)
+     - pulse per second (see *Time base and measurements*)
    * - ``event_in``
      - in
      - 1
      - async
-     - external event (*not built*, ignored)
+     - external event, timestamped by the time base
 
 The AXI4-Lite subordinate has the signals ``awvalid``, ``awready``, ``awaddr[15:0]``,
 ``awprot[2:0]``, ``wvalid``, ``wready``, ``wdata[31:0]``, ``wstrb[3:0]``, ``bvalid``,
@@ -196,8 +196,8 @@ Requantization
 
 Marked samples
    If input sample 2m or 2m+1 is a gap, tracking sample m is the gap code: I code -8 and
-   Q code 1. The blank code (I code -8 and Q code 0) is reserved for pulse blanking
-   (*not built*). The engine treats both as zero and counts them.
+   Q code 1. The blank code (I code -8 and Q code 0) marks a blanked sample (see
+   *Pulse blanking*). The engine treats both as zero and counts them.
 
 A tracking sample is one byte with I in bits 7:4 and Q in bits 3:0, both two's
 complement. Tracking sample m belongs to block m >> 9 at position m & 511. The block
@@ -210,8 +210,162 @@ Settings
    where B is the block boundary at which the commit takes effect. After a core reset the
    reset values apply from input sample 0.
 
-Blanking, the notch filters, the CIC acquisition stream and the histograms are *not
-built*.
+Blanking, notch, histograms and the CIC stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each band's ``ml_fe`` adds pulse blanking, a two-section adaptive complex notch, amplitude
+histograms of the raw input and a CIC stream for acquisition to the chain of *Front-end
+chain (each band)*. With blanking and both notch sections disabled, which is their reset
+state, every tracking sample is bit exact to that chain. It leaves two cycles later than
+before (see *Tracking latency*). The chain becomes the following, where the notch works on the y values of DC
+removal and hands its output to the half-band filter in their place.
+
+- DC removal, with blanked inputs treated like gaps
+- notch section 0, then notch section 1
+- half-band decimation and requantization, with gap and blank marking
+- CIC decimation by ten of the tracking samples
+
+Pulse blanking
+^^^^^^^^^^^^^^
+
+The detector looks at the raw codes of every input sample. With codes cI and cQ the
+magnitude is |2cI + 1| + |2cQ + 1|, from 2 to 30. Input n is a pulse if blanking is
+enabled, n is not a gap and its magnitude is at least the threshold T. Every pulse loads a
+hold count with H, and every other input decrements it down to 0. Input n is blanked if it
+is a pulse or if the count is above 0 before it. A pulse at input j alone therefore blanks
+inputs j to j + H, and the latest pulse decides where blanking ends. T and H are the values
+in force at the input being tested.
+
+A blanked input is handled like a gap inside the chain. Its y is 0, the DC estimate is
+left unchanged, and the notch sections treat it as marked (see below).
+
+Tracking sample m takes a mark from the inputs of its half-band window, 2m - 9 to 2m + 1.
+
+- If input 2m or 2m + 1 is a gap, it is the gap code, as before.
+- Otherwise, if any input from 2m - 9 to 2m + 1 is blanked, it is the blank code: I code
+  -8, Q code 0.
+- Otherwise it carries its levels.
+
+The half-band window is the delay line ahead of the blanker. Tracking sample m is formed
+only after input 2m + 1, but its centre tap lies on input 2m - 4, so a pulse first seen at
+input n marks tracking samples centred from about five inputs before n. The same rule
+marks about five inputs after the last blanked input. A burst of blanked inputs from n0 to
+n1 with no gaps near it therefore gives the blank code to tracking samples
+ceil((n0 - 1) / 2) to floor((n1 + 9) / 2).
+
+Adaptive notch
+^^^^^^^^^^^^^^
+
+Both sections have the same structure and run one after the other. Section 1 takes the
+output of section 0. A section keeps a complex state t (two signed 16-bit values), an
+unsigned 20-bit phase word theta and an unsigned 16-bit depth D. Its zero is w = C + jS,
+taken from theta by the sine table below, and its pole is (1 - 2^-5) w.
+
+For each input x = xI + j xQ in y units, in input order, an enabled section computes the
+following. Arithmetic shifts round toward minus infinity.
+
+1. e = x - (t >>> 5), componentwise (the unlimited residual, 12 bits).
+2. s = e + t, componentwise, kept as signed 16-bit values.
+3. The output is e limited to -511 to 511 in each component, or 0 if x is marked.
+4. If x is not marked, g = sgn(eI) sQ - sgn(eQ) sI with sgn(v) = 1 for v >= 0 and -1
+   otherwise. theta decreases by 2^R if g > 0 and increases by 2^R if g < 0, modulo 2^20,
+   where R is the adaptation rate. Then D = D + ((a - D) >>> 6), where
+   a = (|sI| + |sQ|) >>> 1.
+5. With C and S from the new theta, t = ((C sI - S sQ) >>> 11, (C sQ + S sI) >>> 11).
+
+A marked input is a gap or a blanked input, and its y is already 0. A marked input still
+runs steps 1, 2 and 5, so the state keeps turning at the tone frequency while it decays,
+but the output is 0 and neither theta nor D changes.
+
+A disabled section passes x unchanged. It holds t = 0 and D = 0, and theta equals its
+start value, the 10-bit NOTCH_CTRL field placed in theta bits 19:10. A section that is
+enabled starts from that state. With the state bounded by 32 times the largest input
+magnitude, s and t never leave 16 bits.
+
+The sine table has 256 entries, T[i] = floor(2047 sin(2 pi (i + 0.5) / 1024) + 0.5). With
+p = theta[19:10], q = p[9:8] and i = p[7:0], the zero is
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - C
+     - S
+   * - 0
+     - T[255 - i]
+     - T[i]
+   * - 1
+     - -T[i]
+     - T[255 - i]
+   * - 2
+     - -T[255 - i]
+     - -T[i]
+   * - 3
+     - T[i]
+     - -T[255 - i]
+
+The magnitude of w stays below 1, so the pole is always inside the unit circle. theta
+reads as the section's frequency in units of 40.92 MHz / 2^20 (39.02 Hz), a positive value
+below 2^19 being a positive frequency. D is a smoothed magnitude of s. For a tone of
+amplitude A in y units that the section has locked to, s is about 32 A e^(j phase), so D is
+about 16 A (|cos| + |sin|) of the tone's phase, averaged.
+
+Settings of the notch and the blanker are shadowed like the rest of the front-end unit page
+(see *Front-end unit page*). Settings committed at block boundary B apply from input
+1024 B.
+
+Amplitude histograms
+^^^^^^^^^^^^^^^^^^^^
+
+Each band counts the raw input codes of I and of Q, 16 levels each, over a window of
+2^L non-gap input samples, where L = 8 + min(HIST_CTRL length field, 14), so 256 to
+4,194,304 samples. Gap inputs are not counted and do not advance the window. Blanked inputs
+are counted, because the histogram serves the RF chip's AGC.
+
+There are two banks. The counting bank starts every window from zero. When the last input
+of a window has been counted the banks swap, so the completed counts become the snapshot
+and a new window starts with the next non-gap input. At every swap the window count in
+HIST_STATUS increments and ``fe_irq_event`` pulses (interrupt status bit 27 + band). Each
+bin of a snapshot counts its code over exactly one window, and the 16 bins of one component
+add up to 2^L.
+
+Firmware reads the snapshot through HIST_INDEX and HIST_DATA. HIST_INDEX selects a bin,
+bit 4 the component (0 I, 1 Q) and bits 3:0 the code as an unsigned value. Every read of
+HIST_DATA returns the bin and then advances HIST_INDEX by one, modulo 32. A snapshot stays
+unchanged until the next swap. To get a consistent set, firmware reads HIST_STATUS, the 32
+bins and HIST_STATUS again, and repeats if the window count has changed.
+
+The histogram settings are shadowed. A commit that changes HIST_CTRL discards the window
+in progress. From input 1024 B counting restarts with a new window if enabled, and stops
+if not. The snapshot and window count are kept until the next swap. After a core reset the
+snapshot reads as zero in every bin and the window count is 0.
+
+CIC acquisition stream
+^^^^^^^^^^^^^^^^^^^^^^
+
+Acquisition sample k is formed from tracking samples 10k to 10k + 9 of its band, with k
+counted from 0 after a core reset. With l the level of each tracking sample (the signed
+code, and 0 for a gap or blank code), the sum is sigma = l(10k) + ... + l(10k + 9), from
+-70 to 70. This is a CIC of order one, decimating by ten. Its gain is 10, and the output is
+
+   v = (5 sigma + 8) >>> 4,
+
+limited to -7 to 7. The gain from input level to output level is therefore 50/16 with the
+rounding of half a step up. If any of the ten tracking samples is the gap code, the
+acquisition sample is the gap code. Otherwise, if all ten are blank codes, it is the blank
+code. Blank codes among unmarked samples count as level 0.
+
+``acq_valid`` is high for one cycle, ``FE_ACQ_LATENCY`` (3) cycles after the
+``track_valid`` of tracking sample 10k + 9, with ``acq_sample`` (I 7:4, Q 3:0) and
+``acq_index`` = k. Because every band produces tracking samples in the same cycle, every
+band produces acquisition sample k in the same cycle, one every 260 cycles.
+
+Tracking latency
+^^^^^^^^^^^^^^^^
+
+The notch adds two cycles to the chain. ``track_valid`` of tracking sample m is high
+``FE_TRACK_LATENCY`` (12) cycles after ``fe_input_valid`` of input 2m + 1, in every band and
+whether the notch is enabled or not.
 
 Blocks and the engine pass
 --------------------------
@@ -624,6 +778,1948 @@ carries the partial integration from the first sample of block b, the started fl
 the block actually started. The epoch field of later dumps counts dumps since activation,
 starting at 1.
 
+Loop processor
+--------------
+
+The loop processor ``ml_loop`` closes the carrier and code loops of all 72 channels.
+Every dump that an engine emits is placed in a one-entry mailbox of its channel and the
+band and channel are queued. The processor takes the queue in order and runs one routine
+for each dump, selected by the mode of the channel. A routine reads the dump, updates the
+channel's loop state in the data RAM and sends commands, acquisition jobs, soft values and
+status records to the other units. It executes one instruction a cycle from a writable
+control store.
+
+Programmer's model
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Size
+     - Contents
+   * - control store
+     - 2,048 words of 32 bits
+     - the program, loaded by the host
+   * - register file
+     - 32 registers of 32 bits (``r0`` to ``r31``)
+     - ``r0`` reads as 0 and ignores writes, the others keep their values across
+       routines
+   * - data RAM
+     - 2,048 words of 32 bits
+     - loop state of every channel, global constants, acquisition results
+   * - product register P
+     - 48 bits, signed
+     - multiplier accumulator
+   * - CORDIC results CX, CY, CZ
+     - 32 bits each
+     - results of VEC, ROT and DIV, CZ also the angle input of ROT
+   * - special registers
+     - see the table below
+     - dump identity, effective block, AUX, job words
+   * - flag A
+     - 1 bit
+     - accepted (1) or refused (0) by the latest unit instruction
+
+The processor starts a routine with the flag A at 0. The registers, P and the CORDIC
+results are not initialized by a dispatch and keep the values the previous routine left.
+
+Data RAM layout
+~~~~~~~~~~~~~~~
+
+Data RAM address bits 10:9 select the band, bits 8:4 the channel and bits 3:0 the word,
+so channel c of band b owns the 16 words at 512 b + 16 c. Addresses with band 3 (0x600
+to 0x7FF) and channel numbers 24 to 31 of each band belong to no channel and are free for
+the program, except the acquisition area below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Contents
+   * - 512 b + 16 c
+     - MODE
+     - routine selection 3:0, abort flag 31 (set by the hardware), other bits free for
+       the program
+   * - 512 b + 16 c + 1 to + 15
+     -
+     - loop state, owned by the program
+   * - 0x780 + 8 j + k
+     - acquisition result
+     - result word k (0 to 4) of the latest loop job with a job field of j modulo 16
+
+The MODE word is read when the channel's dump is dispatched. Its bits 3:0 give the
+control-store address at which the routine starts, so addresses 0 to 15 of the control
+store normally hold jumps to the routines.
+
+When an acquisition result arrives on ``acq_loop_valid``, its bits 32k + 31 to 32k are
+written to data RAM word 0x780 + 8 (job mod 16) + k for k from 0 to 4, with the job taken
+from result bits 23:16. The five writes take five cycles and go ahead of every other use
+of the data RAM. Words 5 to 7 of each slot are not written. The program can clear word 0
+after reading a slot and test the record type in its bits 3:0 (6 when a result is
+present). Two results must arrive at least six cycles apart.
+
+Dump mailbox
+~~~~~~~~~~~~
+
+The mailbox holds one 512-bit dump for each of the 72 channels. Every dump of every
+engine is offered to it, whether or not the channel has raw logging set. A dump is
+accepted only if its channel's entry is empty and the channel is not the one the
+processor is serving, and a dump naming a channel above 23 is never accepted. Beats 0 to
+3 are written as they arrive. After beat 3 the entry is full and the band and channel are
+queued, unless that channel is already in the queue. A dump that is not accepted is
+dropped as a whole. It increments ``LOOP_MAILBOX_DROPS`` and pulses interrupt bit 2. The
+engines are never stalled, and the three bands may deliver beats in the same cycle.
+
+The queue holds up to 72 references and is served in order whenever the processor is
+running and idle. A reference whose entry is no longer full is discarded without a count.
+Otherwise the processor reads beat 0 of the entry. If the generation in the dump header
+differs from the channel's present generation, the entry is emptied, ``loop_stale_event``
+pulses (the host adds it to ``STALE_DROPS``) and ``LOOP_STALE`` increments. Otherwise
+the MODE word is read and the routine starts. The entry stays full until the routine
+ends, so its dump can be read at any time during the routine.
+
+The present generation of each channel is taken from ``chan_event_valid`` and
+``chan_event_generation`` and is 0 after reset. A generation event empties the channel's
+entry. If the entry was full and not in service, the dump counts as stale as above. A
+routine already running for that channel finishes, and its commands carry the old
+generation, so the scheduler drops them as STALE.
+
+Dump words
+~~~~~~~~~~
+
+``DRD rd, k`` reads dump word k (0 to 15), which is record bits 32k + 31 to 32k of the dump
+being served. The fields are those of the dump record in *Records*. An accumulator is
+extracted with one EXT instruction from two dump words. Accumulator m (m = 2j for the
+in-phase and m = 2j + 1 for the quadrature accumulator of correlator j) starts at record
+bit 80 + 27m, so it is ``EXTS rd, rlow, rhigh, p, 27`` with rlow holding word w and rhigh
+holding word w + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - m
+     - w
+     - p
+   * - 0, 1, 2, 3
+     - 2, 3, 4, 5
+     - 16, 11, 6, 1
+   * - 4, 5, 6, 7
+     - 5, 6, 7, 8
+     - 28, 23, 18, 13
+   * - 8, 9, 10, 11
+     - 9, 10, 10, 11
+     - 8, 3, 30, 25
+   * - 12, 13, 14, 15
+     - 12, 13, 14, 15
+     - 20, 15, 10, 5
+
+Accumulator 15 lies wholly in word 15, so any register (``r0``) can be given as rhigh.
+
+Instruction encoding
+~~~~~~~~~~~~~~~~~~~~
+
+Every instruction is one 32-bit word. The fields are the same for every opcode, and an
+instruction uses only those it names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - 31:26
+     - op
+     - opcode
+   * - 25:21
+     - rd
+     - destination register
+   * - 20:16
+     - rs
+     - first source register
+   * - 15:11
+     - rt
+     - second source register (also store data)
+   * - 10:0
+     - imm11
+     - unsigned 11-bit immediate, branch target, or sub-fields as stated
+   * - 15:0
+     - imm16
+     - 16-bit immediate of the I-type instructions, overlapping rt
+
+Fields that an instruction does not use are ignored. An opcode not listed below is
+illegal and halts the processor. All arithmetic is two's complement and wraps at 32 bits
+unless saturation is stated. ``sx`` is sign extension and ``zx`` zero extension to 32
+bits.
+
+Instruction set
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Assembly
+     - Operation
+   * - 0x00
+     - ``nop``
+     - nothing
+   * - 0x01
+     - ``add rd, rs, rt``
+     - rd = rs + rt
+   * - 0x02
+     - ``sub rd, rs, rt``
+     - rd = rs - rt
+   * - 0x03
+     - ``and rd, rs, rt``
+     - rd = rs AND rt
+   * - 0x04
+     - ``or rd, rs, rt``
+     - rd = rs OR rt
+   * - 0x05
+     - ``xor rd, rs, rt``
+     - rd = rs XOR rt
+   * - 0x06
+     - ``sll rd, rs, rt``
+     - rd = rs << rt[4:0]
+   * - 0x07
+     - ``srl rd, rs, rt``
+     - rd = rs >> rt[4:0], zero fill
+   * - 0x08
+     - ``sra rd, rs, rt``
+     - rd = rs >> rt[4:0], sign fill
+   * - 0x09
+     - ``slt rd, rs, rt``
+     - rd = 1 if rs < rt as signed numbers, else 0
+   * - 0x0A
+     - ``sltu rd, rs, rt``
+     - rd = 1 if rs < rt as unsigned numbers, else 0
+   * - 0x0B
+     - ``min rd, rs, rt``
+     - rd = the smaller of rs and rt, signed
+   * - 0x0C
+     - ``max rd, rs, rt``
+     - rd = the larger of rs and rt, signed
+   * - 0x0D
+     - ``abs rd, rs``
+     - rd = \|rs\|, and 0x7FFFFFFF for rs = 0x80000000
+   * - 0x10
+     - ``addi rd, rs, imm``
+     - rd = rs + sx(imm16)
+   * - 0x11
+     - ``andi rd, rs, imm``
+     - rd = rs AND zx(imm16)
+   * - 0x12
+     - ``ori rd, rs, imm``
+     - rd = rs OR zx(imm16)
+   * - 0x13
+     - ``xori rd, rs, imm``
+     - rd = rs XOR zx(imm16)
+   * - 0x14
+     - ``lui rd, imm``
+     - rd = imm16 << 16
+   * - 0x15
+     - ``slli rd, rs, n``
+     - rd = rs << imm16[4:0]
+   * - 0x16
+     - ``srli rd, rs, n``
+     - rd = rs >> imm16[4:0], zero fill
+   * - 0x17
+     - ``srai rd, rs, n``
+     - rd = rs >> imm16[4:0], sign fill
+   * - 0x18
+     - ``slti rd, rs, imm``
+     - rd = 1 if rs < sx(imm16) as signed numbers, else 0
+   * - 0x19
+     - ``extu rd, rs, rt, p, n`` and ``exts rd, rs, rt, p, n``
+     - the n bits (1 to 32) starting at bit p (0 to 31) of the 64-bit value {rt, rs},
+       zero extended (extu) or sign extended (exts). imm11 holds p in 4:0, n mod 32 in
+       9:5 (0 stands for 32) and 1 for exts in bit 10
+   * - 0x20
+     - ``ld rd, [rs + imm]``
+     - rd = data RAM word (rs + imm11) mod 2048
+   * - 0x21
+     - ``st rt, [rs + imm]``
+     - data RAM word (rs + imm11) mod 2048 = rt
+   * - 0x22
+     - ``ldc rd, k``
+     - rd = word imm11[3:0] of the channel's own 16 words
+   * - 0x23
+     - ``stc rt, k``
+     - word imm11[3:0] of the channel's own 16 words = rt
+   * - 0x24
+     - ``drd rd, k``
+     - rd = dump word imm11[3:0]
+   * - 0x25
+     - ``mfs rd, s``
+     - rd = special register imm11[4:0]
+   * - 0x26
+     - ``mts s, rs``
+     - special register imm11[4:0] = rs, ignored for a read-only or undefined one
+   * - 0x28
+     - ``mul rs, rt``
+     - P = rs[17:0] x rt[17:0], both signed
+   * - 0x29
+     - ``mac rs, rt``
+     - P = P + rs[17:0] x rt[17:0]
+   * - 0x2A
+     - ``msu rs, rt``
+     - P = P - rs[17:0] x rt[17:0]
+   * - 0x2B
+     - ``mfp rd, n``
+     - rd = bits 31:0 of P >> imm11[5:0] with sign fill
+   * - 0x2C
+     - ``vec rs, rt``
+     - CORDIC vectoring of x = rs, y = rt
+   * - 0x2D
+     - ``rot rs, rt``
+     - CORDIC rotation of x = rs, y = rt by the angle in CZ
+   * - 0x2E
+     - ``div rs, rt``
+     - CZ = rs x 2^16 / rt, see *CORDIC*
+   * - 0x30
+     - ``cmd op, lane, rs, rt``
+     - channel command with opcode imm11[3:0] and lane imm11[9:4], sets A
+   * - 0x31
+     - ``nco rs, rt``
+     - NCO command with carrier rate rs and code rate rt, sets A
+   * - 0x32
+     - ``job``
+     - acquisition job from JOB0 to JOB5, sets A
+   * - 0x33
+     - ``soft rs, kind``
+     - soft value rs[15:0] of kind imm11[1:0], sets A
+   * - 0x34
+     - ``rec rs, rt``
+     - loop status record, sets A
+   * - 0x35
+     - ``jal rd, target``
+     - rd = address of the next instruction, then jump to imm11
+   * - 0x36
+     - ``jr rs``
+     - jump to rs[10:0]
+   * - 0x37
+     - ``end``
+     - end of the routine
+   * - 0x38
+     - ``beq rs, rt, target``
+     - jump to imm11 if rs = rt
+   * - 0x39
+     - ``bne rs, rt, target``
+     - jump to imm11 if rs differs from rt
+   * - 0x3A
+     - ``blt rs, rt, target``
+     - jump to imm11 if rs < rt, signed
+   * - 0x3B
+     - ``bge rs, rt, target``
+     - jump to imm11 if rs >= rt, signed
+   * - 0x3C
+     - ``jmp target``
+     - jump to imm11
+   * - 0x3D
+     - ``ba target``
+     - jump to imm11 if A is 1
+   * - 0x3E
+     - ``bna target``
+     - jump to imm11 if A is 0
+
+Opcodes 0x0E, 0x0F, 0x1A to 0x1F, 0x27, 0x2F and 0x3F are illegal. ``mts`` writes CZ,
+AUX and JOB0 to JOB5 only.
+
+Special registers
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Name
+     - Access
+     - Contents
+   * - 0
+     - CHANNEL
+     - RO
+     - channel 4:0, band 6:5 and generation 11:8 of the dump being served
+   * - 1
+     - EFFBLOCK
+     - RO
+     - bits 15:0 are the dump's block field plus 8, modulo 2^16
+   * - 2
+     - EPOCH
+     - RO
+     - bits 15:0 are the dump's epoch field
+   * - 3
+     - CX
+     - RO
+     - CORDIC result x
+   * - 4
+     - CY
+     - RO
+     - CORDIC result y
+   * - 5
+     - CZ
+     - RW
+     - CORDIC angle or quotient
+   * - 6
+     - AUX
+     - RW
+     - data of ``cmd``, code error of ``rec``
+   * - 7
+     - CYCLES
+     - RO
+     - cycles since the routine started, as defined under *Cycle limit*
+   * - 8 to 13
+     - JOB0 to JOB5
+     - RW
+     - job words of ``job``
+   * - 14
+     - MODE
+     - RO
+     - the MODE word as read at dispatch
+   * - 15
+     - FLAGS
+     - RO
+     - A in bit 0
+
+Undefined special registers read as 0. AUX, CZ and JOB0 to JOB5 are 0 after reset and
+keep their values across routines.
+
+Unit instructions
+~~~~~~~~~~~~~~~~~
+
+``cmd``, ``nco``, ``job``, ``soft`` and ``rec`` never wait. Each presents its transfer in
+the cycle it executes if the receiver is ready in that cycle, and then sets A to 1 and
+the transfer has happened. If the receiver is not ready it sets A to 0, nothing is sent
+and ``LOOP_REFUSALS`` increments. The program then leaves its state so that the work is
+done again at the channel's next dump, because the processor never retries by itself.
+
+``cmd`` and ``nco`` go to the command queue of the band of the dump being served
+(``loop_cmd_valid`` and ``loop_cmd_data`` slice b). The receiver is ready when
+``loop_cmd_ready`` of that band is high. The command word has the source bit 1, the
+channel and generation of the dump, arguments 0 and 1 from rs and rt, and the data
+(argument 2) from AUX for ``cmd``. ``nco`` sends opcode CMD_NCO with lane 0 and the data
+EFFBLOCK, so the update takes effect at the dump's block plus 8. ``cmd`` accepts any
+opcode, and the scheduler rejects or executes it. The scheduler's result returns on
+``loop_result_valid``. Results with a status other than OK are counted in
+``LOOP_RESULT_ERRORS`` and are otherwise not visible to the program.
+
+``job`` presents JOB0 to JOB5 on ``loop_job_data`` (JOB0 in bits 31:0) and is ready with
+``loop_job_ready``. ``soft`` presents ``soft_data`` with the value rs[15:0], the epoch
+field, generation, channel and band of the dump and the kind, and is ready with
+``soft_ready``.
+
+``rec`` emits a loop status record (type 2) on the loop record port and is ready when
+``loop_record_ready`` is high and no earlier record is still being sent. The record is
+sent as beat 0 in the executing cycle and beats 1 to 3 in the next three cycles. A
+``rec`` that executes while beats are still being sent waits until the last one has gone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record bits
+     - Field
+     - Source
+   * - 3:0
+     - type
+     - 2
+   * - 14:4
+     - band, channel, generation
+     - the dump being served
+   * - 23:16
+     - routine status
+     - rs[7:0]
+   * - 31:24
+     - lock flags
+     - rs[15:8]
+   * - 47:32
+     - C/N0 estimate, 1/256 dB-Hz
+     - rs[31:16]
+   * - 79:48
+     - carrier frequency error
+     - rt
+   * - 111:80
+     - code error
+     - AUX
+   * - 15 and 511:112
+     - zero
+     -
+
+Timing and hazards
+~~~~~~~~~~~~~~~~~~
+
+Every instruction issues in one cycle, and the results of one instruction are visible to
+the next in program order. The hardware interlocks every hazard, so a program never
+needs padding for correctness. The following cost extra cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Extra cycles
+   * - taken branch, ``jmp``, ``jal``, ``jr``
+     - 2
+   * - use of the result of ``ld``, ``ldc`` or ``drd`` by the next instruction
+     - 1
+   * - ``mfp`` after ``mul``, ``mac`` or ``msu``
+     - until 5 cycles after the last multiply issued
+   * - ``vec``, ``rot``, ``div``, reading CX, CY or CZ, or ``mts`` to CZ while the CORDIC works
+     - until it is done, 31 cycles after ``vec`` or ``rot`` and 49 after ``div``
+   * - ``rec`` while a record is being sent
+     - until 4 cycles after the previous ``rec``
+   * - ``ld``, ``st``, ``ldc`` or ``stc`` in a cycle taken by an acquisition result or a
+       host access
+     - 1 for each such cycle
+   * - ``drd`` in a cycle in which the band's engine writes a beat
+     - 1 for each such cycle
+
+Multiplies issue one a cycle, and a chain of ``mac`` runs at full rate. The first
+instruction of a routine executes in routine cycle 3 (see *Cycle limit*). A routine that
+executes E instructions, counting ``end``, with B taken branches and S stall cycles
+therefore reports ``LOOP_LAST_CYCLES`` = 3 + E + 2B + S. Routines served back to back
+start ``LOOP_LAST_CYCLES`` + 8 cycles apart, which is the cost of a dispatch.
+
+Multiplier
+~~~~~~~~~~
+
+The operands are the low 18 bits of rs and rt as signed numbers. The 36-bit product is
+sign extended to 48 bits and written to, added to or subtracted from P, which wraps at
+48 bits. ``mfp rd, n`` returns bits n + 31 to n of P with the sign of P filling above bit
+47, for n from 0 to 63.
+
+CORDIC
+~~~~~~
+
+Angles are in units of 2^-32 of a full cycle, so 0x40000000 is a quarter turn and an angle
+wraps at 32 bits. The CORDIC works on 36-bit signed values X and Y and a 32-bit angle Z.
+The table A_i = round(2^32 atan(2^-i) / (2 pi)) for i = 0 to 29 is 536870912,
+316933406, 167458907, 85004756, 42667331, 21354465, 10679838, 5340245, 2670163,
+1335087, 667544, 333772, 166886, 83443, 41722, 20861, 10430, 5215, 2608, 1304, 652,
+326, 163, 81, 41, 20, 10, 5, 3, 1. Shifts of X and Y are arithmetic (floor).
+
+``vec rs, rt``
+   X = 4 rs and Y = 4 rt. If X < 0, X and Y are negated and Z = 0x80000000, otherwise
+   Z = 0. Then for i = 0 to 29, with X' = X >> i and Y' = Y >> i taken before the step:
+   if Y >= 0 then X = X + Y', Y = Y - X' and Z = Z + A_i, else X = X - Y', Y = Y + X' and
+   Z = Z - A_i.
+
+``rot rs, rt``
+   X = 4 rs, Y = 4 rt and Z = CZ. If bits 31 and 30 of Z differ, X and Y are negated and
+   Z = Z - 0x80000000. Then for i = 0 to 29: if Z as a signed number is >= 0 then
+   X = X - Y', Y = Y + X' and Z = Z - A_i, else X = X + Y', Y = Y - X' and Z = Z + A_i.
+
+After ``vec`` and ``rot``, CX = sat(X >> 2), CY = sat(Y >> 2) and CZ = Z, where sat
+limits to -2^31 to 2^31 - 1. ``vec`` thus gives the angle of (rs, rt) in CZ and
+1.6467602 times its magnitude in CX. ``rot`` turns (rs, rt) counter-clockwise by the
+angle and scales it by the same gain.
+
+``div rs, rt``
+   With q = floor(\|rs\| x 2^16 / \|rt\|), CZ = q if rs and rt have the same sign (0
+   counting as positive) and -q otherwise. If rt is 0 or q exceeds 2^31 - 1, q is taken
+   as 2^31 - 1. CX and CY are unspecified after ``div``.
+
+Cycle limit
+~~~~~~~~~~~
+
+A routine starts in the cycle its first instruction is fetched (CYCLES 0). The first
+instruction executes three cycles later, so an ``mfs`` of CYCLES as the first instruction
+reads 3. The routine ends in the cycle ``end`` executes. ``LOOP_LAST_CYCLES`` takes the count of that cycle plus one and
+``LOOP_MAX_CYCLES`` the largest such value. If ``LOOP_LIMIT`` is not 0, the routine is
+aborted in the cycle in which CYCLES equals ``LOOP_LIMIT``, even if ``end`` would have
+executed in it, so a routine completes only if ``LOOP_LAST_CYCLES`` would be at most
+``LOOP_LIMIT``. Every instruction that executed before takes full effect, and none after
+it does. The entry is emptied, bit 31 of the channel's MODE word is set (read, modify and
+write of the word as it is then), ``LOOP_ABORTS`` increments, ``LOOP_ABORT_CHANNEL`` takes
+the band and channel and interrupt bit 0 pulses. The processor then goes on with the
+queue. Multiplies and CORDIC operations in flight complete and their results stay
+visible to the next routine.
+
+Halt and restart
+~~~~~~~~~~~~~~~~
+
+Only an illegal opcode or a fetch from a control-store address at or above
+``LOOP_PROG_SIZE`` halts the processor, and only when that instruction would execute,
+so a fetch past a taken branch is harmless. The routine is abandoned with its entry
+emptied, ``LOOP_CTRL`` bit 0 clears, ``LOOP_STATUS`` records the cause and the address,
+and interrupt bit 1 pulses. The mailbox keeps accepting dumps while the processor is
+halted or stopped, until entries are full.
+
+Software restarts the processor by writing 1 to ``LOOP_CTRL`` bit 0, which also clears
+the halted bit, the halt cause and the halt address. Writing 0 stops it after the
+routine in progress, if any, has ended. The processor is stopped after reset.
+
+A core reset stops the processor, empties the mailbox and the queue, sets every present
+generation to 0 and returns every register of the page to its reset value. The control
+store and the data RAM keep their contents, which are unknown after power-up, so software
+loads both and sets ``LOOP_PROG_SIZE`` before it sets the run bit.
+
+Host access
+~~~~~~~~~~~
+
+The control store is written and read through ``LOOP_CS_ADDR`` and ``LOOP_CS_DATA`` only
+while the processor is stopped (``LOOP_STATUS`` bit 2). An access to ``LOOP_CS_DATA``
+otherwise returns SLVERR and changes nothing, including the address. The data RAM is
+reached through ``LOOP_DATA_ADDR`` and ``LOOP_DATA_DATA`` at any time. A host access is
+served ahead of the processor, which loses one cycle if it needed the data RAM in that
+cycle. Each access to a data register, read or write, increments its address register
+modulo 2,048 when it completes without error. A data RAM access by the host and a store
+of the program to the same word in neighbouring cycles take effect in the order they are
+served, so software changes a MODE word only while the channel is disabled or the
+processor is stopped.
+
+Register page
+~~~~~~~~~~~~~
+
+The loop page is 0x0600 to 0x06FF. Counters are 32 bits and saturate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x600
+     - LOOP_CTRL
+     - RW
+     - 0
+     - bit 0 run
+   * - 0x604
+     - LOOP_STATUS
+     - RO
+     - 0x4
+     - bit 0 busy (a dispatch or routine in progress), bit 1 halted, bit 2 stopped (not
+       busy and run clear), halt cause 5:4 (1 illegal opcode, 2 illegal address), halt
+       address 26:16
+   * - 0x608
+     - LOOP_LIMIT
+     - RW
+     - 1200
+     - cycle limit 15:0, 0 for none
+   * - 0x60C
+     - LOOP_PROG_SIZE
+     - RW
+     - 0
+     - control-store words in use 11:0, at most 2,048
+   * - 0x610
+     - LOOP_CS_ADDR
+     - RW
+     - 0
+     - control-store address 10:0
+   * - 0x614
+     - LOOP_CS_DATA
+     - RW
+     - 
+     - control-store word at LOOP_CS_ADDR
+   * - 0x618
+     - LOOP_DATA_ADDR
+     - RW
+     - 0
+     - data RAM address 10:0
+   * - 0x61C
+     - LOOP_DATA_DATA
+     - RW
+     - 
+     - data RAM word at LOOP_DATA_ADDR
+   * - 0x620
+     - LOOP_DISPATCHES
+     - RO
+     - 0
+     - routines started
+   * - 0x624
+     - LOOP_ABORTS
+     - RO
+     - 0
+     - routines aborted by the cycle limit
+   * - 0x628
+     - LOOP_ABORT_CHANNEL
+     - RO
+     - 0
+     - channel 4:0 and band 6:5 of the latest abort
+   * - 0x62C
+     - LOOP_MAILBOX_DROPS
+     - RO
+     - 0
+     - dumps dropped at the mailbox
+   * - 0x630
+     - LOOP_STALE
+     - RO
+     - 0
+     - mailbox entries dropped as stale
+   * - 0x634
+     - LOOP_REFUSALS
+     - RO
+     - 0
+     - unit instructions refused
+   * - 0x638
+     - LOOP_RESULT_ERRORS
+     - RO
+     - 0
+     - loop command results with a status other than OK
+   * - 0x63C
+     - LOOP_LAST_CYCLES
+     - RO
+     - 0
+     - cycles of the latest routine that ended, 15:0
+   * - 0x640
+     - LOOP_MAX_CYCLES
+     - RO
+     - 0
+     - largest LOOP_LAST_CYCLES since reset, 15:0
+   * - 0x644
+     - LOOP_QUEUE
+     - RO
+     - 0
+     - references in the dispatch queue, 7:0
+
+``LOOP_PROG_SIZE`` values above 2,048 are taken as 2,048. Writes to the control store and
+the data RAM set bits 38:32 of the RAM word to 0, and they are never read.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit of IRQ_STATUS
+     - ``loop_irq_event``
+     - Event
+   * - 18
+     - 0
+     - a routine was aborted by the cycle limit
+   * - 19
+     - 1
+     - the processor halted
+   * - 20
+     - 2
+     - a dump was dropped at the mailbox
+
+Assembly syntax
+~~~~~~~~~~~~~~~
+
+``scripts/ml_loop_asm.py`` turns a source file into the control-store image, a text file
+with one word a line as eight hexadecimal digits, from address 0 to the highest address
+used. Gaps are filled with ``nop``. The number of lines is the value for
+``LOOP_PROG_SIZE``.
+
+- One instruction or directive a line. A comment starts with ``;`` or ``#`` and runs to
+  the end of the line. Mnemonics, register and special register names are not case
+  sensitive.
+- A label is a name followed by a colon, alone or before an instruction, and stands for
+  the address of the next instruction. Names are letters, digits and underscores, not
+  starting with a digit.
+- Registers are ``r0`` to ``r31``. Special registers are named ``channel``,
+  ``effblock``, ``epoch``, ``cx``, ``cy``, ``cz``, ``aux``, ``cycles``, ``job0`` to
+  ``job5``, ``mode`` and ``flags``, or given by number.
+- An expression is a number (decimal, ``0x`` hexadecimal or ``0b`` binary, with an
+  optional minus sign), a label, a constant, or such terms joined by ``+`` and ``-``.
+  Command opcodes may be written by name (``write``, ``enable``, ``disable``, ``park``,
+  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``) and soft kinds as
+  ``prompt``, ``data_power`` and ``pilot_power``.
+- ``.equ name, expression`` defines a constant. ``.org expression`` continues at that
+  address, which must not be below the current one. ``.word expression`` places a raw
+  word.
+- Memory operands are ``[rs + expression]``, ``[rs - expression]``, ``[rs]`` or
+  ``[expression]`` (base ``r0``).
+- An immediate that does not fit its field is an error, as is a duplicate label, an
+  unknown name or a second instruction at one address. ``addi`` and ``slti`` take -32,768
+  to 32,767, ``andi``, ``ori``, ``xori`` and ``lui`` take 0 to 65,535.
+
+A small example::
+
+    .equ KP, 0x1200
+    .org 0
+            jmp  pll            ; mode 0
+    .org 16
+    pll:    drd  r1, 2          ; I0 low word
+            drd  r2, 3
+            exts r3, r1, r2, 16, 27
+            ldc  r4, 1
+            addi r4, r4, KP
+            mts  aux, r3
+            nco  r4, r0
+            bna  done
+            stc  r4, 1
+    done:   end
+
+Acquisition
+-----------
+
+The acquisition unit ``ml_acq`` runs one job at a time. A job captures a snapshot of one
+band from the 2.046 Msps acquisition stream into SRAM, transforms the code replica once,
+and then searches every Doppler bin of the job over its 1 ms segments with the FFT unit
+``ml_fft``. A result record goes to the acquisition ring and, for jobs of the loop
+processor, to the loop. Constants are in ``ml_acq.vh``.
+
+In this release only C/A jobs (mode 0) are built. Aided CM and aided L5 jobs are
+accepted at the interface and rejected with status NOT_BUILT.
+
+Job words
+~~~~~~~~~
+
+A job is six 32-bit words, JOB0 to JOB5. The host writes them to the job registers and
+posts them, and the loop processor presents them on ``loop_job_data`` with JOB0 in bits
+31:0. Reserved bits are ignored and read back as 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - JOB0
+     - 1:0
+     - band
+     - 0 L1, 1 L2, 2 L5, 3 rejected
+   * - JOB0
+     - 3:2
+     - mode
+     - 0 C/A, 1 aided CM, 2 aided L5, 3 rejected
+   * - JOB0
+     - 5:4
+     - profile
+     - code profile of the replica
+   * - JOB0
+     - 6
+     - arm
+     - 0 data arm, 1 pilot arm
+   * - JOB0
+     - 7
+     - now
+     - 1 starts the snapshot at the next sample, 0 at the start index
+   * - JOB0
+     - 15:8
+     - job
+     - tag copied to the record
+   * - JOB0
+     - 20:16
+     - channel
+     - tag copied to the record
+   * - JOB0
+     - 24:21
+     - generation
+     - tag copied to the record
+   * - JOB0
+     - 29:25
+     - noncoherent
+     - number of coherent sums accumulated in power, N
+   * - JOB1
+     - 26:0
+     - initial state 0
+     - initial state of LFSR 0
+   * - JOB1
+     - 31:27
+     - coherent
+     - coherent length in milliseconds
+   * - JOB2
+     - 26:0
+     - initial state 1
+     - initial state of LFSR 1
+   * - JOB3
+     - 12:0
+     - initial state 2
+     - initial state of LFSR 2, upper bits 0
+   * - JOB3
+     - 26:13
+     - code phase
+     - chips generated and discarded before the replica starts
+   * - JOB4
+     - 19:0
+     - first bin
+     - carrier rate of bin 0, signed, in 2^-24 cycles a sample
+   * - JOB4
+     - 31:20
+     - spacing
+     - rate step between bins, signed, in 2^-20 cycles a sample
+   * - JOB5
+     - 23:0
+     - start
+     - low 24 bits of the acquisition index of the first snapshot sample
+   * - JOB5
+     - 30:24
+     - bins
+     - number of Doppler bins, B
+
+The carrier rate of bin k, in 2^-32 cycles a sample, is
+r_k = (2^8 first + 2^12 k spacing) mod 2^32 with both fields sign-extended. One unit of
+the first bin field is 0.122 Hz at 2.046 Msps, so 250 Hz spacing is written as 128
+(249.8 Hz). A signal at +f Hz is matched by a rate of +f / 2.046e6 x 2^32.
+
+Intake and order
+~~~~~~~~~~~~~~~~
+
+The unit holds one job slot. A job enters the slot from the host or from the loop and
+stays there until its record has been sent. The unit answers every register request
+exactly one cycle after ``acq_reg_request``.
+
+- A host job is taken by a write to POST. The request in cycle t is acted on in cycle
+  t+1. If the slot is empty then, the six job registers are copied into the slot and the
+  write returns OKAY. If the slot is occupied, the write returns SLVERR and nothing
+  changes.
+- A loop job is taken in a cycle in which ``loop_job_valid`` and ``loop_job_ready`` are
+  both high. ``loop_job_ready`` is high when the slot is empty and no POST is acted on in
+  that cycle.
+- So jobs are taken in the order of the cycles in which they enter the slot. A POST
+  requested in the same cycle as a loop transfer finds the slot occupied and returns
+  SLVERR. A loop job presented in the cycle after a POST request waits for the next
+  empty slot.
+
+The job registers can be written at any time. A write after a POST changes only the
+registers, never the job already in the slot.
+
+Validation and status
+~~~~~~~~~~~~~~~~~~~~~
+
+A job is checked in the order of the table, and the first failing check gives its
+status. A job that fails is never started. Its record is sent with the status, the tags,
+the start field 0 and every result field 0. A job whose snapshot start has passed
+(status 7) is found late while it waits for its start, and a cancelled job (status 8) is
+ended during its capture. Both are ended the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Name
+     - Condition
+   * - 0
+     - OK
+     - search completed
+   * - 1
+     - BAD_BAND
+     - band 3
+   * - 2
+     - BAD_MODE
+     - mode 3
+   * - 3
+     - NOT_BUILT
+     - mode 1 or 2
+   * - 4
+     - BAD_BINS
+     - B is 0 or above ``ACQ_BINS_MAX`` (64)
+   * - 5
+     - BAD_LENGTH
+     - coherent not 1, or N is 0 or above ``ACQ_NONCOHERENT_MAX`` (20)
+   * - 6
+     - BAD_PROFILE
+     - the profile's ``ms_chips`` is not 1,023, or the selected arm's slot mask is 0
+   * - 7
+     - LATE
+     - the start index had passed when the job began waiting for it
+   * - 8
+     - CANCELLED
+     - a write to CANCEL while the snapshot was capturing or waiting for its start
+
+The profile is read from ``profile_bus`` (profile p in bits ``PBUS_BITS`` p upwards) when
+the job is checked and again while the replica is made. Software must not commit a
+change to the job's profile while the job is in the slot.
+
+Snapshot
+~~~~~~~~
+
+The snapshot holds S = 2,046 (N - 1) + 4,096 consecutive samples of the job's band,
+taken on ``acq_valid[b]`` from ``acq_sample[8b+7:8b]`` with index
+``acq_index[32b+31:32b]``. The snapshot memory holds up to ``ACQ_SNAPSHOT_SAMPLES``
+(43,008). A marked sample (I code -8) is stored and counts as one sample, and its value
+in the search is zero.
+
+With now set, snapshot sample 0 is the first sample of the band presented after the job
+was checked. Otherwise it is the first sample whose index has its low 24 bits equal to
+start. While the unit waits, a sample with (index - start) mod 2^24 from 1 to 2^23 - 1
+ends the job with status LATE. The low 24 bits of the index of snapshot sample 0 are
+reported in the record.
+
+Code spectrum
+~~~~~~~~~~~~~
+
+After the snapshot the replica is made once for the job. The generator follows the
+*Code generator* rules of the engine with the job's profile and the three initial states,
+with every short-cycle counter, the millisecond count M and the slot parity P starting at
+0. Secondary codes are not applied. The first ``code phase`` composite chips are
+generated and discarded. Each of the next 1,023 composite chips i gives the reference
+R_i of the job's arm (+1, -1 or 0, zero where the arm's slot bit is clear), and replica
+point j of the 4,096 is
+
+- re = ``ACQ_REPLICA_LEVEL`` (16,384) x R_(j >> 1) and im = 0 for j below 2,046,
+- 0 for j from 2,046 to 4,095.
+
+The replica is loaded into ``ml_fft`` and transformed forward, giving Xc with exponent
+Ec. From the 8,192 components v of Xc (both parts of every point) the unit forms the OR of
+v XOR (v >>> 15), whose highest set bit is at position L (L = -1 if the OR is 0). With
+s = max(0, L - 6), the stored code spectrum is, for each component,
+
+- c = clamp((v + h) >>> s, -127, 127), with h = 2^(s-1) for s above 0 and h = 0 for s = 0.
+
+Search
+~~~~~~
+
+The bins are searched in order k = 0 to B - 1, and within a bin the segments m = 0 to
+N - 1. Segment m uses snapshot samples 2,046 m to 2,046 m + 4,095.
+
+Wipe-off
+   For window point j the phase is phi_j = (j r_k) mod 2^32, so the phase restarts at
+   every window. With q = phi_j[31:27], a = q mod 8 and the quadrant n = q >> 3, let
+   T = (64, 61, 56, 49, 41, 30, 19, 6), c = T[a] and s = T[7 - a]. (C, S) is (c, s),
+   (-s, c), (-c, -s) or (s, -c) for n = 0, 1, 2, 3. With I and Q the sample levels (0 for
+   a marked sample), the loaded point is re = 16 (I C + Q S) and im = 16 (Q C - I S).
+
+Forward transform and product
+   The window is transformed forward, giving Xf with exponent Ef. For each point, with
+   code spectrum (cr, ci), the product loaded for the inverse transform is
+   re = (Xf.re cr + Xf.im ci + 128) >>> 8 and im = (Xf.im cr - Xf.re ci + 128) >>> 8,
+   which always fits 16 bits. This is Xf times the conjugate code spectrum.
+
+Inverse transform and power
+   The product is transformed inverse, giving Y with exponent Ei. Lag t, from 0 to
+   2,047, is output point t, and its power is p_t = Y_t.re^2 + Y_t.im^2 (unsigned, up to
+   2^31). A peak at lag t means that the replica's first sample lines up with snapshot
+   sample 2,046 m + t. Lags 2,046 and 2,047 repeat lags 0 and 1 one code period later.
+
+Exponent alignment
+   The segment exponent is e = Ef + Ei. The reference e0 is the segment exponent of bin 0,
+   segment 0. Each power is shifted by d = 2 (e - e0) - ``ACQ_POWER_GUARD`` (10): for d
+   of 0 or above, w = min(p 2^d, 2^32 - 1), and for d below 0, w = p >> -d (0 when -d
+   is 32 or more).
+
+Accumulation
+   Segment 0 of a bin sets A_t = w, and each later segment sets
+   A_t = min(A_t + w, 2^32 - 1). After segment N - 1, A_t is the bin's power at lag t.
+
+The saturated flag of the record is set if any min() above limited its value.
+
+Peaks and noise
+~~~~~~~~~~~~~~~
+
+The final powers are scanned in the order bin 0 lag 0 to 2,047, then bin 1, and so on.
+Four peak entries, sorted by power with entry 0 the largest, start at zero (power, lag
+and bin all 0). A cell with power A enters if A is strictly greater than the power of
+entry 3. It is placed after every entry whose power is greater than or equal to A, and
+the entries below it move down by one, the last one falling out. Equal powers therefore
+keep the earlier cell first.
+
+The noise mean is floor(sum of all final A_t of every bin / (2,048 B)), taken over all
+cells including the peaks.
+
+Result record (type 6)
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 3:0
+     - type, 6
+   * - 5:4
+     - band of the job
+   * - 10:6
+     - channel tag of the job
+   * - 14:11
+     - generation tag of the job
+   * - 15
+     - source: 0 host, 1 loop
+   * - 23:16
+     - job tag
+   * - 27:24
+     - status
+   * - 33:28
+     - e0, limited to 63
+   * - 34
+     - saturated
+   * - 63:40
+     - low 24 bits of the index of snapshot sample 0
+   * - 95:64
+     - noise mean
+   * - 96 + 64 i + 15 : 96 + 64 i
+     - lag of peak i, for i from 0 to 3
+   * - 96 + 64 i + 31 : 96 + 64 i + 16
+     - bin of peak i
+   * - 96 + 64 i + 63 : 96 + 64 i + 32
+     - power of peak i
+
+Bits 39:35 and 511:352 are 0. The lag and power of a peak are in the units of A above, and
+the true power scales as A x 2^(2 e0 + 10), with the code spectrum scale common to the
+job.
+
+The record leaves as four beats on four consecutive cycles. It is sent whatever the
+level of ``acq_record_ready``, and the ring drops and counts a record whose beat 0 finds
+it low. For a loop job, ``acq_loop_valid`` is pulsed in the cycle of beat 0 with record
+bits 159:0 on ``acq_loop_data``. The slot is empty from the cycle after beat 3.
+
+Acquisition page
+~~~~~~~~~~~~~~~~
+
+The page is 0x0800 to 0x08FF. Other addresses in it return SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x00 + 4w
+     - JOB0 to JOB5
+     - RW
+     - 0
+     - staged job word w, reserved bits read 0
+   * - 0x18
+     - POST
+     - WO
+     - 
+     - posts the staged job, data ignored, SLVERR if the slot is occupied
+   * - 0x1C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 slot occupied, bit 1 capturing, bit 2 searching, bits 7:4 status of the
+       last record, bits 15:8 its job tag, bit 16 its source
+   * - 0x20
+     - DONE
+     - RO
+     - 0
+     - records sent with status 0, saturating
+   * - 0x24
+     - REJECTS
+     - RO
+     - 0
+     - records sent with a status other than 0, saturating
+   * - 0x28
+     - CANCEL
+     - WO
+     - 
+     - data ignored, ends the job with status CANCELLED if STATUS bit 1 is set in the
+       cycle the write is acted on, otherwise no effect
+
+POST and CANCEL read as 0. A CANCEL is acted on one cycle after its request, like a
+POST. It is the only way to end a job whose band stream has stopped, short of a core
+reset.
+
+Interrupts
+~~~~~~~~~~
+
+``acq_irq_event`` bit 0 (IRQ_STATUS bit 21) pulses in the cycle of beat 0 of a record
+with status 0, and bit 1 (bit 22) of a record with any other status.
+
+Reset
+~~~~~
+
+A core reset empties the slot, clears the job registers, STATUS and the counters, and
+ends any capture or search without a record. Snapshot, code spectrum and accumulation
+memories are not cleared and are always written before they are read.
+
+Acquisition transform
+~~~~~~~~~~~~~~~~~~~~~
+
+``ml_fft`` computes a 4,096-point complex transform, forward or inverse, for
+``ml_acq``. It holds two buffers of 4,096 points. Loads write the input buffer and
+reads return the result of the most recent transform, so both ports can be used in
+the same cycles. A transform reads the input buffer and leaves its contents unknown.
+The arithmetic is radix-4 decimation in frequency over six passes with a block
+exponent, and it is specified below exactly, so a model written from this section
+reproduces every output bit. Constants are defined in ``ml_fft.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and synchronized core reset
+   * - ``fft_start``
+     - in
+     - 1
+     - one-cycle pulse that starts a transform, only while ``fft_busy`` is low
+   * - ``fft_inverse``
+     - in
+     - 1
+     - valid with ``fft_start``, 0 forward, 1 inverse
+   * - ``fft_busy``
+     - out
+     - 1
+     - high from the cycle after ``fft_start`` up to and including the ``fft_done`` cycle
+   * - ``fft_done``
+     - out
+     - 1
+     - one-cycle pulse, ``FFT_CYCLES`` (6,204) cycles after ``fft_start``
+   * - ``fft_exponent``
+     - out
+     - 6
+     - block exponent E, valid from ``fft_done`` until the next ``fft_start``
+   * - ``fft_load_valid``
+     - in
+     - 1
+     - writes one word of the input buffer, only while ``fft_busy`` is low
+   * - ``fft_load_address``
+     - in
+     - 10
+     - word a, holding points 4a to 4a+3
+   * - ``fft_load_data``
+     - in
+     - 128
+     - point 4a+j in bits 32j+31:32j, I in the low 16 bits and Q in the high 16 bits
+   * - ``fft_read_valid``
+     - in
+     - 1
+     - reads one word of the result, only while ``fft_busy`` is low
+   * - ``fft_read_address``
+     - in
+     - 10
+     - word a, holding bins 4a to 4a+3
+   * - ``fft_read_data``
+     - out
+     - 128
+     - bins 4a to 4a+3, packed as the load data, ``FFT_READ_LATENCY`` (4) cycles after
+       the request
+
+All data are signed two's complement and the full 16-bit range is accepted, -32,768
+included. ``fft_read_data`` is defined only in the cycle ``FFT_READ_LATENCY`` after a
+read. A load or read in the ``fft_start`` cycle is allowed. That load takes part in the
+transform, and that read returns the previous result. Loads and reads while
+``fft_busy`` is high are ignored. A transform started with no load since reset works on
+unknown data.
+
+Passes
+^^^^^^
+
+Let x(n), n = 0 to 4,095, be the input buffer, each component an integer. Pass s
+(s = 0 to 5) maps x to a new array x' with stride S = 4^(5-s). For every group start g
+(a multiple of 4S) and every r from 0 to S-1 it takes the four points
+a(l) = x(g + r + lS), l = 0 to 3, and writes z(m) to x'(g + r + mS), m = 0 to 3, as
+follows.
+
+1. Shift. The pass has a shift k of 0 to 3 bits (see *Shift rule*). For k > 0 the
+   rounding constant c = 2^(k-1) is added to both components of a(0), for k = 0 c is 0.
+2. Butterfly. For the forward transform
+
+   - y(0) = a(0) + a(1) + a(2) + a(3)
+   - y(1) = a(0) - j a(1) - a(2) + j a(3)
+   - y(2) = a(0) - a(1) + a(2) - a(3)
+   - y(3) = a(0) + j a(1) - a(2) - j a(3)
+
+   with j a = (-Q, I) for a = (I, Q). The inverse exchanges the formulas of y(1) and
+   y(3). These sums are exact.
+3. Scaling. Each component v of y(m) becomes floor(v / 2^k), an arithmetic right shift.
+   With step 1 this rounds halves upwards. The result is y'(m).
+4. Twiddle. With e = m r 4^s, C = round(16384 cos(2 pi e / 4096)) and
+   T = round(16384 sin(2 pi e / 4096)), the twiddle w = (wr, wi) is (C, -T) for the
+   forward and (C, T) for the inverse transform. e is always below 3,072.
+   Rounding is to the nearest integer, and no value falls on a half.
+5. Product. With y'(m) = (yr, yi), pr = yr wr - yi wi and pi = yr wi + yi wr exactly,
+   z(m) = (floor((pr + 8192) / 16384), floor((pi + 8192) / 16384)).
+
+When e is 0 the twiddle is (16384, 0) and z(m) = y'(m) exactly. This holds for m = 0
+and for every point of pass 5.
+
+The result of pass 5 is in digit-reversed order. Element n holds bin k, where the six
+base-4 digits of k are those of n in reverse order. The result X satisfies
+DFT(x) ~ X 2^E, with E the sum of the six shifts, and the DFT carries no 1/N factor in
+either direction (forward kernel e^(-j 2 pi nk/4096), inverse e^(+j 2 pi nk/4096)).
+
+Shift rule
+^^^^^^^^^^
+
+The peak P is the largest magnitude |v| of any component written to the array that a
+pass reads. The shift of the pass is
+
+.. list-table::
+   :header-rows: 1
+
+   * - Peak P
+     - Shift k
+   * - below 4,096
+     - 0
+   * - 4,096 to 8,191
+     - 1
+   * - 8,192 to 16,383
+     - 2
+   * - 16,384 and above
+     - 3
+
+For pass s > 0, P is taken over every output of pass s-1. For pass 0, P is taken over
+every load accepted since the most recent ``fft_done`` or reset, including a load in the
+``fft_start`` cycle. A point loaded and later overwritten still counts, so P can exceed
+the peak of the buffer contents. With no such load P is 0.
+
+Ranges
+^^^^^^
+
+Under this rule every component of y'(m) lies in -16,384 to 16,384 and every output of
+a pass has magnitude at most 23,171. No sum can overflow and the block has no
+saturation. E is at most 18. Values are never shifted left, so an input of fewer than
+12 bits keeps the resolution of its own integers until it has grown past 4,096.
+
+Symbol path
+-----------
+
+The symbol path (``ml_sym``) turns the loop processor's soft values into data bits. It
+places every value by the epoch of its dump, finds bit and symbol edges, decodes the
+convolutionally coded messages of L2C and L5 with one time-shared K=7 rate-1/2 Viterbi
+decoder, and tells C/A from L2C on L2 and coded from uncoded messages. Decoded bits and
+detection results leave as records on the dump ring. Constants are in ``ml_sym.vh``.
+
+Modes and dump periods
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel has a configuration written through ``SYM_CONFIG``: a mode, a short flag
+and a quantization shift. The short flag states that the channel dumps every 1 ms. A
+configuration that the table does not list is refused with SLVERR and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Name
+     - Bands
+     - Dump period
+     - Values a symbol
+     - Soft kinds used
+   * - 0
+     - off
+     - any
+     - any
+     - 
+     - none
+   * - 1
+     - C/A bits
+     - L1, L2
+     - 1 ms (short) or 20 ms aligned to the bits
+     - 20 or 1 (one bit)
+     - 0
+   * - 2
+     - L2C CM
+     - L2
+     - 20 ms (one CM period)
+     - 1
+     - 0
+   * - 3
+     - L5 I5
+     - L5
+     - 1 ms with the secondary code not wiped (short), or 10 ms with the secondary
+       code wiped by the engine
+     - 10 or 1
+     - 0
+   * - 4
+     - L2 detect
+     - L2
+     - any, with the L2 detect profile
+     - 
+     - 1 and 2
+
+A value of a kind that its channel's mode does not use, a value for a channel that is
+off, and a value for an invalid channel are dropped and counted in ``SYM_IGNORED``.
+Kind 3 is always ignored.
+
+Generations
+~~~~~~~~~~~
+
+The symbol path keeps every channel's generation from the generation events, all 0
+after reset. A value whose generation differs from its channel's is dropped, counted in
+``SYM_STALE`` and reported by one ``sym_stale_event`` pulse. An event takes effect at
+the edge that ends its cycle, so a value accepted in the same cycle as an event for its
+channel is already checked against the new generation.
+
+The channel state carries the generation and mode it was built under. When a value
+finds state of another generation or mode, the state is reset before the value is used.
+A reset state that had taken a value of an earlier generation counts as stale state
+(``SYM_STALE`` and a pulse). ``SYM_STATUS`` reads 0 for a channel whose state is of an
+earlier generation.
+
+The loop processor passes no value for the first dump after activation, because its
+epoch field holds the start block and its integration is partial.
+
+Placement by epoch
+~~~~~~~~~~~~~~~~~~
+
+Values of kind 0 are placed by their 16-bit epoch. A reset state takes the first value
+at its epoch. Afterwards the state expects epoch E, and a value with epoch e gives the
+distance d = (e - E) mod 2^16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance
+     - Outcome
+   * - 0
+     - the value is placed
+   * - 1 to ``SYM_GAP_MAX`` (8)
+     - d zero values are placed first, each counted in ``SYM_ERASED``, then the value
+   * - 32,768 and above
+     - late or repeated value, dropped and counted in ``SYM_LATE``
+   * - otherwise
+     - the state is reset and takes the value as its first, counted in ``SYM_RESYNCS``
+
+Every placed value, real or zero, advances E by one and is processed as below. A zero
+value has no sign. It adds nothing to a sum, counts no transition, and gives an erased
+symbol (magnitude 0) where it forms a whole symbol. A lost value therefore costs one
+weak or erased symbol and never moves a bit or symbol edge.
+
+Bit sync on C/A
+~~~~~~~~~~~~~~~
+
+With 20 ms dumps every value is one bit. With 1 ms dumps a phase counter p runs from 0 at
+the first value and wraps at 20. Until sync, a value whose sign differs from the sign of
+the previous signed value increments transition bin p. Signs are taken as negative or
+not, and zero values neither count nor replace the previous sign. When bin p reaches
+``SYNC_THRESHOLD`` the channel is in sync, the value that completed the bin starts a bit,
+the histogram is no longer used and ``sym_irq_event[1]`` pulses. The bit is then the sum
+of its 20 values, and a sum below zero gives bit 1.
+
+L5 secondary code alignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With 10 ms dumps every value is one symbol. With 1 ms dumps the symbol path finds the
+10-chip secondary code (``SYM_SYNC`` bits 25:16, chip i in bit 16 + i). It keeps the
+signs of the last 10 values. Their history matches when sign k, counted from the oldest,
+equals chip k for every k, or differs from it for every k. Zero values clear the
+history. A match that comes exactly 10 values after the previous match increments a
+match count, and any other match sets it to 1. A tenth value after a match that does not
+match clears the count. When the count reaches ``SYM_SECONDARY_CONFIRM`` (3) the channel
+is in sync, the next value starts a symbol and ``sym_irq_event[1]`` pulses. The symbol
+is the sum over its 10 values of the value, negated where the chip is 1.
+
+Symbol forming and quantization
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A symbol with sum S is quantized to a sign (1 when S is below zero) and a magnitude
+a = min(\|S\| >> shift, 7), with the shift from the channel configuration. A symbol made
+of one zero value has magnitude 0. Symbols are taken in pairs. The first symbol of a pair
+is r1 and the second r2, and each pair is one decoder step.
+
+Viterbi decoder
+~~~~~~~~~~~~~~~
+
+The decoder follows the rate-1/2 K=7 code of the reference documents, with generators
+G1 and G2 from ``SYM_POLY``. For input bit u and state s (the previous six inputs, the
+newest in bit 5), the register r = 64u + s gives the code symbols c1 = parity(r & G1)
+and c2 = parity(r & G2), and the next state is r >> 1. A code symbol 1 is sent as a
+negative value.
+
+Each channel has 64 path metrics of 8 bits, unsigned, and a normalization value m. A
+step with symbols (sign1, a1) and (sign2, a2) computes, for every new state t with
+predecessors p0 = 2(t mod 32) and p1 = p0 + 1,
+
+* the branch metric b(p, t) = (c1 != sign1 ? a1 : 0) + (c2 != sign2 ? a2 : 0), with
+  c1 and c2 from r = 64 (t >> 5) + p,
+* the new metric M'(t) = min(M(p0) + b(p0, t), M(p1) + b(p1, t)) - m,
+* the decision D(t) = 1 when M(p1) + b(p1, t) is strictly smaller, else 0 (a tie takes
+  p0).
+
+Then m becomes the smallest M' and the best state is the lowest t with that metric. The
+first step after a reset of the state uses M = 0 and m = 0. Metrics never exceed 112
+inside a step.
+
+Traceback starts from the best state of the step just made. From step n back to step
+n - 30 it reads D and moves from state t to 2(t mod 32) + D(t). The bit 5 of the state
+reached after these 31 moves is the decoded bit of step n - 31. No bit leaves before 32
+steps are stored. Decisions of the last 32 steps of every channel are kept.
+
+Coded and uncoded messages
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In modes 2 and 3 the decoder also watches its metric growth. Over a window of
+``MESSAGE_STEPS`` steps it sums the normalization values m subtracted (growth G) and the
+magnitudes a1 + a2 (magnitude A). At the end of the window the window passes when
+G x 2^``CODED_SHIFT`` < A.
+
+* A pass sets the message result to coded and clears the failure flag.
+* A failure shifts the pair phase by one symbol (the last r2 becomes the next r1) and
+  restarts the decoder as after a reset of the state, so metrics start from 0, no bit
+  leaves for the next 32 steps and the bits collected for the next decoded record are
+  discarded. A failure with the failure flag already set makes the result uncoded,
+  otherwise it sets the flag.
+
+Every window end sends a detection record. A change of the result pulses
+``sym_irq_event[0]`` and discards the bits collected for the next decoded record. While
+the result is uncoded, the decoded bits are the symbol signs, one bit per symbol. The
+decoder keeps running, so a later pass brings the channel back to coded.
+
+A finished symbol is handled in this order: its sign bit while the result is uncoded,
+then the decoder step if it completes a pair, the decoded bit of that step, and last the
+window end.
+
+C/A against L2C on L2
+~~~~~~~~~~~~~~~~~~~~~
+
+In mode 4 the data-arm powers (kind 1, CM in the detect profile) are summed in P_d and
+the pilot-arm powers (kind 2, C/A) in P_c. Kind 2 values are counted, and when the count
+reaches ``POWER_DUMPS`` the window ends with a detection record and the sums and count
+clear. The result is C/A when P_c > 2 P_d, L2C when P_d > 2 P_c and undecided otherwise.
+A change of the result pulses ``sym_irq_event[0]``. Powers are not placed by epoch.
+
+Records
+~~~~~~~
+
+Decoded records (type 3) carry ``SYM_RECORD_BITS`` (32) bits. The epoch field belongs to
+the first bit. It is e + 1 - k, where e is the epoch of the value that completed that
+bit and k is 64 x values a symbol for decoded bits, values a bit for C/A bits and values
+a symbol for symbol signs. It is therefore the epoch of the first value of the bit, of
+the symbol or of the decoder step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Decoded record field
+   * - 31:16
+     - epoch of the first bit
+   * - 40:32
+     - bit count (32)
+   * - 42:41
+     - source: 0 C/A bits, 1 symbol signs, 2 Viterbi decoder
+   * - 95:64
+     - bits, the first at bit 64
+
+Detection records use type 7 (``REC_DETECTION``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Detection record field
+   * - 17:16
+     - kind: 1 L2 signal, 2 message
+   * - 21:20
+     - result: for the L2 signal 1 L2C, 2 C/A, 3 undecided; for the message 0 unknown,
+       1 coded, 2 uncoded
+   * - 24
+     - pair phase after the window (message)
+   * - 47:32
+     - epoch of the value that ended the window
+   * - 95:64
+     - P_d or G
+   * - 127:96
+     - P_c or A
+
+Both records carry the channel header with the value's generation, and every other bit
+is 0. Records are sent whatever ``sym_record_ready`` says. One whose beat 0 meets
+``sym_record_ready`` low is dropped and counted by the ring. A value can produce several
+records, which leave in the order they were made.
+
+Registers
+~~~~~~~~~
+
+The page is 0x0700 to 0x07FF. Other addresses in the page return SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset)
+   * - 0x0700
+     - SYM_POLY
+     - RW
+     - G1 6:0 (0), G2 14:8 (0)
+   * - 0x0704
+     - SYM_SYNC
+     - RW
+     - ``SYNC_THRESHOLD`` 5:0 (16), secondary code 25:16 (0)
+   * - 0x0708
+     - SYM_DETECT
+     - RW
+     - ``POWER_DUMPS`` 7:0 (32), ``MESSAGE_STEPS`` 15:8 (64), ``CODED_SHIFT`` 18:16 (4)
+   * - 0x0710
+     - SYM_SELECT
+     - RW
+     - channel 4:0, band 6:5 (0)
+   * - 0x0714
+     - SYM_CONFIG
+     - RW
+     - selected channel: mode 2:0, short 3, shift 7:4 (0)
+   * - 0x0718
+     - SYM_STATUS
+     - RO
+     - selected channel: started 0, sync 1, L2 result 3:2 (mode 4), message result 5:4,
+       pair phase 6 and failure flag 7 (modes 2 and 3)
+   * - 0x0720
+     - SYM_ACCEPTED
+     - RO
+     - values used, real placed values and powers
+   * - 0x0724
+     - SYM_STALE
+     - RO
+     - stale values and stale states
+   * - 0x0728
+     - SYM_ERASED
+     - RO
+     - zero values placed for missing epochs
+   * - 0x072C
+     - SYM_LATE
+     - RO
+     - late or repeated values
+   * - 0x0730
+     - SYM_RESYNCS
+     - RO
+     - resets by a distance above ``SYM_GAP_MAX``
+   * - 0x0734
+     - SYM_IGNORED
+     - RO
+     - values for channels that are off or invalid, and unused kinds
+   * - 0x0738
+     - SYM_RECORDS
+     - RO
+     - records sent
+   * - 0x073C
+     - SYM_STEPS
+     - RO
+     - decoder steps
+
+Counters are 16 bits and saturate. Transition bins saturate at 63, and a
+``SYNC_THRESHOLD`` of 0 acts as 1. A window length of 0 stands for 256. SYM_CONFIG refuses band 3 and channels 24 to
+31 in SYM_SELECT with SLVERR.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - a detection result changed (L2 signal or message)
+   * - 1
+     - bit sync or secondary code alignment found
+
+When requests meet
+~~~~~~~~~~~~~~~~~~
+
+* A value and a generation event for its channel in the same cycle: the value is checked
+  against the new generation.
+* A generation event while a value of that channel is being processed: the processing
+  ends with the old generation, its records carry it, and the next value finds stale
+  state.
+* A value for a channel that is off: dropped and counted in ``SYM_IGNORED``. Its state
+  is kept.
+* A SYM_CONFIG write while the channel decodes: the value in process uses the old
+  configuration, and the next value uses the new one. A new mode or short flag resets
+  the state, and a new shift applies to the next symbol.
+* A write to SYM_POLY, SYM_SYNC or SYM_DETECT while a value is processed: the value
+  uses the settings sampled when its processing started, and the next value uses the
+  new ones.
+* SYM_CONFIG or SYM_STATUS in the first 32 cycles after reset: the answer waits until
+  the configuration is cleared, at most 40 cycles after the request.
+
+Reset
+~~~~~
+
+After reset every channel is off with generation 0. ``soft_ready`` stays low while the
+channel state is cleared, for at most ``SYM_CLEAR_CYCLES`` (136) cycles.
+
+Time base and measurements
+--------------------------
+
+The time unit ``ml_time`` keeps time in tracking samples and core cycles. It runs the
+1.5 s frame, drives ``pps``, stamps edges on ``event_in`` and runs the measurement
+latch. A latch makes every engine capture the code and carrier phase of each active
+channel at one sample, and ``ml_time`` writes the captures to the measurement ring.
+Its registers are the time page (0x0900 to 0x09FF) and its interrupt events are
+IRQ_STATUS bits 26:25.
+
+Time
+~~~~
+
+Time is a pair (s, c) of a tracking sample index s and a core cycle c within that
+sample. ``ml_time`` follows the tracking stream of band 0. Tracking sample m begins in
+the cycle after ``track_valid`` for m, where the time is (m, 0), and c increments every
+cycle. Tracking samples are 26 cycles apart, so c runs from 0 to 25. After a core reset
+the time is (0, c) with c counting from 0 in the first cycle after reset and holding at
+31 until the first tracking sample arrives.
+
+Block numbers are s divided by 512 and wrap with s at 2^23. Every compare of two block
+numbers in this unit is modulo 2^23, where a block b is past a block L when
+(b - L) mod 2^23 is 1 to 2^22 - 1. Sample indices compare in the same way modulo 2^32.
+
+The frame position counts tracking samples modulo 30,690,000 (1.5 s). It is 0 after a
+core reset and for the first tracking sample, and each later tracking sample takes the
+position of the one before plus 1, wrapping to 0 after 30,689,999. Firmware aligns the
+frame with GPS time for CL alignment by writing ``FRAME_SET_SAMPLE`` and then
+``FRAME_SET_PHASE``. The write of the phase arms the set. The tracking sample whose index
+equals ``FRAME_SET_SAMPLE`` then takes ``FRAME_SET_PHASE`` as its position and the set
+disarms. If a tracking sample past ``FRAME_SET_SAMPLE`` arrives while the set is armed,
+the set disarms unapplied and ``TIME_STATUS`` shows it missed.
+
+Pulse per second
+~~~~~~~~~~~~~~~~
+
+The rising edges of ``pps`` are scheduled in time. While ``PPS_CTRL`` bit 0 is set and
+the time equals (``PPS_NEXT_SAMPLE``, ``PPS_NEXT_CYCLE``) in a cycle E, ``pps`` is high
+from cycle E + 1 for ``PPS_WIDTH`` cycles. In cycle E + 1 the next edge advances by the
+period, (samples, cycles) from ``PPS_PERIOD``, with the cycle part carried into the
+sample part at 26. An edge that comes while a pulse is still high restarts the width.
+A width of 0 gives no pulse, but the edges still advance. A pulse in progress
+completes when PPS is disabled.
+
+The nominal setting is a period of 20,460,000 samples and 0 cycles, which is the reset
+value. Firmware writes the time of the first edge, then sets the enable. If a tracking
+sample past ``PPS_NEXT_SAMPLE`` arrives while PPS is enabled and no edge is being
+advanced, the edge was missed. The enable then clears and ``TIME_STATUS`` shows it.
+
+Events
+~~~~~~
+
+``event_in`` passes a two-flop synchronizer. With ``EVENT_CTRL`` bit 0 set, a change of
+the synchronized level in the direction selected by bit 1 (0 rising, 1 falling) is an
+event. A level first sampled at clock edge k is seen at the synchronizer output after
+edge k + 1, and the event is stamped with the time of the cycle that begins at edge
+k + 1. Each level must be held for at least two core cycles. Level changes while events
+are disabled are not events, and enabling never makes one.
+
+Every event increments the 16-bit event count, which wraps. The count includes events
+that are dropped. The unit holds one event record. An event whose record slot is empty
+takes it, with its count and time, and pulses interrupt event 1 in the next cycle. The
+slot empties in the cycle after beat 3 of its record. An event that finds the slot full
+is dropped and counted in ``EVENT_COUNT`` bits 31:16.
+
+Measurement latch
+~~~~~~~~~~~~~~~~~
+
+Firmware writes ``LATCH_BLOCK`` (L) and ``LATCH_POSITION`` (P), then writes 1 to
+``LATCH_CTRL`` bit 0. The latch is then armed. It is decided at the start of each engine
+pass, in the cycle of ``sched_pass_start``, where the pass block is the block of the
+newest tracking sample.
+
+- If the pass block is L, the latch enters capture. ``latch_armed`` is high from the
+  next cycle until the start of the next pass, so it is high at every slot start of the
+  pass over block L.
+- If the pass block is past L, the latch is missed. It returns to idle without records,
+  ``LATCH_STATUS`` shows it missed and interrupt event 0 pulses.
+- Otherwise the latch stays armed.
+
+A latch armed for the block of the pass in progress is therefore missed at the next
+pass, and so is a latch for a block that was dropped by an overrun. Captures are taken
+only in passes that start after the arm.
+
+Engine capture
+   ``latch_armed``, ``latch_block`` and ``latch_position`` are sampled at
+   ``eng_slot_start``. If ``latch_armed`` is high and ``eng_block`` equals
+   ``latch_block``, the slot captures at the sample of position P. The capture holds the
+   values that sample uses, which are the values after the advances of every earlier
+   sample and before its own advance (see *Sample processing*). A capture at position 0
+   of block L therefore equals the state after the advance of sample 511 of block L - 1,
+   and a latch on the last sample of a block (P = 511) is taken before that sample's
+   advance. The state after the advance of sample 511 of block L is latched as block
+   L + 1, position 0. ``capture_valid`` pulses two cycles after the engine accepts the
+   sample of position P. ``capture_channel`` and ``capture_generation`` are the slot's
+   channel and generation, and ``capture_data`` holds the integrated chip count (bits
+   31:0), code fraction (63:32), carrier whole cycles (95:64) and carrier phase (127:96).
+   Only channels that run in the pass over block L capture, so a disabled, parked,
+   initializing, slewing or ready channel has no capture. Capturing never delays the
+   engine.
+
+Captures are stored in SRAM, one word per channel of each band, as they arrive. At the
+start of the next pass the latch enters write and ``ml_time`` sends 24 measurement
+records in order. Record r (0 to 23) holds channels 3 (r mod 8), 3 (r mod 8) + 1 and
+3 (r mod 8) + 2 of band r div 8 in entries 0, 1 and 2. An entry with a capture has
+valid set and the capture's generation and values. An entry without one has its band and
+channel, and every other bit is 0. After beat 3 of record 23 the latch returns to idle,
+the latch count in ``LATCH_STATUS`` increments and interrupt event 0 pulses.
+
+Firmware can cancel an armed latch by writing 1 to ``LATCH_CTRL`` bit 1. A latch in
+capture or write cannot be cancelled.
+
+Records and the measurement ring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ml_time`` sends measurement records (type 4) and event records (type 5) on the
+measurement record port. Before beat 0 of every record it waits until
+``meas_record_ready`` is high, so it never has a record dropped at the intake. The
+beats of one record are sent in order and may have idle cycles between them. An event
+record is sent between two measurement records of a latch, never inside one, and the
+order of event and measurement records is otherwise free. Records of one type keep
+their order.
+
+While the ring is not ready, a latch stays in write and the event slot stays full, so
+later events are dropped and counted. Measurement records are never dropped by
+``ml_time``. A ring that is full or disabled still takes records at its intake and
+drops and counts them there.
+
+In a measurement record the header bits 15:4 and bits 63:62 and 511:496 are 0. In an
+event record bits 15:4 and 511:78 are 0. The layouts are under *Records*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits of an entry
+     - Field
+   * - 1:0
+     - band
+   * - 6:2
+     - channel
+   * - 10:7
+     - generation of the capture
+   * - 11
+     - valid
+   * - 15:12
+     - 0
+   * - 47:16
+     - integrated chip count
+   * - 79:48
+     - code fraction
+   * - 111:80
+     - carrier whole cycles
+   * - 143:112
+     - carrier phase
+
+Register access
+~~~~~~~~~~~~~~~
+
+The unit answers every request on the unit register bus one cycle after it. A read
+returns the value in the request cycle. A write takes effect at the end of the request
+cycle, and when it meets a hardware update of the same register in that cycle the write
+is kept. A write with an illegal value or in a state listed below returns SLVERR and
+changes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x900
+     - TIME_SAMPLE
+     - RO
+     - 0
+     - sample part of the time
+   * - 0x904
+     - TIME_CYCLE
+     - RO
+     - 0
+     - cycle part of the time, bits 4:0
+   * - 0x908
+     - TIME_FRAME
+     - RO
+     - 0
+     - frame position of the current tracking sample, bits 24:0
+   * - 0x90C
+     - TIME_STATUS
+     - RO
+     - 0
+     - bit 0 frame set armed, bit 1 frame set missed (cleared by the next
+       ``FRAME_SET_PHASE`` write), bit 2 PPS edge missed (cleared by a write of 1 to
+       ``PPS_CTRL`` bit 0)
+   * - 0x910
+     - FRAME_SET_SAMPLE
+     - RW
+     - 0
+     - tracking sample at which the frame set applies
+   * - 0x914
+     - FRAME_SET_PHASE
+     - RW
+     - 0
+     - frame position of that sample, bits 24:0, a write arms the set, SLVERR if the
+       value is 30,690,000 or more
+   * - 0x920
+     - PPS_CTRL
+     - RW
+     - 0
+     - bit 0 enable, cleared by hardware when an edge is missed
+   * - 0x924
+     - PPS_NEXT_SAMPLE
+     - RW
+     - 0
+     - sample part of the next edge, advanced by hardware
+   * - 0x928
+     - PPS_NEXT_CYCLE
+     - RW
+     - 0
+     - cycle part of the next edge, bits 4:0, SLVERR above 25
+   * - 0x92C
+     - PPS_PERIOD
+     - RW
+     - 20,460,000
+     - samples 25:0 and cycles 30:26, SLVERR for cycles above 25 or samples below 2
+   * - 0x930
+     - PPS_WIDTH
+     - RW
+     - 53,196,000
+     - pulse width in core cycles, bits 26:0
+   * - 0x940
+     - EVENT_CTRL
+     - RW
+     - 0
+     - bit 0 enable, bit 1 falling edge
+   * - 0x944
+     - EVENT_COUNT
+     - RO
+     - 0
+     - events 15:0 (wrapping), dropped events 31:16 (saturating)
+   * - 0x948
+     - EVENT_SAMPLE
+     - RO
+     - 0
+     - sample part of the time of the latest recorded event
+   * - 0x94C
+     - EVENT_CYCLE
+     - RO
+     - 0
+     - cycle part 4:0 and count 31:16 of the latest recorded event
+   * - 0x960
+     - LATCH_BLOCK
+     - RW
+     - 0
+     - latch block, bits 22:0, SLVERR if bits 31:23 are not 0 or the latch is not idle
+   * - 0x964
+     - LATCH_POSITION
+     - RW
+     - 0
+     - latch position, bits 8:0, SLVERR if the latch is not idle
+   * - 0x968
+     - LATCH_CTRL
+     - WO
+     - 0
+     - bit 0 arm (SLVERR if the latch is not idle), bit 1 cancel an armed latch,
+       SLVERR if both are set, reads 0
+   * - 0x96C
+     - LATCH_STATUS
+     - RO
+     - 0
+     - state 1:0 (0 idle, 1 armed, 2 capture, 3 write), bit 2 the latest latch was
+       missed (cleared by the next arm), latches finished with records 31:16 (wrapping)
+
+Every other address of the page returns SLVERR. Reserved bits read as 0.
+
+Interrupt events
+~~~~~~~~~~~~~~~~
+
+Each event is a one-cycle pulse in the cycle after the one that causes it. For a latch
+that is the cycle after ``sched_pass_start`` when it is missed, and the cycle after beat
+3 of record 23 when it is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - IRQ_STATUS bit
+     - Event
+   * - 0
+     - 25
+     - latch finished, after its last record or when it was missed
+   * - 1
+     - 26
+     - event recorded
+
+Reset
+~~~~~
+
+A core reset stops a latch in any state and clears every register, the event slot and
+the PPS output. A record in progress is abandoned, and the host is in the same reset.
+In the first 24 cycles after reset ``ml_time`` clears the valid bits of the capture
+store, which no capture can reach that early, because the first pass starts after block
+0 is complete. A sample-domain reset does not affect the unit, because the tracking
+stream continues with gap samples.
+
 Ordering, limits and errors
 ---------------------------
 
@@ -656,6 +2752,20 @@ Ordering, limits and errors
      - ring halts with a sticky error, interrupt, later records dropped and counted
    * - undefined register address, partial write, write to a dynamic lane
      - SLVERR, nothing changes
+   * - a unit page that does not answer within 64 cycles
+     - SLVERR, a later answer ignored
+   * - loop mailbox entry still full or in service when a dump arrives
+     - dump dropped for the loop, ``LOOP_MAILBOX_DROPS`` counted, interrupt bit 20
+   * - stale generation on a mailbox entry or a soft value
+     - dropped and counted, ``STALE_DROPS``
+   * - loop unit instruction meets a receiver that is not ready
+     - refused in flag A, ``LOOP_REFUSALS`` counted, the routine retries at the next dump
+   * - loop routine reaches ``LOOP_LIMIT``
+     - routine aborted, channel flagged in its MODE word, interrupt bit 18
+   * - illegal loop opcode or control-store address
+     - processor halts, interrupt bit 19
+   * - bad acquisition job, or a job while one is held
+     - rejected with a status (see *Acquisition*), never started
 
 Two requests can meet on one resource in these places.
 
@@ -949,8 +3059,9 @@ restart are counted as drops when their responses arrive.
 
 Records reach a ring in the order they are produced within one source. The dump ring
 takes the three bands' dumps, and their interleaving across bands is free. Only dumps of
-channels with raw logging set are written to the dump ring. The others go to the loop
-processor's mailbox (*not built*, discarded in this release).
+channels with raw logging set are written to the dump ring. Every dump, logged or not, is
+also offered to the loop processor's mailbox. The loop processor's status records and the
+symbol path's records share the dump ring with the dumps.
 
 Channel windows
 ~~~~~~~~~~~~~~~
@@ -1022,6 +3133,70 @@ unit does not answer in that time the access returns SLVERR and a later answer i
 ignored, so a unit can never hang the AXI4-Lite port. Addresses 0x3C0 to 0x3FF return
 SLVERR.
 
+Front-end unit page
+~~~~~~~~~~~~~~~~~~~
+
+Band b occupies 0x300 + 0x40 b. Every register resets to 0. CTRL registers are shadowed.
+Writes go to the shadow copy and reads return it, and the copy becomes active at the edge
+that ends a cycle with ``cfg_apply`` high, so input 1024 B is the first to use it. A write
+requested in the ``cfg_apply`` cycle itself waits for the next commit. Status registers
+are read live. Offsets 0x2C to 0x3C return SLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Description
+   * - +0x00
+     - BLANK_CTRL
+     - RW, shadowed
+     - bit 0 enable, threshold T 8:4, hold H 25:16 in input samples
+   * - +0x04
+     - NOTCH0_CTRL
+     - RW, shadowed
+     - bit 0 enable, rate R 7:4, start frequency 25:16 (theta bits 19:10)
+   * - +0x08
+     - NOTCH1_CTRL
+     - RW, shadowed
+     - section 1, as NOTCH0_CTRL
+   * - +0x0C
+     - HIST_CTRL
+     - RW, shadowed
+     - bit 0 enable, length 11:8 (window 2^(8 + min(length, 14)) samples)
+   * - +0x10
+     - NOTCH0_FREQ
+     - RO
+     - theta of section 0, 19:0
+   * - +0x14
+     - NOTCH0_DEPTH
+     - RO
+     - D of section 0, 15:0
+   * - +0x18
+     - NOTCH1_FREQ
+     - RO
+     - theta of section 1
+   * - +0x1C
+     - NOTCH1_DEPTH
+     - RO
+     - D of section 1
+   * - +0x20
+     - HIST_STATUS
+     - RO
+     - completed windows 15:0, modulo 2^16
+   * - +0x24
+     - HIST_INDEX
+     - RW
+     - snapshot bin 4:0, component 4, code 3:0, not shadowed
+   * - +0x28
+     - HIST_DATA
+     - RO
+     - count of the selected bin 22:0, advances HIST_INDEX
+
+A write to NOTCHj_FREQ, NOTCHj_DEPTH, HIST_STATUS or HIST_DATA is ignored with OKAY and does
+not advance HIST_INDEX.
+
 Records
 -------
 
@@ -1064,32 +3239,42 @@ The late, replaced and overrun flags report events between the previous dump and
 one. A dump carries a channel's generation at the time it was made, so software drops
 dumps of an earlier generation.
 
-Other records (*not built*)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Other records
+~~~~~~~~~~~~~
 
-The layouts below are fixed now so that the rings and software stay stable.
+Every other record is specified with the unit that writes it.
 
-Loop status (type 2)
-   Channel header, routine status 23:16, lock flags 31:24, C/N0 estimate in 1/256
-   dB-Hz 47:32, carrier frequency error 79:48, code error 111:80. The rest is zero.
+.. list-table::
+   :header-rows: 1
 
-Decoded data (type 3)
-   Channel header, epoch of the first bit 31:16, bit count 40:32, decoded bits from bit
-   64 up, first bit at bit 64.
-
-Measurement (type 4)
-   Latch block 47:16, position 56:48, record number within the latch 61:57, and three
-   144-bit channel entries from bit 64. Each entry holds band 1:0, channel 6:2,
-   generation 10:7, valid 11, integrated chip count 47:16, code fraction 79:48, carrier
-   whole cycles 111:80 and carrier phase 143:112. A latch writes 24 records.
-
-Event (type 5)
-   Event count 31:16, block 63:32, position 72:64, core cycle within the tracking
-   sample 77:73.
-
-Acquisition result (type 6)
-   Job 23:16, status 27:24, exponent 33:28, noise mean 95:64 and four peaks from bit 96,
-   each a lag of 16 bits, a Doppler bin of 16 bits and a power of 32 bits.
+   * - Type
+     - Record
+     - Ring
+     - Specified in
+   * - 2
+     - loop status
+     - dump
+     - *Loop processor*, *Unit instructions*
+   * - 3
+     - decoded data
+     - dump
+     - *Symbol path*, *Records*
+   * - 4
+     - measurement
+     - measurement
+     - *Time base and measurements*
+   * - 5
+     - event
+     - measurement
+     - *Time base and measurements*
+   * - 6
+     - acquisition result
+     - acquisition
+     - *Acquisition*, *Result record (type 6)*
+   * - 7
+     - detection result
+     - dump
+     - *Symbol path*, *Records*
 
 Soft values passed from the loop processor to the symbol path carry the epoch field of
 their dump, so the symbol path places each value by epoch and inserts a zero-confidence

@@ -1,19 +1,21 @@
 Unit boundaries
 ===============
 
-The top ``ml_baseband`` holds one shared input stage, one ``ml_band`` per band and the
+The top ``ml_baseband`` holds one shared input stage, one ``ml_band`` per band, the loop
+processor, the acquisition unit with its transform, the symbol path, the time base and the
 host interface. Each ``ml_band`` holds a front end, a scheduler, an engine and a slew
 engine.
 
 .. code-block:: text
 
-   rf_* --> ml_fe_input --+--> ml_fe (L1) --> ml_sched --> ml_corr (with ml_cgen)
-                          |                      |   \          |
-                          |                      |    ml_cgen_slew
-                          +--> ml_fe (L2) ...    |              |
-                          +--> ml_fe (L5) ...    | commands     | dumps
-                                                 v              v
-                                        ml_host (AXI4-Lite, rings, AXI4 manager, irq)
+   rf_* --> ml_fe_input --+--> ml_fe (L1) --> ml_sched --> ml_corr (with ml_cgen) --> captures
+                          |      |  CIC          |   \          |                       |
+                          |      v               |    ml_cgen_slew | dumps               v
+                          |   ml_acq (ml_fft)    |              |                    ml_time
+                          +--> ml_fe (L2) ...    | commands     v                       |
+                          +--> ml_fe (L5) ...    +-------- ml_loop --soft--> ml_sym     |
+                                                                |              |        |
+                                        ml_host (AXI4-Lite, unit pages, rings, AXI4 manager, irq)
 
 Every unit runs on ``clk_core`` with the synchronized core reset ``rst_n``, except the
 write side of ``ml_fe_input``. Signals below are named as on the unit's ports. Widths come
@@ -318,3 +320,208 @@ Settings commit
 ``cfg_apply`` from ``ml_host`` is high in the ``fe_block_boundary`` cycle in which a
 pending commit takes effect. A unit with shadowed settings copies them at the edge that
 ends that cycle.
+
+ml_fe, unit-page and acquisition ports
+--------------------------------------
+The new ports of ``ml_fe`` are listed here. The existing ports are unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``fe_reg_request``
+     - in
+     - 1
+     - access to this band's front-end unit page, one cycle
+   * - ``ureg_write``
+     - in
+     - 1
+     - 1 write, 0 read, valid with the request
+   * - ``ureg_address``
+     - in
+     - 16
+     - byte address, bits 5:2 select the register
+   * - ``ureg_write_data``
+     - in
+     - 32
+     - write data, valid with the request
+   * - ``fe_reg_done``
+     - out
+     - 1
+     - one-cycle answer to every request
+   * - ``fe_reg_error``
+     - out
+     - 1
+     - SLVERR, valid with done
+   * - ``fe_reg_read_data``
+     - out
+     - 32
+     - read data, valid with done, 0 for writes
+   * - ``cfg_apply``
+     - in
+     - 1
+     - copy the shadow settings at the edge that ends this cycle
+   * - ``acq_valid``
+     - out
+     - 1
+     - acquisition sample, one cycle
+   * - ``acq_sample``
+     - out
+     - 8
+     - I 7:4, Q 3:0, two's complement or a marked code
+   * - ``acq_index``
+     - out
+     - 32
+     - acquisition sample number k
+   * - ``fe_irq_event``
+     - out
+     - 1
+     - a histogram window completed
+
+A register access is answered one cycle after the request, except a read of HIST_DATA,
+which waits for a free cycle of the histogram RAM and is answered at most 15 cycles after
+the request.
+
+ml_sym
+------
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and synchronized core reset
+   * - ``sym_reg_request``, ``ureg_write``, ``ureg_address``, ``ureg_write_data``
+     - in
+     - 1, 1, 16, 32
+     - unit register bus request
+   * - ``sym_reg_done``, ``sym_reg_error``, ``sym_reg_read_data``
+     - out
+     - 1, 1, 32
+     - unit register bus answer
+   * - ``soft_valid``, ``soft_data``
+     - in
+     - 1, 48
+     - soft value (fields ``SOFT_*``)
+   * - ``soft_ready``
+     - out
+     - 1
+     - soft value accepted when high with ``soft_valid``
+   * - ``chan_event_valid``
+     - in
+     - 3
+     - generation event, bit b for band b
+   * - ``chan_event_channel``, ``chan_event_generation``
+     - in
+     - 15, 12
+     - channel (5 bits) and new generation (4 bits) of band b at 5b and 4b
+   * - ``sym_record_valid``, ``sym_record_beat``, ``sym_record_data``
+     - out
+     - 1, 2, 128
+     - record beats to the dump ring
+   * - ``sym_record_ready``
+     - in
+     - 1
+     - ring intake can take a whole record
+   * - ``sym_irq_event``
+     - out
+     - 2
+     - interrupt events, bit i to ``IRQ_SYMBOL_LSB`` + i
+   * - ``sym_stale_event``
+     - out
+     - 1
+     - one pulse per stale value or stale state dropped
+
+Channels are numbered 32 x band + channel. Band 3 and channels 24 to 31 are invalid.
+
+ml_time
+-------
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and synchronized core reset
+   * - ``time_reg_request``, ``ureg_write``, ``ureg_address``, ``ureg_write_data``
+     - in
+     - 1, 1, 16, 32
+     - unit register bus request
+   * - ``time_reg_done``, ``time_reg_error``, ``time_reg_read_data``
+     - out
+     - 1, 1, 32
+     - unit register bus response
+   * - ``event_in``
+     - in
+     - 1
+     - external event, asynchronous
+   * - ``pps``
+     - out
+     - 1
+     - pulse per second, from a flop
+   * - ``track_valid``, ``track_index``
+     - in
+     - 1, 32
+     - tracking stream of band 0
+   * - ``sched_pass_start``
+     - in
+     - 1
+     - pass start of band 0
+   * - ``latch_armed``, ``latch_block``, ``latch_position``
+     - out
+     - 1, 32, 9
+     - latch broadcast to the three engines
+   * - ``capture_valid``, ``capture_channel``, ``capture_generation``, ``capture_data``
+     - in
+     - 3, 15, 12, 384
+     - engine captures, band b in slice b
+   * - ``meas_record_valid``, ``meas_record_beat``, ``meas_record_data``
+     - out
+     - 1, 2, 128
+     - record source to the measurement ring
+   * - ``meas_record_ready``
+     - in
+     - 1
+     - the intake can take one more record
+   * - ``time_irq_event``
+     - out
+     - 2
+     - interrupt events
+
+Each ``ml_corr`` adds the inputs ``latch_armed``, ``latch_block[31:0]`` and
+``latch_position[8:0]`` and the outputs ``capture_valid``, ``capture_channel[4:0]``,
+``capture_generation[3:0]`` and ``capture_data[127:0]``.
+
+ml_loop
+-------
+
+``ml_loop`` takes the unit register bus (``loop_reg_*``), every engine's dump port
+(``dump_valid``, ``dump_beat``, ``dump_data``, band b at slice b), the three schedulers'
+generation events and loop command ports (``loop_cmd_*``, ``loop_result_*``). It drives
+``loop_job_valid`` and ``loop_job_data`` (192 bits) to ``ml_acq`` and takes
+``loop_job_ready``, takes ``acq_loop_valid`` and ``acq_loop_data`` (160 bits), drives
+``soft_valid`` and ``soft_data`` (48 bits) to ``ml_sym`` and takes ``soft_ready``, and is
+the ``loop_record`` source of the dump ring. ``loop_irq_event`` (3 bits) and
+``loop_stale_event`` go to ``ml_host``. Its valid outputs may depend on their ready inputs
+in the same cycle, so no receiver derives ready from valid.
+
+ml_acq and ml_fft
+-----------------
+
+``ml_acq`` takes the unit register bus (``acq_reg_*``), ``profile_bus``, the three bands'
+tracking streams (``track_valid``, ``track_sample``, ``track_index``) and CIC streams
+(``acq_valid``, ``acq_sample``, ``acq_index``), and the loop's job port. It drives
+``acq_loop_valid`` and ``acq_loop_data``, is the ``acq_record`` source of the acquisition
+ring and drives ``acq_irq_event`` (2 bits). ``ml_fft`` sits inside it with the ports listed
+in *Acquisition transform* of the interface specification.

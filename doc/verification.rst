@@ -372,7 +372,13 @@ Not covered
   a reset is reported but not checked.
 - Correlator lane writes on active channels are not compared with the model, because
   the block at which they apply is chosen by the hardware.
-- The blank code, ``pps`` beyond being held low and ``event_in`` are not exercised.
+- Only one band is blanked in ``top_fe_blank``, and the notch and histograms are
+  checked at unit level only.
+- The project's loop program closes no loop at the top level. ``top_loop_monitor`` runs
+  a routine that only reports, so that every dump stays comparable with the model, and
+  the stale path of loop commands is checked only in the loop testbench.
+- Aided CM and aided L5 acquisition jobs are rejected as not built, so only their
+  rejection is checked.
 - The channels' initial code phases are random, so they do not line up with their
   satellites and no correlation peak is checked. The dumps are checked bit for bit only.
 - Dumps dropped at the host intake (``DUMP_DROPS``, interrupt 16) are never provoked.
@@ -421,21 +427,28 @@ Test plan
    * - Resets
      - core reset under traffic, sample reset under traffic, access right after release
      - ``top_reset_core``, ``top_reset_sample``
-   * - Loop processor (not built)
-     - stale generation dropped, loop command queued first on a tie, cycle limit abort,
-       mailbox emptied by disable
-     - to be added with the unit
-   * - Symbol path (not built)
+   * - Loop processor
+     - stale generation dropped, mailbox emptied by disable, cycle limit abort, halt and
+       restart, refusals retried at the next dump, 72 dumps in one block
+     - ``loop_*`` and ``loop_smoke_*`` (see *Loop program*), ``top_loop_monitor``
+   * - Symbol path
      - soft values placed by epoch, a missing epoch gives one erased symbol and no shift
-       of later bits
-     - to be added with the unit
-   * - CL phase (not built)
-     - request on an active channel installed at its CM epoch, late state discarded and
-       reported, UNSUPPORTED in this release
-     - ``top_commands`` checks UNSUPPORTED
-   * - Acquisition (not built)
-     - snapshot, Doppler bins, peak search against the model, ring records of type 6
-     - to be added with the unit
+       of later bits, Viterbi against the model, bit sync, detection
+     - ``sym_*``
+   * - Acquisition
+     - snapshot, Doppler bins, peak search against the model, ring records of type 6,
+       every rejection, a reset in mid-job
+     - ``acq_*``, ``fft_*``, ``top_acq_job``
+   * - Time base
+     - latch of 72 channels at one sample, on a block's last sample and at position 0,
+       PPS edges, event timestamps
+     - ``time_*``, ``engine_latch*``, ``top_time_latch``
+   * - Front end
+     - blanking, notch, histograms, CIC, commit of the unit page
+     - ``fe_*``, ``top_fe_blank``
+   * - Multipath
+     - gated against wide code error with the code loop closed
+     - ``mp_*`` (see *Multipath bench*)
 
 Scheduler unit tests
 --------------------
@@ -518,3 +531,205 @@ Not covered by these tests:
 - An NCO to a channel while its INIT is queued or running. The specification does not
   say whether INIT takes the rates before or after such an update.
 - Reset during traffic and a change of ``profile_bus`` while channels run.
+
+Acquisition and transform
+-------------------------
+
+``ml_fft`` and ``ml_acq`` are checked against two class models written from their
+interface sections alone. Both models are bit exact, so every transform output, every
+exponent and every acquisition record is compared in full, and no tolerance is used
+anywhere in the comparison.
+
+Models
+~~~~~~
+
+``ml_fft_model`` (``dv/model/ml_fft_model.svh``) runs the six radix-4 passes with the
+pass shifts, the rounding constant on a(0), the 14-bit twiddles and the digit-reversed
+output order. The caller gives the pass-0 peak, because the design takes it over every
+accepted load and not over the buffer contents. The model also holds a double-precision
+radix-2 transform, and the transform bench compares the two on full-scale random data and
+tones (error energy below 10^-6 of the signal energy after scaling by 2^E). This shows
+that the exact model computes the transform it is meant to.
+
+``ml_acq_model`` (``dv/model/ml_acq_model.svh``) works on one job at a time. It holds
+the job checks in their specified order, the rejected record, the replica from the
+profile and the job's initial states (through ``ml_cgen_model``, with the secondary
+codes removed), the code spectrum with its shift and clamp, the wipe-off table, the
+product, the exponent alignment, the saturating accumulation, the top-four peak scan and
+the noise mean. It returns the 512-bit record. Acquisition samples are levels in the
+tracking format (-7 to 7), and a sample with I code -8 counts as zero whatever its Q
+code.
+
+Transform testbench
+~~~~~~~~~~~~~~~~~~~
+
+``ml_fft_tb`` (``dv/unit/fft``) loads each input in a random word order while it reads
+the previous result in the same cycles, then starts the transform. The last load may
+share the ``fft_start`` cycle. Every word read is compared with the model
+``FFT_READ_LATENCY`` cycles after the request. Every cycle we check ``fft_busy`` and
+``fft_done`` against the start (done exactly ``FFT_CYCLES`` after it), and the exponent
+from done until the next start. The bound checker ``ml_fft_checker`` is included.
+
+The inputs cover random data of 1 to 16 bits, impulses (-32,768 on both parts, 32,767,
+random), tones on and between bins at full and random amplitude, constants, extreme
+values, zeros, and a large point loaded and then overwritten, which must still set the
+pass-0 shift. Both directions are used. The directed test also resets the unit in the
+middle of a transform and runs the inverse of a forward result.
+
+Acquisition testbench
+~~~~~~~~~~~~~~~~~~~~~
+
+``ml_acq_tb`` (``dv/unit/acq``) holds ``ml_acq`` with its ``ml_fft`` and both bound
+checkers. The streams are driven from arrays filled before the run, and no class code
+runs per cycle. Tracking sample m is presented every 26 cycles and acquisition sample k
+five cycles after tracking sample 10k+9, which is one every 260 cycles, with the same
+index in every band. The index of stream sample 0 is set with ``+index_base``.
+
+``ml_acq_signal`` makes one satellite per band: its own composite chip generator (kept
+apart from the model), the test polynomials and satellite states of ``ml_test_profiles``,
+code Doppler, Doppler, 50 bps data, complex Gaussian noise of 3 levels per part and the
+amplitude for the given C/N0 at 2.046 Msps. Samples are rounded to levels and limited
+to -7 to 7, so noise never forms the marked code. The other bands carry other
+satellites, which exposes a job that reads the wrong band.
+
+A monitor samples every port at the rising edge and checks the following.
+
+- Every register request is answered exactly one cycle later, and a write returns 0.
+- ``loop_job_ready`` equals "slot empty and no POST acted on in this cycle" in every
+  cycle. The slot fills in the cycle after a loop transfer or an accepted POST and
+  empties in the cycle after beat 3.
+- A POST is refused exactly when the slot is occupied in the cycle it is acted on.
+- Beats come in order on four consecutive cycles. ``acq_irq_event`` and
+  ``acq_loop_valid`` pulse only in beat 0, with the interrupt bit chosen by the status,
+  and ``acq_loop_data`` equals record bits 159:0 for loop jobs only.
+
+Each job is recorded with its words and the next stream sample when it enters the slot.
+At its record the scoreboard decides LATE from the start field, finds snapshot sample 0
+(for jobs with now set, the reported start must be the next sample or the one after),
+runs the model on those samples and compares all 512 bits. A CANCEL acted on before the
+last snapshot sample was presented must end the job with CANCELLED, and the tests keep
+every CANCEL well away from that sample and from the check of the job. The search time
+is counted from the cycle of the last snapshot sample to beat 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``fft_random1``, ``fft_random2``
+     - 60 transforms of random kind and direction, with and without idle cycles
+   * - ``fft_directed``
+     - every input kind in both directions, reset in mid-transform, inverse of a forward
+       result
+   * - ``fft_busy_traffic``
+     - loads and reads while busy, in the done cycle included, which must be ignored
+   * - ``acq_jobs``
+     - register page (reset values, job register masks, read-only registers, every
+       undefined address), every rejection status and the order of the checks, LATE,
+       a start ahead with negative spacing and a code phase, CANCEL while waiting,
+       capturing, searching and with an empty slot, POST refused while busy
+       with the staged registers rewritten, a loop job held off, POST and loop transfer
+       in the same cycle and one cycle apart, ``acq_record_ready`` low, saturation,
+       ``DONE``, ``REJECTS`` and ``STATUS``
+   * - ``acq_random1``, ``acq_random2``
+     - eight short jobs each over the C/A, L2C and L2 detect profiles and both arms, with
+       random bins, spacing, code phase, start, band and source, marked samples, and in
+       the second test a stream index that wraps at 2^24 and 2^32 inside a snapshot
+   * - ``acq_reset``
+     - reset while capturing and while searching, no record afterwards, registers and
+       counters cleared, then a clean job
+   * - ``acq_reject_arm``
+     - the pilot arm of the C/A profile, whose slot mask is 0, rejected with
+       BAD_PROFILE
+   * - ``acq_trial_1`` to ``3``
+     - use case trials with seeds 1 to 3 that must find the signal and finish the
+       search within 12 ms
+
+Acquisition trials
+~~~~~~~~~~~~~~~~~~
+
+A trial is one C/A job on L1 over 41 bins of 249.8 Hz from -4,995 Hz, one coherent
+millisecond and 10 noncoherent sums, with the start four samples ahead. The satellite
+(PRN 1 to 32), the code phase (uniform over the period) and the Doppler (uniform within
+plus or minus 4,990 Hz) come from the seed, as does the source (host for even seeds,
+loop for odd ones). The signal is at 38 dB-Hz. The trial is a hit when peak 0 lies
+within half a chip of the true code phase at the middle segment and its bin within
+250 Hz of the Doppler. Each trial prints a ``TRIAL`` line with the hit, the errors and
+the search time, and its record is compared with the model like any other.
+
+The 200 trials are ``dv/tests/acq_trials.list``, one seed a run, and are started with::
+
+    BUILD_ROOT=build/acq_trials JOBS=8 scripts/acq_trials.sh
+
+The script runs the list through ``scripts/run_tests.sh`` and then counts the hits and
+lists every miss from the logs (``--summary`` only counts). A run without a ``TRIAL``
+line counts as a miss. It fails when fewer than 95 % of the 200 trials hit. A trial
+simulates about 11.8 million cycles and takes 45 to 50 s of CPU, so the 200 trials
+need about 2.6 CPU hours. CI runs seeds 1 to 3 only.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Cycles per transform, ``fft_start`` to ``fft_done``
+     - at most 6,400
+     - 6,204 in every transform
+     - ``fft_random1``
+   * - C/A search of 41 bins and 10 ms, last snapshot sample to beat 0 of the record
+     - within 12 ms
+     - 11.18 ms (5,946,862 cycles) in every trial
+     - ``acq_trial_1``
+   * - C/A at 38 dB-Hz found within half a chip and 250 Hz
+     - at least 95 % of 200 trials
+     - 101 of 101 (seeds 1 to 101), seeds 102 to 200 not run yet
+     - ``scripts/acq_trials.sh``
+   * - Records bit exact against the model
+     - every record
+     - every record of every test and trial
+     - all
+
+In the 101 trials the largest code phase error was 0.48 chip, the largest frequency
+error 206 Hz and the smallest ratio of peak 0 to the noise mean 4.9. The trials ran on
+``ml_acq`` as it was before CANCEL was added, and seeds 1 to 3 give the same records on
+the current design.
+
+The capture of the 22,510 snapshot samples takes another 11.0 ms before the search, and
+a C/A job lasts about 22.2 ms from its POST. The other acquisition tests take 30 to 60 s
+of CPU each and the transform tests a few seconds.
+
+Two tests are listed as known failures. In both the design and its specification
+disagree.
+
+- ``fft_busy_traffic`` (seed 4). The specification says that loads and reads while
+  ``fft_busy`` is high are ignored, and the bench drives them in busy and done cycles.
+  The bound checker ``ml_fft_checker`` stops the run at the first such load
+  (``a_load_idle``). Without the checker every result and exponent matches
+  the model, so the design does ignore them. The checker or the sentence must change.
+- ``acq_reject_arm`` (seed 1). A host job on the C/A profile with the pilot arm
+  (slot mask 0), mode 0, 4 bins, N = 2, coherent 1, must be rejected with BAD_PROFILE
+  (status 6). The design searches it and sends status 0 with e0 10, start 0 and every
+  power 0 (header 0x00000000a0b033a6 where 0x0000000006b033a6 is expected).
+
+Not covered:
+
+- Aided CM and aided L5 jobs, which this release rejects with NOT_BUILT. Their search
+  times (3 ms and 2 ms) are therefore not measured.
+- A profile commit while a job is in the slot, which software must not do.
+- Saturation of ``DONE`` and ``REJECTS``.
+
+Other unit testbenches
+----------------------
+
+The loop processor's testbench, its correlation-domain model and the use case 2 results
+are described in the note *Loop program*, and the multipath bench of use case 3 in
+*Multipath bench*. The symbol path and the time base each have a testbench against a
+bit-exact model written by the unit's designer from the unit's specification, described
+in the notes *Symbol path* and *Time unit*. Because designer and
+model writer are the same there, those models are not an independent check, and the
+top-level test ``top_time_latch`` is the independent check of the time base.
