@@ -55,7 +55,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - medium
      - The request names its CM epoch. The state is installed only at that epoch, and a
        late one is discarded and reported.
-     - not yet written (CL phase requests not built)
+     - ``top_cl_phase`` (phase installed exactly at its CM epoch while the channel tracks, every dump bit exact), ``top_cl_late`` (reported late, CL left at its phase), ``engine_cl1``, ``engine_cl2``, ``sched_random1``
    * - R6
      - A channel is disabled and reloaded while an old dump waits for the loop. The old
        loop writes the old satellite's rates into the new track.
@@ -86,14 +86,16 @@ Tests are named as in ``dv/tests/tests.list``.
      - medium
      - Aided L5 snapshots come from the 20.46 Msps stream with ten segments summed over
        1 ms.
-     - not yet written (acquisition not built)
+     - not yet written (aided L5 jobs are rejected as not built, ``acq_jobs`` checks the
+       rejection)
    * - R10
      - 200 acquisition trials at about five million RTL cycles each do not fit the CI
        time.
      - medium
      - A bit-exact acquisition and FFT model, trials on the two units' RTL in parallel, a
        fixed subset in CI and the full set as a release target.
-     - not yet written (acquisition not built)
+     - ``acq_trial_1`` to ``acq_trial_3`` in CI, ``make acq-trials`` for the 200, every
+       record compared with the model
    * - R11
      - A 26-bit accumulator overflows on a 20 ms gated integration at the largest
        product.
@@ -139,4 +141,4 @@ Tests are named as in ``dv/tests/tests.list``.
      - Parked-only applies to init and slew. CL requests are accepted on active
        channels, and the result waits in a pending entry owned by the slew engine,
        tagged with generation and epoch, which the engine installs.
-     - not yet written (CL phase requests not built)
+     - ``top_cl_phase`` (request on an active channel, entry owned by the slew engine and installed by the engine), ``sched_random1`` (acceptance rules, BUSY and discard), ``slew_seed1``

@@ -168,6 +168,22 @@ scheduler still holds them.
 
 Word 9 stores the low 15 bits of the slot's block as the last block.
 
+CL install
+----------
+
+The scheduler may load index 10 in the cycle after ``eng_slot_start``, before word 0.
+It carries the band's CL entry (LFSR 0 in bits 26:0, counter 0 in 50:32, epoch E in
+79:64), and ``ml_cgen`` keeps LFSR 0 and counter 0 while ``ml_corr`` keeps E. When word
+8 loads, the entry is armed if the epoch count after activation equals E. The slot start
+clears the entry, the arm and the install mark, so an entry lives for one slot only.
+
+While armed, the generator step that clocks LFSR 1 with counter 1 at 0 writes the entry
+into LFSR 0 and counter 0 instead of their stepped values. On L2C that is the first CM
+chip of a CM period, a slot on which CL is not clocked. The step also clears the arm and
+sets the install mark, which is stored in word 8 bit 126 for the scheduler. The added
+select sits after the step, at the input of the two registers, so the step loop grows
+by one two-way select.
+
 We read three points of the specification in a particular way.
 
 - Activation clears the late, replaced and overrun flags of the earlier integration.
@@ -326,8 +342,11 @@ the record type and band in both holding registers.
      - 386
    * - measurement capture (slot flag, position, phase and fraction, pulse)
      - 75
+   * - CL install (LFSR 0 27, counter 0 20 in ``ml_cgen``, epoch 16, ready, arm and
+       mark in ``ml_corr``)
+     - 66
    * - ``ml_corr`` with ``ml_cgen``
-     - 2,998
+     - 3,064
 
 Verification
 ------------
@@ -347,6 +366,15 @@ in its latch test. Each block gets a latch position, 0 and 511 in a quarter of t
 blocks each, and some slots are armed for another block. The latch inputs are
 scrambled after the slot start. The other engine tests leave the latch disarmed and
 expect no capture.
+
+The CL test (``+test=cl``) slews an L2C channel at sixteen times the nominal code rate to
+a few hundred chips before a CM epoch and sends a CL entry with each of four slots. The
+entry names the slot's epoch count, or one less or one more. Stored words and dumps are
+compared with the model. The test requires exactly one install mark, in the slot whose
+stored CM counter wrapped, when the entry names the slot's count, and none otherwise.
+After the epoch the CL counter must equal 10,230 j (or 10,230 without an install) plus
+the CM counter less the parity, and LFSR 0 must equal that many Galois steps from its
+initial state. Cases 0 and 1 use phases 0 and 74.
 
 The bring-up testbench in ``dv/unit/corr_bringup`` plays generated slots into the
 engine with random idle cycles and compares every dump record, every stored word and

@@ -13,9 +13,8 @@ transaction-level model. Constants named here are defined once in the include fi
 ``ml_sizes.vh``, ``ml_ctx.vh``, ``ml_cmd.vh``, ``ml_record.vh``, ``ml_profile.vh`` and
 ``ml_regs.vh``, and the software header ``ml_baseband_regs.h`` repeats the register map.
 
-Parts marked *not built* are specified so that the interfaces stay fixed. In this release
-their registers return SLVERR, their outputs are driven inactive and their commands are
-rejected, as stated at each place.
+Aided CM and aided L5 acquisition jobs are specified so that the interface stays fixed,
+and in this release they are rejected with a status (see *Acquisition*).
 
 Ports
 -----
@@ -487,7 +486,7 @@ and one whose generation does not match is dropped with status STALE and counted
    * - CL_PHASE
      - ``CH_CL_PHASE``
      - active, parked
-     - CL phase request (*not built*, status UNSUPPORTED)
+     - CL phase request (see *CL phase requests*)
    * - READ
      - lane read
      - any state
@@ -496,7 +495,7 @@ and one whose generation does not match is dropped with status STALE and counted
 Statuses are OK (0), BAD_STATE (1), BAD_VALUE (2), BUSY (3), STALE (4) and UNSUPPORTED
 (5). A command in a state not listed is rejected with BAD_STATE. When a command breaks
 several rules, the first check in this order decides its status: STALE, UNSUPPORTED
-(CL_PHASE and the undefined opcodes 10 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
+(the undefined opcodes 10 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
 value checks (BAD_VALUE). STALE is counted only in ``REG_STALE_DROPS`` and is not a
 reject. The loop processor uses only its reserved entries. The result of INIT and SLEW is
 given when the slew engine starts, so software waits for the parked state in
@@ -635,14 +634,129 @@ short-cycle count of a clocked LFSR are 0 or at least 8, which holds for every G
 profile, and at one chip a cycle otherwise. INIT and SLEW use the profile as it was
 when they started. The channel is parked again when the result is written back.
 
-CL phase requests (*not built*)
-   A CL_PHASE request names a CL phase j of 0 to 74 (bits 6:0) and the CM epoch count at
-   which it applies (bits 31:16). It is accepted for an active or parked channel. The slew
-   engine computes the CL state for phase j (the state after 10,230 j CL clocks from the
-   initial state) into a pending entry of its own, tagged with the channel, its
-   generation and the epoch. The engine installs it at the first CM chip of that epoch
-   without interrupting tracking. A state not ready by then is discarded and reported
-   late. In this release the command is rejected with UNSUPPORTED.
+CL phase requests
+~~~~~~~~~~~~~~~~~
+
+A CL phase request sets the CL code of a tracking L2C channel to one of the 75 phases
+that are aligned with CM, at a CM epoch that firmware names. We use it for the CM-to-CL
+handover, where the CM code phase is known and the CL phase must be searched over 75
+candidates without disturbing the CM track.
+
+Each band has one CL entry. The slew engine computes the CL state for the requested
+phase into the entry, the scheduler sends the entry to the engine with every slot of the
+channel, and the engine installs it at the first CM chip of the named epoch. Tracking
+goes on while the state is computed and installed, and the slew engine is free for INIT
+and SLEW as soon as the state is computed.
+
+Command
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Register
+     - Accepted in
+     - Action
+   * - CL_PHASE
+     - ``CH_CL_PHASE``
+     - active, parked
+     - computes the CL state for phase j, installs it at epoch E
+
+The data written to ``CH_CL_PHASE`` holds the phase and the epoch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 6:0
+     - phase j, 0 to 74
+   * - 15:7
+     - must be zero
+   * - 31:16
+     - epoch count E
+
+The checks follow the usual order. A channel that is not active or parked gives
+BAD_STATE, so a request during a disable (parking with disable pending, or disabled) is
+refused. A request while the slew engine works on INIT, SLEW or another CL state, or
+while the band's entry is computing or waiting, gives BUSY. A phase above 74 or a nonzero
+bit 15:7 gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
+
+CL state of phase j
+^^^^^^^^^^^^^^^^^^^
+
+The CL state of phase j is LFSR 0 and its short-cycle counter after 20,460 j composite
+chips from the generator reset (every LFSR at its initial state, counters, millisecond
+count, parity and secondary indices at 0). On the L2C profile this is 10,230 j CL clocks
+from the initial state, with counter 0 at 10,230 j. The slew engine computes it at eight
+chips a cycle in 2 + ceil(20,460 j / 8) cycles, which is at most 189,257 cycles (0.36 ms)
+for phase 74.
+
+Epoch count and install
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The epoch count E is the epoch field of the dump that ends the integration in which the
+CM epoch falls. It counts dumps since activation (the block number until the first dump)
+and is held in the channel's context, so the engine compares it at no cost.
+
+The engine installs the entry at the first step of the generator that clocks LFSR 1 with
+its counter at 0, which on L2C is the first CM chip of a CM period. The install happens
+only in a slot whose epoch count, after activation, equals E. At that step LFSR 0 and
+counter 0 take the entry, and CL is not clocked on that slot, so the next CL chip is chip
+0 of the requested phase.
+
+- Dumps fall on millisecond marks, and a CM period is 20 ms, so exactly one integration in
+  every 20 ms holds a CM epoch. It is the integration whose dump falls on the first chip
+  of the CM period.
+- With a dump period of 20 ms every integration holds one, and E is the epoch field of the
+  next dump that firmware wants CL to start after.
+- The CM epoch is generated two chips before the prompt reaches it, so the late and
+  early correlators see the new CL chips just before that dump.
+
+Until the first dump after activation the epoch count holds the start block, and an entry
+is judged against that value like any other count. Firmware therefore makes a request
+after the first dump. PARK followed by START activates the channel again and restarts the
+epoch count, so a waiting entry of that channel should be requested again.
+
+Outcome
+^^^^^^^
+
+The state of the band's entry is shown in ``CH_STATUS`` bits 18:16 of the channel that
+made the last CL request of the band, and as 0 for every other channel. It stays until
+the next CL request of the band.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - State
+     - Meaning
+   * - 0
+     - none
+     - no CL request of this channel is the band's last
+   * - 1
+     - computing
+     - the slew engine computes the state
+   * - 2
+     - waiting
+     - the state is ready and is sent with every slot of the channel
+   * - 3
+     - installed
+     - the engine installed the state at epoch E
+   * - 4
+     - late
+     - the channel stored an epoch count past E without the install
+   * - 5
+     - discarded
+     - the channel's generation changed before the install
+
+A state that is not ready when its CM epoch passes is reported late, and so is a request
+whose epoch had passed when it was made. An epoch count counts as past E when (count - E)
+mod 2^16 is from 1 to 2^15 - 1. Firmware then requests again for a later epoch. A
+DISABLE or ENABLE of the channel while the entry is computing or waiting discards it.
+The slew engine finishes a computation whose entry was discarded or found late, and the
+result is dropped.
 
 Engine
 ------
@@ -3083,7 +3197,8 @@ numbers 24 to 31 and band 3 return SLVERR.
    * - 0xC0
      - CH_STATUS
      - RO
-     - run state 2:0, generation 7:4, NCO pending 8, disable pending 9
+     - run state 2:0, generation 7:4, NCO pending 8, disable pending 9, CL entry state
+       18:16 for the channel of the band's latest CL request (see *CL phase requests*)
    * - 0xC4
      - CH_ENABLE
      - WO
@@ -3115,7 +3230,7 @@ numbers 24 to 31 and band 3 return SLVERR.
    * - 0xE0
      - CH_CL_PHASE
      - WO
-     - CL phase request (*not built*)
+     - CL phase request with the phase and epoch in the data (see *CL phase requests*)
 
 Write-only registers read as 0. A write to a channel window returns its response once the
 command is queued, so it can wait while the queue is full. A lane read returns once the

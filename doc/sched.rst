@@ -26,7 +26,7 @@ is ever searched.
    * - ``ml_sched_cmd``
      - command checks, lane merge and write, READ, slew load, results and counters
    * - ``ml_sched_slew``
-     - slew engine ownership and write-back of words 3 to 9
+     - slew engine ownership, write-back of words 3 to 9, CL entry
 
 Sample buffer
 -------------
@@ -171,15 +171,17 @@ status.
      - BAD_VALUE
    * - loop command with a generation other than the channel's
      - STALE
-   * - CL_PHASE, or an opcode above READ
+   * - opcode above READ
      - UNSUPPORTED
    * - WRITE to lane 1, 9, 10, 11 or 12 and above, READ of lane 40 and above
      - BAD_VALUE
    * - run state not accepted by the command table
      - BAD_STATE
-   * - INIT or SLEW while the slew engine works
+   * - INIT or SLEW while the slew engine works, CL_PHASE while it works or while
+       the CL entry computes or waits
      - BUSY
-   * - WRITE value rule, SLEW count of 2^24 or more
+   * - WRITE value rule, SLEW count of 2^24 or more, CL phase above 74 or data bits
+       15:7 set
      - BAD_VALUE
 
 The CFG rule uses the code period of the profile named in the written value, taken from
@@ -210,11 +212,38 @@ BUSY and UNSUPPORTED are rejects, counted in ``sched_reject_count`` and pulsed o
    * - INIT, SLEW
      - 13 or more
      - state change, ten loads in window cycles, ``slew_start`` and the result
+   * - CL_PHASE
+     - 13 or more
+     - CL entry tagged, ten loads in window cycles, ``slew_start`` and the result
 
 The slew engine then runs on its own. After ``slew_done`` the write-back requests words
 3 to 9 in window cycles, and the last write returns the channel to parked, or to
 disabled with disable pending. Other commands run in the meantime, and INIT or SLEW of
 another channel gets BUSY.
+
+CL entry
+--------
+
+``ml_sched_slew`` holds the band's CL entry in flops: its state, the channel, the
+generation read when the request is accepted, the epoch E, LFSR 0 and counter 0. The
+command processor accepts CL_PHASE for an active or parked channel and does not change
+the run state. It loads words 0 to 9 as for INIT and starts the slew engine with
+``slew_init`` and bit 23 of ``slew_count`` set, and 20,460 j in the low bits. The product
+is formed in a register during the loads.
+
+After ``slew_done`` the write-back requests word 5 only, in a window cycle, and copies
+LFSR 0 and counter 0 into the entry, which then waits. Nothing is written to the
+context and the run state is left alone.
+
+- In the cycle after ``eng_slot_start`` of the entry's channel and generation, a waiting
+  entry is put on the engine load port as index 10 (LFSR 0 in bits 26:0, counter 0 in
+  50:32, E in 79:64). That cycle carries no context load, so the slot timeline is
+  unchanged.
+- When the engine stores word 8 of that channel, the scheduler reads the install mark
+  (bit 126) and the epoch count. A mark ends the entry as installed. An epoch count past
+  E without the mark ends it as late, also while it still computes.
+- A generation event of the entry's channel discards it.
+- ``CH_STATUS`` bits 18:16 show the entry state for its channel.
 
 Verification
 ------------
@@ -229,7 +258,14 @@ The unit testbench ``ml_sched_tb`` drives the front end with a known sample sequ
 holds a behavioural engine and slew engine. It keeps its own model of the run states from
 the command table and a shadow of every context lane written since reset, and it checks
 every sample, load, store, result status, READ value, ``status_word`` and counter against
-them. The run brings up 24 channels, runs full passes, exercises every reject, parks and
+them. It checks the CL_PHASE value rules only, and no request is accepted there.
+
+The model testbench ``ml_sched_model_tb`` runs the scheduler against ``ml_band_model``.
+Its random commands include CL_PHASE with mostly short phases and epochs at or just
+past the channel's count. Every result, every CL entry sent with a slot and every word 5
+read back from the slew engine are compared with the model, and the random test requires
+at least one computed entry, one entry sent to the engine and one CL request refused
+with BUSY. The run brings up 24 channels, runs full passes, exercises every reject, parks and
 disables channels in mid-slot, sends about 10,000 random host and loop commands during
 traffic and holds the engine for three block times.
 
@@ -276,6 +312,11 @@ Yosys counts 1,278 flops in one ``ml_sched``, of which 512 have a reset. The SRA
      - about 95
    * - command processor, slew control, queue pointers
      - about 75
+   * - CL entry, phase chips, delivery and status
+     - 102
 
 The start blocks stay in flops because every ready channel is compared in the one cycle
 that activates the pass.
+
+The CL entry adds 102 flops a band. Counted with yosys after ``opt_dff``, one ``ml_sched``
+goes from 1,335 to 1,437 flops.

@@ -6,6 +6,11 @@ INIT or SLEW, and it advances the code state by up to eight composite chips a cy
 the same result as that many single prompt advances of the engine. The scheduler loads
 words 0 to 9, pulses ``slew_start``, waits for ``slew_done`` and stores words 3 to 9 back.
 
+It also computes the CL state of a CL phase request, for a parked or an active channel.
+This is an INIT whose fill takes 20,460 j chips instead of five, and the scheduler reads
+only word 5 back into its CL entry. Nothing is written to the context, so the engine can
+track the channel meanwhile.
+
 Ports
 -----
 
@@ -31,7 +36,8 @@ Ports
    * - ``slew_init``, ``slew_channel``, ``slew_count``, ``slew_args``
      - in
      - 1, 5, 24, 96
-     - operation, valid with ``slew_start``
+     - operation, valid with ``slew_start``. With ``slew_init`` high, bit 23 of
+       ``slew_count`` selects the CL computation and bits 22:0 give its chips
    * - ``slew_busy``
      - out
      - 1
@@ -68,12 +74,14 @@ The engine has four states (idle, setup, step and finish).
 - In setup the distances below are formed from the counters and the profile, and the rate
   is chosen.
 - Each step cycle takes min(8, remaining) chips. INIT takes five chips without prompt
-  checks, which leaves the prompt on chip 2 and the millisecond count at 5.
+  checks, which leaves the prompt on chip 2 and the millisecond count at 5. The CL
+  computation takes its 20,460 j chips in the same way, from the same reset.
 - In finish, which is the ``slew_done`` cycle, the short-cycle counters are rebuilt from the
   distances.
 
 The cycle counts below are counted from the ``slew_start`` cycle to the ``slew_done`` cycle,
-which is 2 + ceil(N / 8) for SLEW N and 3 for INIT.
+which is 2 + ceil(N / 8) for SLEW N, 3 for INIT and 2 + ceil(20,460 j / 8) for CL
+phase j.
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +102,10 @@ which is 2 + ceil(N / 8) for SLEW N and 3 for INIT.
      - 2,097,154
    * - INIT
      - 3
+   * - CL phase 0
+     - 2
+   * - CL phase 74
+     - 189,257
 
 Eight-chip datapath
 -------------------
@@ -226,6 +238,8 @@ The unit test ``dv/unit/slew`` compares every stored word against a chip-by-chip
 the specification. It covers the four profiles of the profile table with its own primitive
 polynomials (checked for maximal length at start), random starting states, random N, and
 slews placed across the L5 restart at 10,230, the CM and CL short cycles and an L5 restart
-just ahead of a due XA reload. Random profiles exercise the one-chip rate and counters or
+just ahead of a due XA reload. CL phases 0, 74 and six random ones are run on the L2C
+profile. Word 5 is compared with the chip model, and LFSR 0 also with 10,230 j plain Galois
+steps from its initial state, with counter 0 at 10,230 j. Random profiles exercise the one-chip rate and counters or
 millisecond counts outside their range. The bound checker ``ml_cgen_slew_checker`` covers
 the busy and done protocol, the store rules and the integrated chip count.

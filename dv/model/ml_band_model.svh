@@ -43,6 +43,16 @@ class ml_band_model;
   int unsigned slew_count;
   bit [31:0] slew_args[3];
   bit [31:0] slew_rates[2];  // pending rates as loaded by an INIT
+  bit slew_cl;
+
+  // CL entry of the band
+  bit [CL_STATE_BITS-1:0] cl_state;
+  int cl_channel;
+  bit [ML_GENERATION_BITS-1:0] cl_generation;
+  bit [15:0] cl_epoch;
+  int cl_phase;
+  bit [ML_LFSR_BITS-1:0] cl_lfsr;
+  bit [19:0] cl_count;
 
   // Counters as in CMD_STATUS, CMD_REJECTS, STALE_DROPS and OVERRUNS
   bit [15:0] executed;
@@ -63,6 +73,7 @@ class ml_band_model;
     word[CHST_GENERATION_LSB+:ML_GENERATION_BITS] = generation[c];
     word[CHST_PENDING_BIT] = pending[c];
     word[CHST_DISABLE_PENDING_BIT] = disable_pending[c];
+    if (c == cl_channel) word[CL_STATUS_LSB+:CL_STATE_BITS] = cl_state;
     return word;
   endfunction
 
@@ -183,7 +194,24 @@ class ml_band_model;
             pending[c] = 1'b1;
           end
         end
-        CMD_CL_PHASE: status = CMD_UNSUPPORTED;
+        CMD_CL_PHASE: begin
+          if (s != RUN_ACTIVE && s != RUN_PARKED) status = CMD_BAD_STATE;
+          else if (slew_busy || cl_open()) status = CMD_BUSY;
+          else if (cmd.data[CL_FIELD_BITS-1:CL_PHASE_BITS] != 0 ||
+                   int'(cmd.data[CL_PHASE_LSB+:CL_PHASE_BITS]) > CL_PHASE_LAST)
+            status = CMD_BAD_VALUE;
+          else begin
+            slew_busy = 1'b1;
+            slew_cl = 1'b1;
+            slew_channel = c;
+            cl_state = CL_COMPUTING;
+            cl_channel = c;
+            cl_generation = generation[c];
+            cl_epoch = cmd.data[CL_EPOCH_LSB+:16];
+            cl_phase = int'(cmd.data[CL_PHASE_LSB+:CL_PHASE_BITS]);
+            if (!defer_slew) finish_slew();
+          end
+        end
         CMD_READ: begin
           if (cmd.lane >= CTX_LANES) status = CMD_BAD_VALUE;
           else read_data = ctx[c].read_lane(cmd.lane);
@@ -192,6 +220,7 @@ class ml_band_model;
       endcase
     end
 
+    check_cl_generation();
     executed++;
     if (status == CMD_STALE) stale_drops++;
     else if (status != CMD_OK) rejects++;
@@ -210,11 +239,46 @@ class ml_band_model;
     return result;
   endfunction
 
+  // CL ENTRY
+  function bit cl_open();
+    return cl_state == CL_COMPUTING || cl_state == CL_WAITING;
+  endfunction
+
+  // A generation change of the entry's channel discards the entry.
+  function void check_cl_generation();
+    if (cl_open() && generation[cl_channel] != cl_generation) cl_state = CL_DISCARDED;
+  endfunction
+
+  // The entry goes with the slot of its channel when it is ready.
+  function void cl_slot_entry(int c, ml_slot_info s);
+    s.cl_valid = cl_state == CL_WAITING && cl_channel == c && cl_generation == generation[c];
+    s.cl_epoch = cl_epoch;
+    s.cl_state = cl_lfsr;
+    s.cl_count = cl_count;
+  endfunction
+
+  // The stored install mark and epoch count decide the outcome.
+  function void cl_slot_stored(int c);
+    bit [15:0] age = ctx[c].epoch - cl_epoch;
+    if (!cl_open() || cl_channel != c || cl_generation != generation[c]) return;
+    if (ctx[c].cl_mark && cl_state == CL_WAITING) cl_state = CL_INSTALLED;
+    else if (!ctx[c].cl_mark && age != 0 && !age[15]) cl_state = CL_LATE;
+  endfunction
+
   // SLEW ENGINE
   function void finish_slew();
     int c = slew_channel;
     ml_profile p = engine.profiles[ctx[c].profile()];
     if (!slew_busy) return;
+    if (slew_cl) begin
+      slew_cl = 1'b0;
+      slew_busy = 1'b0;
+      if (cl_state == CL_COMPUTING) begin
+        ml_cgen_model::cl_phase_state(ctx[c], p, cl_phase, cl_lfsr, cl_count);
+        cl_state = CL_WAITING;
+      end
+      return;
+    end
     if (slew_init) begin
       bit [31:0] carrier = ctx[c].lane[CTX_LANE_PEND_CARRIER];
       bit [31:0] code = ctx[c].lane[CTX_LANE_PEND_CODE];
@@ -234,6 +298,7 @@ class ml_band_model;
       generation[c]++;
       clear_events(c);
     end
+    check_cl_generation();
   endfunction
 
   // PASSES
@@ -259,7 +324,9 @@ class ml_band_model;
     s.replaced = replaced[c];
     s.overrun = overrun_due[c];
     s.generation = generation[c];
+    cl_slot_entry(c, s);
     promoted = engine.run_slot(ctx[c], s, samples, dumps);
+    cl_slot_stored(c);
     activate_due[c] = 1'b0;
     overrun_due[c] = 1'b0;
     if (promoted) begin
@@ -282,6 +349,7 @@ class ml_band_model;
         state[c] = RUN_PARKED;
       end
     end
+    check_cl_generation();
   endfunction
 
   // Whole pass with commands between passes only

@@ -33,6 +33,7 @@ class ml_cgen_model;
     bit [ML_WINDOW_ENTRY_BITS-1:0] entry = '0;
     int pbit = int'(c.parity);
     bit [19:0] mask;
+    bit cl_take = c.cl_armed && p.lfsr_slots[1][pbit] && c.count[1] == '0;
 
     for (int a = 0; a < ML_ARMS; a++) begin
       int value = 0;
@@ -77,7 +78,39 @@ class ml_cgen_model;
       end
     end
 
+    if (cl_take) begin
+      c.lfsr[0] = c.cl_state;
+      c.count[0] = c.cl_count;
+      c.cl_armed = 1'b0;
+      c.cl_mark = 1'b1;
+    end
+
     c.parity = ~c.parity;
+  endfunction
+
+  // CL state for phase j: LFSR 0 and its counter after 20,460 j composite
+  // chips from the reset generator.
+  static function void cl_phase_state(ml_ctx c, ml_profile p, int phase,
+                                      output bit [ML_LFSR_BITS-1:0] state, output bit [19:0] count);
+    ml_ctx g = c.copy();
+    cl_run(g, p, phase * CL_PHASE_CHIPS);
+    state = g.lfsr[0];
+    count = g.count[0];
+  endfunction
+
+  // Generator reset and the given number of chips, as the slew engine runs it
+  static function void cl_run(ml_ctx c, ml_profile p, int unsigned chips);
+    for (int k = 0; k < ML_LFSRS; k++) begin
+      c.lfsr[k]  = c.init_state(k);
+      c.count[k] = '0;
+    end
+    c.gen_ms = '0;
+    c.parity = 1'b0;
+    c.sec_index[0] = '0;
+    c.sec_index[1] = '0;
+    c.window = '0;
+    c.cl_armed = 1'b0;
+    for (int unsigned i = 0; i < chips; i++) gen_chip(c, p);
   endfunction
 
   static function bit [ML_WINDOW_ENTRY_BITS-1:0] window_entry(ml_ctx c, int e);
@@ -138,6 +171,7 @@ class ml_cgen_model;
     c.replaced = 1'b0;
     c.overrun = 1'b0;
     c.last_block = '0;
+    c.cl_mark = 1'b0;
   endfunction
 
   static function void slew(ml_ctx c, ml_profile p, int unsigned chips);

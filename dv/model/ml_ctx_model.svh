@@ -34,7 +34,13 @@ class ml_ctx;
   bit [15:0] epoch;
   bit replaced;
   bit overrun;
+  bit cl_mark;  // CL state installed in the last slot
   bit [CTX_LAST_BLOCK_BITS-1:0] last_block;
+
+  // CL ENTRY OF THE SLOT, NEVER STORED
+  bit cl_armed;
+  bit [ML_LFSR_BITS-1:0] cl_state;
+  bit [19:0] cl_count;
 
   // CONFIGURATION FIELDS
   function int profile();
@@ -151,6 +157,7 @@ class ml_ctx;
             word[CTX_EPOCH_COUNT_LSB+:16] = epoch;
             word[CTX_FLAG_REPLACED_BIT] = replaced;
             word[CTX_FLAG_OVERRUN_BIT] = overrun;
+            word[CTX_FLAG_CL_BIT] = cl_mark;
           end
           default: begin
             word[CTX_SEC_INDEX1_LSB+:ML_SEC_INDEX_BITS]   = sec_index[1];
@@ -208,6 +215,7 @@ class ml_ctx;
             epoch = word[CTX_EPOCH_COUNT_LSB+:16];
             replaced = word[CTX_FLAG_REPLACED_BIT];
             overrun = word[CTX_FLAG_OVERRUN_BIT];
+            cl_mark = word[CTX_FLAG_CL_BIT];
           end
           default: begin
             sec_index[1] = word[CTX_SEC_INDEX1_LSB+:ML_SEC_INDEX_BITS];

@@ -8,6 +8,10 @@ class ml_slot_info;
   bit replaced;
   bit overrun;
   bit [ML_GENERATION_BITS-1:0] generation;
+  bit cl_valid;  // CL entry sent with the slot
+  bit [15:0] cl_epoch;
+  bit [ML_LFSR_BITS-1:0] cl_state;
+  bit [19:0] cl_count;
 endclass
 
 class ml_dump;
@@ -212,6 +216,10 @@ class ml_engine_model;
     end
     if (s.overrun) c.overrun = 1'b1;
     c.last_block = s.block[CTX_LAST_BLOCK_BITS-1:0];
+    c.cl_mark = 1'b0;
+    c.cl_armed = s.cl_valid && c.epoch == s.cl_epoch;
+    c.cl_state = s.cl_state;
+    c.cl_count = s.cl_count;
     return promoted;
   endfunction
 
@@ -266,6 +274,7 @@ class ml_engine_model;
       epoch_due = run_sample(c, samples[n]);
     end
     if (epoch_due) dumps.push_back(make_dump(c, s, s.block[15:0] + 16'd1, 0));
+    c.cl_armed = 1'b0;
     return promoted;
   endfunction
 endclass

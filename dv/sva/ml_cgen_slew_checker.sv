@@ -27,6 +27,7 @@ module ml_cgen_slew_checker (
   localparam int ArgCountLsb = 64;
   localparam int FillChips = 5;
   localparam int SetupCycles = 3;
+  localparam int ClFlagBit = 23;  // INIT of a CL phase state, count in the low bits
 
   // BUSY AND DONE
   a_start_when_idle :
@@ -108,7 +109,8 @@ module ml_cgen_slew_checker (
         expected_count <= slew_init ? slew_args[ArgCountLsb+:CountBits] :
             loaded_count + CountBits'(slew_count);
         count_known <= 1'b1;
-        busy_limit <= SetupCycles + (slew_init ? FillChips : int'(slew_count));
+        busy_limit <= SetupCycles + (!slew_init ? int'(slew_count) :
+            slew_count[ClFlagBit] ? int'(slew_count[ClFlagBit-1:0]) : FillChips);
       end
       store_count_q <= slew_store_request && int'(slew_store_index) == CTX_W_PHASE && count_known;
       busy_cycles   <= slew_busy ? busy_cycles + 1 : '0;

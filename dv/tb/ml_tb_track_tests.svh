@@ -655,7 +655,7 @@ task automatic test_commands(int seed);
   firmware.lane_write(band, channel, CTX_LANE_PEND_BLOCK, 5, CMD_BAD_VALUE);
   firmware.lane_write(band, channel, CTX_LANE_CFG, cfg_lane(KIND_L2C, 10, 2, 30, 1));
   firmware.slew(band, channel, 32'h0100_0000, CMD_BAD_VALUE);
-  firmware.run(band, channel, CH_CL_PHASE_OFFSET, 32'h0003_0005, CMD_CL_PHASE, CMD_UNSUPPORTED);
+  firmware.run(band, channel, CH_CL_PHASE_OFFSET, 32'h0003_004B, CMD_CL_PHASE, CMD_BAD_VALUE);
   firmware.read(REG_CMD_REJECTS + 16'(4 * band), rejects);
   check_equal("CMD_REJECTS after illegal commands", rejects - rejects_before, 23);
   expect_irq_bit(IRQ_REJECT_LSB + band, 1, "rejected command");

@@ -15,7 +15,9 @@ module ml_cgen (
     output wire [ 13:0] cgen_ms_chip,
     output wire         cgen_parity,
     output wire [  4:0] cgen_sec_index0,
-    output wire [  4:0] cgen_sec_index1
+    output wire [  4:0] cgen_sec_index1,
+    input  wire         cgen_cl_armed,
+    output wire         cgen_cl_install
 );
 
   `include "ml_sizes.vh"
@@ -24,6 +26,7 @@ module ml_cgen (
   `include "ml_profile.vh"
 
   localparam integer INIT_BITS = ML_LFSRS * ML_LFSR_BITS;
+  localparam integer CM_SLOTS_LSB = 2;  // clock slots of LFSR 1
 
   // GENERATOR STATE
   // The state is a copy of the channel's context words, so it takes no reset.
@@ -129,6 +132,24 @@ module ml_cgen (
     end
   end
 
+  // CL ENTRY
+  // LFSR 0 takes the entry at the step that clocks LFSR 1 with its counter at
+  // 0, which is the first CM chip of a CM period on L2C. CL is not clocked on
+  // that slot, so the entry is exactly the state for the next CL chip.
+  reg [ML_LFSR_BITS-1:0] cgen_cl_state;
+  reg [CTX_COUNT0_BITS-1:0] cgen_cl_count;
+
+  always @(posedge clk) begin
+    if (cgen_load_valid && cgen_load_index == WORD_CL) begin
+      cgen_cl_state <= cgen_load_data[CL_WORD_STATE_LSB+:ML_LFSR_BITS];
+      cgen_cl_count <= cgen_load_data[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS];
+    end
+  end
+
+  wire cgen_cm_clock = cgen_profile[PBUS_CLOCK_LSB+CM_SLOTS_LSB+cgen_parity_q];
+  wire cgen_cl_take = cgen_advance && cgen_cl_armed && cgen_cm_clock &&
+      cgen_count1_q == {CTX_COUNT1_BITS{1'b0}};
+
   // LFSRS AND SHORT-CYCLE COUNTERS
   always @(posedge clk) begin
     if (cgen_load_valid && cgen_load_index == WORD_CODE) begin
@@ -137,8 +158,9 @@ module ml_cgen (
       cgen_count1_q <= cgen_load_data[CTX_COUNT1_LSB+:CTX_COUNT1_BITS];
       cgen_count2_q <= cgen_load_data[CTX_COUNT2_LSB+:CTX_COUNT2_BITS];
     end else if (cgen_advance) begin
-      cgen_lfsr_q   <= step_lfsr;
-      cgen_count0_q <= step_count0;
+      cgen_lfsr_q <= cgen_cl_take ? {step_lfsr[INIT_BITS-1:ML_LFSR_BITS], cgen_cl_state} :
+          step_lfsr;
+      cgen_count0_q <= cgen_cl_take ? cgen_cl_count : step_count0;
       cgen_count1_q <= step_count1;
       cgen_count2_q <= step_count2;
     end
@@ -174,5 +196,6 @@ module ml_cgen (
   assign cgen_parity = cgen_parity_q;
   assign cgen_sec_index0 = cgen_sec_index0_q;
   assign cgen_sec_index1 = cgen_sec_index1_q;
+  assign cgen_cl_install = cgen_cl_take;
 
 endmodule

@@ -1,4 +1,4 @@
-// Slew engine of one band: INIT and SLEW of a parked channel's code state.
+// Slew engine of one band: INIT, SLEW and CL phase states.
 module ml_cgen_slew #(
     parameter integer BAND = 0
 ) (
@@ -26,6 +26,7 @@ module ml_cgen_slew #(
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_profile.vh"
+  `include "ml_cmd.vh"
 
   localparam integer LANE = ML_CTX_LANE_BITS;
   localparam integer WORD = ML_CTX_WORD_BITS;
@@ -251,7 +252,9 @@ module ml_cgen_slew #(
           if (slew_start) begin
             slew_state_s1 <= STATE_SETUP;
             slew_fill_s1 <= slew_init;
-            slew_remaining_s1 <= slew_init ? FILL_CHIPS[ML_SLEW_BITS-1:0] : slew_count;
+            slew_remaining_s1 <= !slew_init ? slew_count :
+                slew_count[CL_SLEW_FLAG_BIT] ? {1'b0, slew_count[CL_SLEW_FLAG_BIT-1:0]} :
+                FILL_CHIPS[ML_SLEW_BITS-1:0];
           end
         end
         STATE_SETUP: begin

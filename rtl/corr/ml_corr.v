@@ -74,6 +74,7 @@ module ml_corr #(
   wire load_rate = eng_load_valid && eng_load_index == WORD_RATE;
   wire load_counts = eng_load_valid && eng_load_index == WORD_ACC1;
   wire load_epoch = eng_load_valid && eng_load_index == WORD_ACC2;
+  wire load_cl = eng_load_valid && eng_load_index == WORD_CL;
 
   // CHANNEL SETTINGS
   reg [ML_DUMP_MS_BITS-1:0] corr_dump_period;
@@ -211,6 +212,8 @@ module ml_corr #(
   wire cgen_parity;
   wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index0;
   wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index1;
+  wire cgen_cl_install;
+  reg corr_cl_armed;
 
   ml_cgen u_cgen (
       .clk            (clk),
@@ -228,7 +231,9 @@ module ml_corr #(
       .cgen_ms_chip   (cgen_ms_chip),
       .cgen_parity    (cgen_parity),
       .cgen_sec_index0(cgen_sec_index0),
-      .cgen_sec_index1(cgen_sec_index1)
+      .cgen_sec_index1(cgen_sec_index1),
+      .cgen_cl_armed  (corr_cl_armed),
+      .cgen_cl_install(cgen_cl_install)
   );
 
   // STAGE 2: DUMP MILLISECOND COUNT
@@ -472,6 +477,41 @@ module ml_corr #(
     end
   end
 
+  // CL PHASE ENTRY
+  // The scheduler sends the entry as load index 10 in the cycle after the slot
+  // start, ahead of word 8. It is armed only when the epoch count after
+  // activation is the one the request names.
+  reg [ML_BLOCK_TAG_BITS-1:0] corr_cl_epoch;
+  reg corr_cl_ready;
+  reg corr_cl_mark;  // stored in word 8 for the scheduler
+
+  wire [ML_BLOCK_TAG_BITS-1:0] epoch_loaded = eng_activate ? eng_block[ML_BLOCK_TAG_BITS-1:0] :
+      eng_load_data[CTX_EPOCH_COUNT_LSB+:ML_BLOCK_TAG_BITS];
+
+  always @(posedge clk) begin
+    if (load_cl) corr_cl_epoch <= eng_load_data[CL_WORD_EPOCH_LSB+:ML_BLOCK_TAG_BITS];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_cl_ready <= 1'b0;
+      corr_cl_armed <= 1'b0;
+      corr_cl_mark  <= 1'b0;
+    end else if (eng_slot_start) begin
+      corr_cl_ready <= 1'b0;
+      corr_cl_armed <= 1'b0;
+      corr_cl_mark  <= 1'b0;
+    end else begin
+      if (load_cl) corr_cl_ready <= 1'b1;
+      if (load_epoch) begin
+        corr_cl_armed <= corr_cl_ready && epoch_loaded == corr_cl_epoch;
+      end else if (cgen_cl_install) begin
+        corr_cl_armed <= 1'b0;
+      end
+      if (cgen_cl_install) corr_cl_mark <= 1'b1;
+    end
+  end
+
   // DUMP RECORD
   // An epoch made by the block's last sample falls on position 0 of the next block.
   wire [ML_BLOCK_TAG_BITS-1:0] dump_block =
@@ -544,7 +584,7 @@ module ml_corr #(
   };
   wire [ML_CTX_WORD_BITS-1:0] store_acc1 = {corr_blank_count, corr_gap_count, accumulator_pair(1)};
   wire [ML_CTX_WORD_BITS-1:0] store_acc2 = {
-    2'b00, corr_overrun, corr_replaced, corr_epoch_count, accumulator_pair(2)
+    1'b0, corr_cl_mark, corr_overrun, corr_replaced, corr_epoch_count, accumulator_pair(2)
   };
   wire [ML_CTX_WORD_BITS-1:0] store_acc3 = {
     corr_block[CTX_LAST_BLOCK_BITS-1:0], cgen_sec_index1, accumulator_pair(3)

@@ -59,3 +59,25 @@ localparam integer RESULT_OP_LSB = 35;  // 4 bits
 localparam integer RESULT_CHANNEL_LSB = 39;  // 5 bits
 localparam integer RESULT_SOURCE_BIT = 44;
 localparam integer RESULT_BITS = 45;
+
+// CL PHASE REQUEST, DATA FIELDS
+localparam integer CL_PHASE_LSB = 0;  // 7 bits, phase j of 0 to 74
+localparam integer CL_PHASE_BITS = 7;
+localparam integer CL_FIELD_BITS = 16;  // bits 15:7 must be zero
+localparam integer CL_EPOCH_LSB = 16;  // 16 bits, epoch count of the install
+localparam integer CL_PHASE_LAST = 74;
+localparam integer CL_PHASE_CHIPS = 20460;  // composite chips of one CM period
+localparam integer CL_CHIPS_BITS = 21;
+// INIT with this bit of slew_count set resets the generator and takes the
+// count in the low bits instead of the five fill chips.
+localparam integer CL_SLEW_FLAG_BIT = 23;
+
+// CL ENTRY STATES, CH_STATUS BITS 18:16
+localparam integer CL_STATE_BITS = 3;
+localparam integer CL_STATUS_LSB = 16;
+localparam [2:0] CL_NONE = 3'd0;
+localparam [2:0] CL_COMPUTING = 3'd1;
+localparam [2:0] CL_WAITING = 3'd2;
+localparam [2:0] CL_INSTALLED = 3'd3;
+localparam [2:0] CL_LATE = 3'd4;
+localparam [2:0] CL_DISCARDED = 3'd5;

@@ -81,9 +81,16 @@ localparam integer CTX_BLANK_COUNT_LSB = 118;  // word 7, 10 bits
 localparam integer CTX_EPOCH_COUNT_LSB = 108;  // word 8, 16 bits
 localparam integer CTX_FLAG_REPLACED_BIT = 124;  // word 8
 localparam integer CTX_FLAG_OVERRUN_BIT = 125;  // word 8
+localparam integer CTX_FLAG_CL_BIT = 126;  // word 8, CL state installed in the slot
 localparam integer CTX_SEC_INDEX1_LSB = 108;  // word 9, 5 bits
 localparam integer CTX_LAST_BLOCK_LSB = 113;  // word 9, 15 bits
 localparam integer CTX_LAST_BLOCK_BITS = 15;
+
+// CL ENTRY, LOAD INDEX 10, NEVER STORED
+localparam integer CTX_W_CL = 10;
+localparam integer CL_WORD_STATE_LSB = 0;  // 27 bits, LFSR 0
+localparam integer CL_WORD_COUNT_LSB = 32;  // 20 bits, counter 0
+localparam integer CL_WORD_EPOCH_LSB = 64;  // 16 bits
 
 // WINDOW ENTRY FIELDS, ENTRY 0 IS PROMPT - 2
 localparam integer WIN_ARM0_LSB = 0;  // 2-bit reference

@@ -30,3 +30,4 @@ localparam [3:0] WORD_ACC0 = CTX_W_ACC0[3:0];
 localparam [3:0] WORD_ACC1 = CTX_W_ACC1[3:0];
 localparam [3:0] WORD_ACC2 = CTX_W_ACC2[3:0];
 localparam [3:0] WORD_ACC3 = CTX_W_ACC3[3:0];
+localparam [3:0] WORD_CL = CTX_W_CL[3:0];

@@ -67,6 +67,10 @@ module ml_sched #(
 );
 
   `include "ml_sizes.vh"
+  `include "ml_ctx.vh"
+  `include "ml_cmd.vh"
+
+  localparam [3:0] WORD_CL = CTX_W_CL[3:0];
 
   // SAMPLE BUFFER
   wire [31:0] sched_buf_word;
@@ -116,6 +120,8 @@ module ml_sched #(
   wire        sched_seq_ctx_write;
   wire [ 7:0] sched_seq_ctx_address;
   wire        sched_seq_window;
+  wire        sched_seq_load_valid;
+  wire [ 3:0] sched_seq_load_index;
 
   ml_sched_seq u_seq (
       .clk                         (clk),
@@ -155,8 +161,8 @@ module ml_sched #(
       .eng_pending                 (eng_pending),
       .eng_replaced                (eng_replaced),
       .eng_overrun                 (eng_overrun),
-      .eng_load_valid              (eng_load_valid),
-      .eng_load_index              (eng_load_index),
+      .eng_load_valid              (sched_seq_load_valid),
+      .eng_load_index              (sched_seq_load_index),
       .eng_sample_valid            (eng_sample_valid),
       .eng_sample_data             (eng_sample_data),
       .eng_sample_index            (eng_sample_index),
@@ -175,6 +181,7 @@ module ml_sched #(
   wire [ 4:0] sched_slew_channel;
   wire [ 2:0] sched_chan_state;
   wire [ 3:0] sched_chan_generation;
+  wire [31:0] sched_chan_status_word;
 
   ml_sched_chan u_chan (
       .clk                         (clk),
@@ -203,7 +210,7 @@ module ml_sched #(
       .sched_chan_select_generation(sched_chan_select_generation),
       .sched_chan_state            (sched_chan_state),
       .sched_chan_generation       (sched_chan_generation),
-      .status_word                 (status_word),
+      .status_word                 (sched_chan_status_word),
       .chan_event_valid            (chan_event_valid),
       .chan_event_channel          (chan_event_channel),
       .chan_event_generation       (chan_event_generation)
@@ -231,6 +238,8 @@ module ml_sched #(
   // COMMAND PROCESSOR
   wire [  1:0] sched_slew_state;
   wire         sched_cmd_slew_begin;
+  wire         sched_cmd_cl;
+  wire         sched_slew_cl_busy;
   wire         sched_cmd_inflight;
   wire         sched_cmd_ctx_read;
   wire         sched_cmd_ctx_write;
@@ -254,7 +263,9 @@ module ml_sched #(
       .sched_seq_window        (sched_seq_window),
       .sched_slew_state        (sched_slew_state),
       .slew_busy               (slew_busy),
+      .sched_slew_cl_busy      (sched_slew_cl_busy),
       .sched_cmd_slew_begin    (sched_cmd_slew_begin),
+      .sched_cmd_cl            (sched_cmd_cl),
       .sched_cmd_inflight      (sched_cmd_inflight),
       .sched_cmd_ctx_read      (sched_cmd_ctx_read),
       .sched_cmd_ctx_write     (sched_cmd_ctx_write),
@@ -279,26 +290,53 @@ module ml_sched #(
   );
 
   // SLEW ENGINE CONTROL
-  wire       sched_slew_ctx_write;
-  wire [7:0] sched_slew_ctx_address;
+  wire         sched_slew_ctx_write;
+  wire [  7:0] sched_slew_ctx_address;
+
+  wire         sched_cl_load_valid;
+  wire [127:0] sched_cl_load_data;
+  wire [  2:0] sched_cl_status;
 
   ml_sched_slew u_slew (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .sched_cmd_slew_begin  (sched_cmd_slew_begin),
+      .sched_cmd_cl          (sched_cmd_cl),
       .sched_cmd_channel     (sched_cmd_channel),
+      .sched_cmd_generation  (sched_chan_generation),
+      .sched_cmd_cl_epoch    (sched_queue_head[CMD_DATA_LSB+CL_EPOCH_LSB+:ML_BLOCK_TAG_BITS]),
       .sched_cmd_inflight    (sched_cmd_inflight),
       .sched_seq_window      (sched_seq_window),
       .slew_start            (slew_start),
       .slew_done             (slew_done),
+      .slew_store_data       (slew_store_data),
       .sched_slew_state      (sched_slew_state),
       .slew_store_request    (slew_store_request),
       .slew_store_index      (slew_store_index),
       .sched_slew_ctx_write  (sched_slew_ctx_write),
       .sched_slew_ctx_address(sched_slew_ctx_address),
       .sched_slew_finish     (sched_slew_finish),
-      .sched_slew_channel    (sched_slew_channel)
+      .sched_slew_channel    (sched_slew_channel),
+      .eng_slot_start        (eng_slot_start),
+      .eng_channel           (eng_channel),
+      .eng_generation        (eng_generation),
+      .eng_store_request     (eng_store_request),
+      .eng_store_index       (eng_store_index),
+      .eng_store_data        (eng_store_data),
+      .chan_event_valid      (chan_event_valid),
+      .chan_event_channel    (chan_event_channel),
+      .status_channel        (status_channel),
+      .sched_slew_cl_busy    (sched_slew_cl_busy),
+      .sched_cl_load_valid   (sched_cl_load_valid),
+      .sched_cl_load_data    (sched_cl_load_data),
+      .sched_cl_status       (sched_cl_status)
   );
+
+  // The CL entry uses the free load cycle after the slot start.
+  assign eng_load_valid = sched_seq_load_valid || sched_cl_load_valid;
+  assign eng_load_index = sched_cl_load_valid ? WORD_CL : sched_seq_load_index;
+  assign status_word = sched_chan_status_word |
+      {{(32 - CL_STATUS_LSB - CL_STATE_BITS) {1'b0}}, sched_cl_status, {CL_STATUS_LSB{1'b0}}};
 
   // CONTEXT ARBITER
   // The engine always wins. The slew write-back and the commands only
@@ -356,7 +394,7 @@ module ml_sched #(
     end
   end
 
-  assign eng_load_data  = sched_ctx_data_s2;
+  assign eng_load_data  = sched_cl_load_valid ? sched_cl_load_data : sched_ctx_data_s2;
   assign slew_load_data = sched_ctx_data_s2;
 
 endmodule

@@ -15,7 +15,9 @@ module ml_sched_cmd (
     input  wire         sched_seq_window,
     input  wire [  1:0] sched_slew_state,
     input  wire         slew_busy,
+    input  wire         sched_slew_cl_busy,
     output wire         sched_cmd_slew_begin,
+    output wire         sched_cmd_cl,
     output wire         sched_cmd_inflight,
     output wire         sched_cmd_ctx_read,
     output wire         sched_cmd_ctx_write,
@@ -89,6 +91,7 @@ module ml_sched_cmd (
   wire sched_cmd_is_start = sched_cmd_head_op == CMD_START;
   wire sched_cmd_is_nco = sched_cmd_head_op == CMD_NCO;
   wire sched_cmd_is_read = sched_cmd_head_op == CMD_READ;
+  wire sched_cmd_is_cl = sched_cmd_head_op == CMD_CL_PHASE;
   wire sched_cmd_lane_corr = sched_cmd_head_lane >= LANE_CORR_FIRST &&
       sched_cmd_head_lane <= LANE_CORR_LAST;
 
@@ -146,6 +149,9 @@ module ml_sched_cmd (
   wire sched_cmd_corr_unused = ^{sched_cmd_corr_low[CORR_KIND_BIT:CORR_ARM_BIT],
                                  sched_cmd_corr_high[CORR_KIND_BIT:CORR_ARM_BIT]};
   wire sched_cmd_slew_legal = sched_cmd_head_data[LANE_BITS-1:ML_SLEW_BITS] == 0;
+  wire [CL_PHASE_BITS-1:0] sched_cmd_cl_phase = sched_cmd_head_data[CL_PHASE_LSB+:CL_PHASE_BITS];
+  wire sched_cmd_cl_legal = sched_cmd_head_data[CL_FIELD_BITS-1:CL_PHASE_BITS] == 0 &&
+      sched_cmd_cl_phase <= CL_PHASE_LAST[CL_PHASE_BITS-1:0];
 
   reg sched_cmd_write_value_legal;
   always @(*) begin
@@ -164,8 +170,8 @@ module ml_sched_cmd (
   wire sched_cmd_lane_bad = (sched_cmd_is_write && !sched_cmd_write_lane_open) ||
       (sched_cmd_is_read && sched_cmd_head_lane >= LANE_COUNT);
   wire sched_cmd_value_bad = (sched_cmd_is_write && !sched_cmd_write_value_legal) ||
-      (sched_cmd_is_slew && !sched_cmd_slew_legal);
-  wire sched_cmd_unsupported = sched_cmd_head_op == CMD_CL_PHASE || sched_cmd_head_op > CMD_READ;
+      (sched_cmd_is_slew && !sched_cmd_slew_legal) || (sched_cmd_is_cl && !sched_cmd_cl_legal);
+  wire sched_cmd_unsupported = sched_cmd_head_op > CMD_READ;
 
   // CONTEXT WORD OF THE COMMAND
   reg [ML_CTX_INDEX_BITS-1:0] sched_cmd_word;
@@ -219,12 +225,14 @@ module ml_sched_cmd (
       sched_cmd_state_legal = sched_cmd_parked || sched_chan_state == RUN_READY ||
           sched_chan_state == RUN_ACTIVE;
       CMD_INIT, CMD_SLEW, CMD_START: sched_cmd_state_legal = sched_cmd_parked;
+      CMD_CL_PHASE: sched_cmd_state_legal = sched_cmd_parked || sched_chan_state == RUN_ACTIVE;
       default: sched_cmd_state_legal = 1'b1;
     endcase
   end
 
   wire sched_cmd_slew_engaged = sched_slew_state != SLEWC_IDLE || slew_busy;
-  wire sched_cmd_busy = (sched_cmd_is_init || sched_cmd_is_slew) && sched_cmd_slew_engaged;
+  wire sched_cmd_busy = ((sched_cmd_is_init || sched_cmd_is_slew) && sched_cmd_slew_engaged) ||
+      (sched_cmd_is_cl && (sched_cmd_slew_engaged || sched_slew_cl_busy));
   wire sched_cmd_stale = sched_cmd_head_loop && sched_cmd_head_generation != sched_chan_generation;
 
   reg [CMD_STATUS_BITS-1:0] sched_cmd_verdict;
@@ -256,7 +264,7 @@ module ml_sched_cmd (
   wire sched_cmd_accept = sched_cmd_go && sched_cmd_verdict == CMD_OK;
   wire sched_cmd_needs_read = sched_cmd_is_read || sched_cmd_is_write || sched_cmd_is_start ||
       sched_cmd_is_nco;
-  wire sched_cmd_to_slew = sched_cmd_is_init || sched_cmd_is_slew;
+  wire sched_cmd_to_slew = sched_cmd_is_init || sched_cmd_is_slew || sched_cmd_is_cl;
   wire sched_cmd_load_read = sched_cmd_state == CMDP_SLEW_LOAD && sched_seq_window;
 
   reg [ML_CTX_INDEX_BITS-1:0] sched_cmd_load_index;
@@ -266,6 +274,7 @@ module ml_sched_cmd (
   reg [ML_CTX_INDEX_BITS-1:0] sched_cmd_load_index_s1;
   reg sched_cmd_load_s2;
   reg [ML_CTX_INDEX_BITS-1:0] sched_cmd_load_index_s2;
+  reg [CL_CHIPS_BITS-1:0] sched_cmd_cl_chips;  // 20,460 j, formed during the loads
 
   wire sched_cmd_finish_now = (sched_cmd_go && (sched_cmd_verdict != CMD_OK ||
       (!sched_cmd_needs_read && !sched_cmd_to_slew))) ||
@@ -348,6 +357,7 @@ module ml_sched_cmd (
     end
     sched_cmd_load_index_s1 <= sched_cmd_load_index;
     sched_cmd_load_index_s2 <= sched_cmd_load_index_s1;
+    sched_cmd_cl_chips <= sched_cmd_cl_phase * CL_PHASE_CHIPS[CL_CHIPS_BITS-1:0];
   end
 
   // MERGE
@@ -445,6 +455,7 @@ module ml_sched_cmd (
   assign sched_cmd_op = sched_cmd_head_op;
   assign sched_cmd_start_block = sched_cmd_head_data[ML_BLOCK_TAG_BITS-1:0];
   assign sched_cmd_slew_begin = sched_cmd_accept && sched_cmd_to_slew;
+  assign sched_cmd_cl = sched_cmd_is_cl;
   assign sched_cmd_inflight = sched_cmd_state == CMDP_WAIT || sched_cmd_state == CMDP_FINISH;
 
   assign sched_cmd_ctx_read = (sched_cmd_accept && sched_cmd_needs_read) || sched_cmd_load_read;
@@ -456,9 +467,11 @@ module ml_sched_cmd (
   assign slew_load_valid = sched_cmd_load_s2;
   assign slew_load_index = sched_cmd_load_index_s2;
   assign slew_start = sched_cmd_state == CMDP_SLEW_WAIT && sched_cmd_wait_count == SLEW_WAIT_LAST;
-  assign slew_init = sched_cmd_is_init;
+  assign slew_init = sched_cmd_is_init || sched_cmd_is_cl;
   assign slew_channel = sched_cmd_head_channel;
-  assign slew_count = sched_cmd_is_slew ? sched_cmd_head_data[ML_SLEW_BITS-1:0] : {ML_SLEW_BITS{1'b0}};
+  assign slew_count = sched_cmd_is_slew ? sched_cmd_head_data[ML_SLEW_BITS-1:0] :
+      sched_cmd_is_cl ? {1'b1, {(ML_SLEW_BITS - 1 - CL_CHIPS_BITS) {1'b0}}, sched_cmd_cl_chips} :
+      {ML_SLEW_BITS{1'b0}};
   assign slew_args = sched_queue_head[CMD_ARG0_LSB+:3*LANE_BITS];
 
   assign host_result_valid = sched_cmd_host_valid_r;

@@ -17,6 +17,12 @@ class ml_corr_driver;
   int captures_at_first;
   int captures_at_last;
 
+  // CL ENTRY SENT WITH THE NEXT SLOT
+  bit cl_valid;
+  bit [15:0] cl_epoch;
+  bit [ML_LFSR_BITS-1:0] cl_state;
+  bit [19:0] cl_count;
+
   function new(virtual ml_eng_if eng_if, int band_index, ml_corr_scoreboard board);
     vif = eng_if;
     band = band_index;
@@ -112,6 +118,10 @@ class ml_corr_driver;
     slot.replaced = ch.replaced;
     slot.overrun = ch.overrun_due;
     slot.generation = ch.generation;
+    slot.cl_valid = cl_valid;
+    slot.cl_epoch = cl_epoch;
+    slot.cl_state = cl_state;
+    slot.cl_count = cl_count;
     model.latch_armed = latch_armed;
     model.latch_block = latch_block;
     model.latch_position = latch_position;
@@ -137,6 +147,16 @@ class ml_corr_driver;
       vif.latch_armed <= 1'($urandom);
       vif.latch_block <= $urandom_range(1) != 0 ? block : $urandom;
       vif.latch_position <= 9'($urandom);
+    end
+    if (cl_valid) begin
+      ml_word_t entry = '0;
+      entry[CL_WORD_STATE_LSB+:ML_LFSR_BITS] = cl_state;
+      entry[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = cl_count;
+      entry[CL_WORD_EPOCH_LSB+:16] = cl_epoch;
+      vif.eng_load_valid <= 1'b1;
+      vif.eng_load_index <= 4'(CTX_W_CL);
+      vif.eng_load_data  <= entry;
+      @(posedge vif.clk);
     end
     for (int w = 0; w < ML_CTX_WORDS; w++) begin
       vif.eng_load_valid <= 1'b0;

@@ -87,6 +87,11 @@ module ml_corr_tb;
         latch_test = new(eng_if, Band, seed);
         test = latch_test;
       end
+      "cl": begin
+        ml_corr_cl_test cl_test;
+        cl_test = new(eng_if, Band, seed);
+        test = cl_test;
+      end
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     if ($value$plusargs("idle=%d", idle_percent)) test.driver.idle_percent = idle_percent;

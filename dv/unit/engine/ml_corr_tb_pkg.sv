@@ -10,4 +10,5 @@ package ml_corr_tb_pkg;
   `include "ml_corr_directed_test.svh"
   `include "ml_corr_long_test.svh"
   `include "ml_corr_latch_test.svh"
+  `include "ml_corr_cl_test.svh"
 endpackage

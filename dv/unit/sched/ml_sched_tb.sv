@@ -657,7 +657,12 @@ module ml_sched_tb;
       end
       CMD_START: return state == M_PARKED ? int'(CMD_OK) : int'(CMD_BAD_STATE);
       CMD_NCO: return state != M_DISABLED ? int'(CMD_OK) : int'(CMD_BAD_STATE);
-      CMD_CL_PHASE: return int'(CMD_UNSUPPORTED);
+      CMD_CL_PHASE: begin
+        if (!(state inside {M_ACTIVE, M_PARKED})) return int'(CMD_BAD_STATE);
+        if (m_slew_owner_valid) return int'(CMD_BUSY);
+        if (command.data[15:7] != 0 || command.data[6:0] > 74) return int'(CMD_BAD_VALUE);
+        return int'(CMD_OK);
+      end
       CMD_READ: return lane < CTX_LANES ? int'(CMD_OK) : int'(CMD_BAD_VALUE);
       default: return int'(CMD_UNSUPPORTED);
     endcase
@@ -906,7 +911,8 @@ module ml_sched_tb;
     host(CMD_WRITE, 23, 4, 32'h1E00_0600, 0, 0, CMD_OK);  // offsets at the limit
     host(CMD_READ, 23, 4, 0, 0, 0, CMD_OK);
     host(CMD_READ, 23, 40, 0, 0, 0, CMD_BAD_VALUE);
-    host(CMD_CL_PHASE, 23, 0, 0, 0, 0, CMD_UNSUPPORTED);
+    host(CMD_CL_PHASE, 23, 0, 32'h0001_004B, 0, 0, CMD_BAD_VALUE);  // phase 75
+    host(CMD_CL_PHASE, 23, 0, 32'h0001_0181, 0, 0, CMD_BAD_VALUE);  // bit 8 set
     host(CMD_ENABLE, 23, 0, 0, 0, 0, CMD_BAD_STATE);
     host(CMD_START, 23, 0, 0, 0, 0, CMD_BAD_STATE);
     host(CMD_INIT, 23, 0, 0, 0, 0, CMD_BAD_STATE);

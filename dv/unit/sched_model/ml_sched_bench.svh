@@ -79,6 +79,8 @@ class ml_sched_bench;
   int slew_margin;
   int slew_ch;
   bit slew_is_init;
+  bit slew_cl;  // INIT with the CL flag
+  bit slot_cl_seen;
   bit [95:0] slew_arguments;
   int unsigned slew_n;
   ml_ctx slew_result;
@@ -137,6 +139,10 @@ class ml_sched_bench;
   int cover_stale;
   int cover_slews;
   int cover_inits;
+  int cover_cl_runs;
+  int cover_cl_sent;
+  int cover_cl_busy;
+  int last_cl_pending = -1000;
   int generation_events;
   bit [ML_GENERATION_BITS-1:0] event_generation[ML_CHANNELS];
 
@@ -396,6 +402,7 @@ class ml_sched_bench;
     slot_promote = 1'b0;
     slot_info = new();
     slot_info.channel = c;
+    slot_cl_seen = 1'b0;
     slot_info.block = vif.eng_block;
     slot_info.activate = vif.eng_activate;
     slot_info.pending = vif.eng_pending;
@@ -403,6 +410,7 @@ class ml_sched_bench;
     slot_info.overrun = vif.eng_overrun;
     slot_info.generation = vif.eng_generation;
     if (c >= ML_CHANNELS) return;
+    model.cl_slot_entry(c, slot_info);
     if (pass_active && vif.eng_block != 32'(pass_block))
       error($sformatf("channel %0d slot block %0d, pass block %0d", c, vif.eng_block, pass_block));
     if (vif.eng_generation != model.generation[c] || vif.eng_activate != model.activate_due[c] ||
@@ -445,9 +453,36 @@ class ml_sched_bench;
     vif.eng_drained <= 1'b0;
   endfunction
 
+  // The CL entry comes in the cycle after the slot start, ahead of word 0.
+  function void slot_cl_load();
+    int c = slot_channel;
+    ml_word_t want = '0;
+    if (!slot_busy || load_next != 0 || slot_cl_seen) begin
+      error($sformatf("CL entry load of channel %0d out of place", c));
+      return;
+    end
+    slot_cl_seen = 1'b1;
+    if (!slot_info.cl_valid) begin
+      error($sformatf("CL entry sent with channel %0d, model has none", c));
+      return;
+    end
+    want[CL_WORD_STATE_LSB+:ML_LFSR_BITS] = slot_info.cl_state;
+    want[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = slot_info.cl_count;
+    want[CL_WORD_EPOCH_LSB+:16] = slot_info.cl_epoch;
+    if (vif.eng_load_data != want)
+      error($sformatf("CL entry of channel %0d is %h, model %h", c, vif.eng_load_data, want));
+    cover_cl_sent++;
+  endfunction
+
   function void slot_load();
     int w = int'(vif.eng_load_index);
     int c = slot_channel;
+    if (w == CTX_W_CL) begin
+      slot_cl_load();
+      return;
+    end
+    if (slot_busy && load_next == 0 && slot_info.cl_valid && !slot_cl_seen)
+      error($sformatf("CL entry of channel %0d not sent", c));
     if (!slot_busy || load_next >= ML_CTX_WORDS) begin
       error("context load outside a slot");
       return;
@@ -544,6 +579,7 @@ class ml_sched_bench;
       if (c < ML_CHANNELS) begin
         for (int k = CTX_FIRST_DYNAMIC; k < ML_CTX_WORDS; k++)
         model.ctx[c].unpack(k, slot_result.pack(k));
+        model.cl_slot_stored(c);
         model.slot_stored(c);
         last_event[c] = cycle;
       end
@@ -581,7 +617,8 @@ class ml_sched_bench;
                 "slew store of word %0d, expected %0d", vif.slew_store_index, slew_store_next));
         vif.slew_store_data <= slew_result.pack(slew_store_next);
         slew_store_next++;
-        if (slew_store_next == ML_CTX_WORDS) slew_margin = 4;
+        if (slew_cl) slew_margin = 1;
+        else if (slew_store_next == ML_CTX_WORDS) slew_margin = 4;
       end
     end else begin
       vif.slew_store_data <= {$urandom, $urandom, $urandom, $urandom};
@@ -594,7 +631,7 @@ class ml_sched_bench;
         if (expected.size() == 0 && !host_presenting && !loop_presenting) begin
           vif.slew_done <= 1'b1;
           slew_finishing = 1'b1;
-          slew_store_next = CTX_FIRST_DYNAMIC;
+          slew_store_next = slew_cl ? CTX_W_CODE : CTX_FIRST_DYNAMIC;
           slew_margin = -1;
         end
       end
@@ -618,6 +655,7 @@ class ml_sched_bench;
     slew_is_init = vif.slew_init;
     slew_arguments = vif.slew_args;
     slew_n = int'(vif.slew_count);
+    slew_cl = vif.slew_init && vif.slew_count[CL_SLEW_FLAG_BIT];
     if (slew_ch >= ML_CHANNELS) begin
       error($sformatf("slew_start for channel %0d", slew_ch));
       slew_ch = 0;
@@ -638,7 +676,12 @@ class ml_sched_bench;
     slew_result = new();
     for (int w = 0; w < ML_CTX_WORDS; w++) slew_result.unpack(w, slew_loaded[w]);
     p = model.engine.profiles[slew_result.profile()];
-    if (slew_is_init) begin
+    if (slew_cl) begin
+      slew_n = slew_n & ((1 << CL_SLEW_FLAG_BIT) - 1);
+      ml_cgen_model::cl_run(slew_result, p, slew_n);
+      slew_timer = int'(slew_n / ML_SLEW_CHIPS_PER_CYCLE) + $urandom_range(slew_extra_max, 2);
+      cover_cl_runs++;
+    end else if (slew_is_init) begin
       bit [31:0] arguments[3];
       for (int k = 0; k < 3; k++) arguments[k] = slew_arguments[32*k+:32];
       ml_cgen_model::init(slew_result, p, band, slew_ch, arguments);
@@ -656,6 +699,21 @@ class ml_sched_bench;
 
   function void slew_end();
     int c = slew_ch;
+    if (slew_cl) begin
+      if (!model.slew_busy || !model.slew_cl || model.slew_channel != c)
+        error($sformatf("slew engine ran a CL state on channel %0d, model does not", c));
+      else if (slew_n != model.cl_phase * CL_PHASE_CHIPS)
+        error($sformatf("CL run of %0d chips, model phase %0d", slew_n, model.cl_phase));
+      model.finish_slew();
+      if (model.cl_state == CL_WAITING &&
+          (model.cl_lfsr != slew_result.lfsr[0] || model.cl_count != slew_result.count[0]))
+        error($sformatf("CL state of channel %0d differs from the model", c));
+      slew_running = 1'b0;
+      slew_finishing = 1'b0;
+      quiet = 1'b0;
+      last_event[c] = cycle;
+      return;
+    end
     if (!model.slew_busy || model.slew_channel != c || model.slew_init != slew_is_init)
       error($sformatf(
             "slew engine ran %s on channel %0d, model expects %s on channel %0d (busy %0b)",
@@ -746,6 +804,7 @@ class ml_sched_bench;
               want[31:0]
               ));
       cover_status[want[RESULT_STATUS_LSB+:3]]++;
+      if (head.op == CMD_CL_PHASE && want[RESULT_STATUS_LSB+:3] == CMD_BUSY) cover_cl_busy++;
       cover_op[head.op]++;
       if (want[RESULT_STATUS_LSB+:3] == CMD_STALE) cover_stale++;
       if (head.channel < ML_CHANNELS) begin
@@ -835,6 +894,8 @@ class ml_sched_bench;
     int next;
     check.cycle = cycle;
     check.channel = status_pipe[1];
+    // The CL entry is taken over when the request starts, before its result.
+    foreach (expected[i]) if (expected[i].op == CMD_CL_PHASE) last_cl_pending = cycle;
     check.observed = vif.status_word;
     check.expected = model.status_word(status_pipe[1]);
     checks.push_back(check);
@@ -843,7 +904,7 @@ class ml_sched_bench;
     while (checks.size() > 0 && checks[0].cycle + guard < cycle) begin
       ml_sched_status_check old = checks.pop_front();
       if (last_event[old.channel] >= old.cycle - guard || last_pass_event >= old.cycle - guard ||
-          slew_running && slew_ch == old.channel)
+          slew_running && slew_ch == old.channel || last_cl_pending >= old.cycle - guard)
         continue;
       status_compared++;
       if (old.observed != old.expected)

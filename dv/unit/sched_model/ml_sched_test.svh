@@ -301,6 +301,12 @@ class ml_sched_test;
             (size < 9 ? $urandom_range(60000) : 32'(1 << ML_SLEW_BITS) + ($urandom & 32'hFF));
       end
       CMD_START: data = 32'(block + $urandom_range(4)) - 2 + ($urandom & 32'hFFFF_0000);
+      CMD_CL_PHASE: begin
+        int pick_phase = $urandom_range(99);
+        bit [15:0] epoch = model.ctx[c].epoch + 16'($urandom_range(2));
+        data = {epoch, 16'(pick_phase < 80 ? $urandom_range(3) :
+                           pick_phase < 85 ? CL_PHASE_LAST : $urandom_range(32'hFFFF))};
+      end
       CMD_NCO: begin
         if (init_queued(c)) begin
           op   = CMD_READ;
@@ -412,6 +418,9 @@ class ml_sched_test;
     coverage_check("same-cycle host and loop commands", bench.cover_pairs);
     coverage_check("loop command taken while the host part was full", bench.cover_loop_host_full);
     coverage_check("SLEW", bench.cover_slews);
+    coverage_check("CL state computed", bench.cover_cl_runs);
+    coverage_check("CL entry sent to the engine", bench.cover_cl_sent);
+    coverage_check("CL request while the entry is busy", bench.cover_cl_busy);
   endtask
 
   task park_slew_test();

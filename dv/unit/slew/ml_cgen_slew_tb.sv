@@ -10,6 +10,7 @@ module ml_cgen_slew_tb;
   localparam int SlotDetect = 2;
   localparam int SlotL5 = 3;
   localparam int ClMaxChips = (1 << ML_SLEW_BITS) - 1;
+  localparam int ClPhaseLast = 74;
 
   // Test polynomials in Galois form, checked for maximal length below
   localparam logic [26:0] TapsCa0 = 27'h312;
@@ -68,6 +69,7 @@ module ml_cgen_slew_tb;
   int checks = 0;
   int slews = 0;
   int inits = 0;
+  int cl_runs = 0;
   int slow_runs = 0;
   longint chips_total = 0;
 
@@ -403,6 +405,40 @@ module ml_cgen_slew_tb;
     ctx = expected;
   endtask
 
+  // CL PHASE
+  // The whole of word 5 is compared with the chip model, and LFSR 0 also with
+  // 10,230 j plain Galois steps from its initial state.
+  task automatic check_cl(int phase);
+    context_t                    ctx = random_context(SlotL2c, standard[SlotL2c], 1);
+    word_t                       expected = model_cl(ctx, standard[SlotL2c], phase);
+    logic     [ML_LFSR_BITS-1:0] direct = ML_LFSR_BITS'(lane(ctx, CTX_LANE_INIT0));
+    int                          cycles;
+    int                          want = 2 + (phase * 20460 + 7) / 8;
+    string                       what = $sformatf("CL phase %0d", phase);
+
+    for (int n = 0; n < phase * 10230; n++) direct = galois(direct, standard[SlotL2c].taps[0]);
+    load_context(ctx);
+    run_operation(1, $urandom_range(ML_CHANNELS - 1), (1 << 23) | (phase * 20460), {
+                  $urandom, $urandom, $urandom}, cycles);
+    checks++;
+    if (cycles != want) fail($sformatf("%s: %0d cycles, expected %0d", what, cycles, want));
+    slew_store_request = 1'b1;
+    slew_store_index   = 4'(CTX_W_CODE);
+    @(negedge clk);
+    slew_store_request = 1'b0;
+    checks += 3;
+    if (slew_store_data !== expected)
+      fail($sformatf("%s: word 5 is %h, expected %h", what, slew_store_data, expected));
+    if (slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS] !== direct)
+      fail($sformatf("%s: LFSR 0 is %h, expected %h", what,
+                     slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS], direct));
+    if (slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS] !== CTX_COUNT0_BITS'(phase * 10230))
+      fail($sformatf("%s: counter 0 is %0d", what,
+                     slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS]));
+    cl_runs++;
+    if (phase == ClPhaseLast) $display("CL phase %0d: %0d cycles", phase, cycles);
+  endtask
+
   // SLEW LENGTHS
   function automatic int unsigned random_chips(profile_t profile, context_t ctx);
     generator_t  gen = unpack_generator(ctx);
@@ -434,6 +470,7 @@ module ml_cgen_slew_tb;
   initial begin
     int          cycles;
     int          tests;
+    int          cl_tests;
     int          slot;
     context_t    ctx;
     profile_t    profile;
@@ -443,6 +480,7 @@ module ml_cgen_slew_tb;
     bit          legal;
 
     if (!$value$plusargs("tests=%d", tests)) tests = 300;
+    if (!$value$plusargs("cl_tests=%d", cl_tests)) cl_tests = 6;
     report_chips = '{0, 1, 7, 8, 9, 10230, 767250};
     names = '{"C/A", "L2C", "L2 detect", "L5"};
 
@@ -515,6 +553,11 @@ module ml_cgen_slew_tb;
       end
     end
 
+    // CL phases 0 and 74, then random ones
+    check_cl(0);
+    check_cl(ClPhaseLast);
+    for (int i = 0; i < cl_tests; i++) check_cl($urandom_range(ClPhaseLast));
+
     // Random operations
     for (int test = 0; test < tests; test++) begin
       legal = $urandom_range(99) < 85;
@@ -530,8 +573,8 @@ module ml_cgen_slew_tb;
       set_profile_bus(slot, standard[slot]);
     end
 
-    $display("%0d SLEW and %0d INIT compared, %0d chips, %0d at one chip a cycle, %0d checks",
-             slews, inits, chips_total, slow_runs, checks);
+    $display("%0d SLEW, %0d INIT and %0d CL compared, %0d chips, %0d at one chip a cycle, %0d checks",
+             slews, inits, cl_runs, chips_total, slow_runs, checks);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

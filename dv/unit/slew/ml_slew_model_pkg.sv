@@ -203,6 +203,28 @@ package ml_slew_model_pkg;
     pack_generator(ctx, gen);
   endfunction
 
+  // CL PHASE
+  // Word 5 after 20,460 j composite chips from the reset generator.
+  function automatic word_t model_cl(context_t ctx, input profile_t profile, input int phase);
+    generator_t                    gen;
+    logic       [ML_LFSR_BITS-1:0] init[ML_LFSRS];
+    context_t                      result = ctx;
+    initial_states(ctx, init);
+    for (int k = 0; k < ML_LFSRS; k++) begin
+      gen.lfsr[k]  = init[k];
+      gen.count[k] = 0;
+    end
+    gen.ms_chip = 0;
+    gen.parity = 0;
+    gen.sec_index = '{0, 0};
+    foreach (gen.window[e]) gen.window[e] = '0;
+    gen.dump_ms = 0;
+    gen.chip_count = 0;
+    for (int c = 0; c < phase * 20460; c++) generate_chip(gen, profile, init);
+    pack_generator(result, gen);
+    return result[CTX_W_CODE];
+  endfunction
+
   // INIT
   function automatic void model_init(ref context_t ctx, input profile_t profile, input int band,
                                      input int channel, input logic [95:0] args);
