@@ -2,8 +2,10 @@
 
 Mylonite-GNSS is a triple-band GPS baseband IP for RTK receivers. It tracks 72 channels,
 24 on each of L1 C/A, L2C and L5, with three block-serial correlation engines whose
-channel state lives in SRAM. It is written in Verilog-2005 for a 531.96 MHz core clock on
-ASAP7 and a 40.92 MHz sample clock.
+channel state lives in SRAM. One microcoded processor closes every carrier and code loop,
+an FFT unit acquires, a time-shared K=7 Viterbi decoder forms the data bits, and a time
+base latches all 72 channels at one instant. It is written in Verilog-2005 for a 531.96
+MHz core clock on ASAP7 and a 40.92 MHz sample clock.
 
 ```
  rf_l1/l2/l5 (clk_sample, 4-bit I/Q)
@@ -11,19 +13,27 @@ ASAP7 and a 40.92 MHz sample clock.
   ml_fe_input: one input FIFO for the three bands, 13-cycle slot pacing
       |
   ml_fe x3 --20.46 Msps--> ml_sched x3 --block samples, contexts--> ml_corr x3 (ml_cgen inside)
-  DC removal, half-band,    512-sample ping-pong buffer,             NCOs, 3-bit wipe-off,
-  requantizer               context SRAM, run states,                8 point or gated
-                            command queue                            correlators, dumps
-                                 |   \                                   |
-                                 |    ml_cgen_slew x3 (INIT, 8-chip SLEW)|
-                                 | commands                              | dumps
-                                 v                                       v
-                  ml_host: AXI4-Lite registers, commit, rings via an AXI4 manager, irq
+  DC removal, blanking,     512-sample ping-pong buffer,             NCOs, 3-bit wipe-off,
+  two-section notch,        context SRAM, run states,                8 point or gated
+  half-band, requantizer,   command queue                            correlators, dumps,
+  histograms, CIC               |   \                                measurement capture
+      |                         |    ml_cgen_slew x3 (INIT, SLEW, CL)    |         |
+      | 2.046 Msps              | commands                         dumps |         | captures
+      v                         |                                        v         v
+  ml_acq (ml_fft inside)  <--jobs--  ml_loop: mailbox, microcoded core,   ml_time: frame,
+  snapshot, FFT search,   --results->   18x18 multiplier, CORDIC          PPS, events, latch
+  top-four peaks                          | soft values
+      |                                   v
+      |                               ml_sym: epoch placement, bit sync, Viterbi, detection
+      v                                   |
+  ml_host: AXI4-Lite registers and unit pages, commit, rings via an AXI4 manager, irq
 ```
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit boundaries are in
 [doc/units.rst](doc/units.rst), and each unit has an engineering note in `doc/`. The
-software register header is [sw/include/ml_baseband_regs.h](sw/include/ml_baseband_regs.h).
+software register header is [sw/include/ml_baseband_regs.h](sw/include/ml_baseband_regs.h),
+and the loop program is [sw/loop/ml_loop.s](sw/loop/ml_loop.s), assembled by
+`scripts/ml_loop_asm.py`.
 
 ## Build and test
 
@@ -36,76 +46,118 @@ This is the test command. It checks the tools, installs missing Debian packages 
 [doc/build.rst](doc/build.rst) describes every target. Verilator 5.052, slang, Yosys
 with `read_slang`, Verible and the OpenROAD flow scripts come with the machine image.
 
+Long runs stay outside CI: `make full-sky-long` (use case 1 over 40 ms), `make
+loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (use case
+4, 200 C/A trials) and `make synth`.
+
 ## What works today
 
 - Shared input stage: one eight-entry FIFO for the three bands, so every read, gap and
-  slip is common to them. Free-running 13-cycle slot, start at half full, gap and slip
-  handling and counters. Each domain's reset alone, bridged to the other side.
-- Front end per band: DC removal, 11-tap half-band decimation to 20.46 Msps and a 4-bit
-  requantizer with programmable gain, bit exact to the specification.
-- Scheduler per band: ping-pong sample buffer in one 256x32 SRAM, context SRAM of ten
-  128-bit words a channel, run states in flops, the command queue with entries reserved
-  for the loop processor, NCO updates with effective block, late and replaced reports,
-  generation numbers, overrun handling.
-- Engine per band: carrier and code NCOs, per-sample zero-mean dither, eight point or
-  gated correlators on a data and a pilot arm, 27-bit accumulators, dumps on the exact
-  epoch sample, secondary codes, and the programmable three-LFSR code generator for
-  C/A, L2C (CM/CL chip by chip), the L2 detect profile and L5 (XA/XB with the 10,230
-  restart).
-- Slew engine per band: INIT of a parked channel and SLEW at eight chips a cycle through
-  short cycles and restarts.
-- Host: AXI4-Lite register map with SLVERR, shadowed front-end and profile settings
-  applied together at a block boundary, channel windows as commands, three 64-byte
-  record rings written by an AXI4 manager with drop counting, error halt and watermark,
-  and the level interrupt.
+  slip is common to them. Each domain's reset alone, bridged to the other side.
+- Front end per band: DC removal, pulse blanking with a hold, a two-section adaptive
+  complex notch, 11-tap half-band decimation, a 4-bit requantizer, double-buffered
+  amplitude histograms and a CIC stream at 2.046 Msps for acquisition, all bit exact to
+  the specification. Its settings are shadowed and committed at a block boundary.
+- Scheduler, engine and slew engine per band: ping-pong sample buffer, context SRAM, run
+  states, command queue with loop-reserved entries and generation events, NCOs with
+  per-sample dither, eight point or gated correlators on two arms, dumps on the exact
+  epoch sample, the programmable three-LFSR code generator, INIT and SLEW at eight chips
+  a cycle, CL phase requests installed at a named CM epoch on a tracking channel, and the
+  capture of every active channel for the measurement latch.
+- Loop processor: one-entry dump mailbox per channel in SRAM, dispatch queue, a
+  five-stage core with full forwarding and interlocks, a two-stage 18x18 multiplier, an
+  iterative CORDIC with division, unit instructions that never wait, a cycle limit and
+  halt with restart. The loop program runs a pure PLL with FLL pull-in on the pilots,
+  Costas on the data arms, the 8 Hz third-order carrier loop, a carrier-aided code loop
+  down to 0.1 Hz, C/N0, lock and cross-correlation detectors.
+- Acquisition: 4,096-point memory-based FFT with one radix-4 butterfly and a block
+  exponent, and C/A jobs from the host or the loop over up to 41 Doppler bins with
+  noncoherent accumulation and a top-four peak search.
+- Symbol path: soft values placed by epoch with erasures for missing ones, C/A bit sync,
+  L5 secondary alignment, a time-shared K=7 rate-1/2 Viterbi decoder with programmable
+  polynomials and SRAM traceback, C/A against L2C and coded against uncoded detection.
+- Time base: sample time, the 1.5 s frame with a settable phase, PPS with core-cycle
+  resolution, timestamped events and the measurement latch of all 72 channels.
+- Host: AXI4-Lite register map with unit pages, three 64-byte record rings written by an
+  AXI4 manager from seven intakes, and the level interrupt.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flip-flops after synthesis | under 40,000 | 24,930 | `make synth` |
-| Flop bits at elaboration | under 40,000 | 23,664 plus 2,080 in flop arrays of unused intakes | `make elab` |
-| Worst setup slack of the core clock at 531.96 MHz, slow corner, after synthesis and floorplan (ideal clocks, no wires) | 0 or better | +256 ps (slew engine distance loop) | `make synth` |
+| Flop bits at elaboration | under 40,000 | FLOPS_ELAB | `make elab` |
+| Flip-flops after synthesis | under 40,000 | FLOPS_SYNTH | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis and floorplan (ideal clocks, no wires) | 0 or better | SLACK_SYNTH | `make synth` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
-| SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles for every slew, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
-| Full sky, 24 channels a band, every dump bit exact, no overrun | 40 ms | 40 ms, 521 dumps bit exact, no overrun (seed 8, 19 minutes) | `make full-sky-long` |
-| Full sky in CI | fixed seed | 4 ms, 146 dumps bit exact | `make test TESTS=top_full_sky` |
-| Mutants caught or waived | every row | 14 of 14 rows, 2 waived | `make mutants` |
-| 72 dumps in one block, three bursts, no drop | every dump bit exact | 216 of 216 | `make test TESTS=top_dump_burst` |
+| SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
+| Use case 1: full sky, every dump bit exact, no overrun | 40 ms | 40 ms, 521 dumps bit exact (measured before the loop, acquisition, symbol and time units joined the block) | `make full-sky-long` |
+| Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.19 deg against 3.19 (1.00), 35 dB-Hz 5.39 against 5.16 (1.05), 28 dB-Hz 12.15 against 10.55 (1.15), no slip | `make loop-long` |
+| Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90) | `make multipath-long` |
+| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | TRIALS | `make acq-trials` |
+| FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
+| C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
+| Loop routine, longest of the program | at most 1,200 cycles | 945 cycles | `make test TESTS=loop_xcorr` |
+| 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,401 cycles after its dump (2.7 blocks), no mailbox drop | `make test TESTS=loop_burst` |
+| Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
+| Mutants caught or waived | every row | MUTANTS | `make mutants` |
 
-The synthesis figures come from the stock OpenROAD flow on the whole block (`make
-synth`), which stops after the floorplan. Placement, routing and sign-off timing have not
-been run.
+Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
+the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
+ms, as set out in the note on the loop program. Use case 2 runs on the loop processor's
+RTL fed by a correlation-domain model, and use case 3 on the engine RTL with the code
+loop closed in the testbench.
 
 ## Known issues
 
 Features not built yet:
 
-- Acquisition (`ml_acq`, `ml_fft`), the loop processor (`ml_loop`), the symbol path
-  (`ml_sym`) and the time base (`ml_time`). Their register pages return SLVERR, `pps` is
-  held low, `event_in` is ignored, the loop command ports are tied off and dumps without
-  raw logging are discarded instead of going to the loop mailbox.
-- Pulse blanking, the notch filters, the CIC acquisition stream and the histograms of the
-  front end.
-- CL phase requests (rejected with UNSUPPORTED) and the measurement latch.
-- The acceptance tests of use cases 2 to 5 need the units above.
+- Aided CM and aided L5 acquisition jobs are rejected with NOT_BUILT, so their 3 ms and 2
+  ms search figures are not measured, and the aided L2C and L5 handovers of use case 4 are
+  not run.
+- The loop program has no CM-to-CL or L1-to-L2/L5 handover routine, and no top-level test
+  closes the loop program on the RF generator's signals.
+- CL phase requests work, but each band holds one CL entry, so a second request waits
+  for the first to be installed, reported late or discarded. The top-level CL tests run
+  about 3 ms and compare three dumps each.
 - Coverage and formal targets, and the SymbiYosys proofs of the scheduler's ordering and
-  of the rings, are not written yet.
+  of the rings, are not written yet. There is no `make pnr` target.
+
+Tests listed as known failures:
+
+- `mp_unfiltered`: with an unfiltered signal source at zero code Doppler, the gated
+  discriminator misses the use case 3 bound (0.153 against 0.125 of the wide peak). The
+  passing runs average each ray over the sample interval to stand in for the front-end
+  filter, so the use case 3 figure depends on that choice of signal model.
 
 Measured gaps and weaknesses:
 
-- Timing is known only after synthesis and floorplan, with ideal clocks and no wires. The
-  reset recovery paths fail there by 421 ps because the reset nets are not buffered before
-  placement. Placement, the clock and reset trees, routing, the fast corner and hold
-  and the gate-level simulation of the netlist have not been run, and there is no `make
-  pnr` target yet.
-- CI takes 13 to 19 minutes against the aim of ten, mostly the 4 to 7 minute build of the
-  top-level testbench and the mutant builds.
-- The scheduler uses 1,278 flops a band against the plan's 500 and the host 4,080,
-  within the block's total budget.
+- Timing is known only after synthesis and floorplan, with ideal clocks and no wires.
+  Placement, the clock and reset trees, routing, the fast corner and hold and the
+  gate-level simulation of the netlist have not been run.
+- CI takes CI_TIME on an eight-core machine against the aim of ten minutes. The largest
+  costs are the builds of the top-level and acquisition testbenches, each dominated by
+  one large generated C++ file, and the 30 mutant builds.
+- Use case 2 at 28 dB-Hz passes with little margin (1.15 against 1.20): the loop's noise
+  bandwidth is about 9.05 Hz instead of 8 Hz because of the digital filter and the
+  eight-block update delay. The correlation-domain model leaves out the 4-bit input
+  quantization and the phase bias of the wipe-off sectors.
+- The use case 3 margin at zero code Doppler is small (0.121 of the wide peak against
+  0.125), and with the dither off the gated error is 0.0410 chip against a limit of
+  0.0302.
+- The scheduler uses 1,390 flops a band against the plan's 500, the slew engine 1,428
+  against the plan's 600 for the whole generator, within the block's total budget.
+- The loop processor keeps its per-channel mailbox flags and generations (504 bits), and
+  the symbol path its copy of the generations (288 bits), in flops, against the rule that
+  per-channel state never goes in flops.
+- The symbol path's and the time base's models were written by the units' designers from
+  their own specifications, so their unit testbenches are not an independent check. The
+  time base is checked independently at the top level only.
+- A decoded-data record finished before the first coded-message window decides can
+  carry wrong bits if the symbol pairing started wrong.
+- `ml_acq.v` and `ml_sym_job.v` are longer than the 600 lines of logic at which a module
+  is split.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
-  Only 14 of the 30 rows exist, because the other units are not built.
 - At the top, gaps, slips and block overruns cannot occur with the exact clock ratio and
   the pass budget, so they are checked only at unit level. `DUMP_DROPS` is never
   provoked at the top, `irq` is compared with the status registers only at quiet moments,
