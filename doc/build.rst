@@ -28,6 +28,16 @@ Targets
        run against its catching test (see *Mutants*)
    * - ``make ci``
      - lint, elab, mutants and test in that order, stopping at the first failure
+   * - ``make full-sky-long``
+     - the full-sky acceptance run over 40 ms of signal, outside CI
+   * - ``make loop-long``
+     - use case 2, the CL loop through the documents' dynamics for 60 s at 28, 35 and 45
+       dB-Hz, outside CI
+   * - ``make multipath-long``
+     - use case 3, the full multipath sweep, outside CI
+   * - ``make acq-trials``
+     - use case 4, 200 seeded C/A trials on the acquisition RTL with a count of hits and
+       a list of misses, outside CI
    * - ``make synth``
      - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
    * - ``make clean``
@@ -79,8 +89,11 @@ Elaboration
 Yosys reads the shipped build with ``read_slang`` and the macro stubs, then runs
 ``hierarchy -check`` and ``proc``. The target fails on any latch cell left after
 ``proc``, and, after ``flatten``, on any logic loop, undriven bit or conflicting driver
-reported by ``check -assert``. The summary line gives the flop bits, the bits held in
-flop arrays and the number of SRAM macros.
+reported by ``check -assert``. The hierarchy is kept while reading, so the target first
+lists the flop bits of every unit instance (the three bands of a unit together), and the
+summary line gives the flop bits, the bits held in flop arrays and the number of SRAM
+macros. Read-only arrays, such as the notch sine tables, count as flop arrays here but
+become logic in synthesis.
 
 RAM wrappers
 ------------

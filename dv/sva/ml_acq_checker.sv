@@ -22,8 +22,14 @@ module ml_acq_checker (
     input logic         fft_done,
     input logic         load_valid_q,
     input logic         read_issue,
-    input logic [  3:0] state
+    input logic [  3:0] state,
+    input logic         power_pair_valid
 );
+
+  // Sequencer states that never see a lag power: idle, check and capture.
+  localparam logic [3:0] StateIdle = 4'd0;
+  localparam logic [3:0] StateCheck = 4'd1;
+  localparam logic [3:0] StateCapture = 4'd2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -95,6 +101,11 @@ module ml_acq_checker (
 
   a_state_legal :
   assert property (state <= 4'd13);
+
+  // The power pipeline runs only inside a search, never before a job starts.
+  a_power_in_search :
+  assert property (power_pair_valid |->
+      state != StateIdle && state != StateCheck && state != StateCapture);
 
   wire unused_error = acq_reg_error;
 

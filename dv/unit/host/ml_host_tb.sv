@@ -1279,6 +1279,24 @@ module ml_host_tb;
     axil_write(ring_address(0, R_CTRL), 0);
   endtask
 
+  // A lane read queued in the cycle that an earlier command's result arrives
+  // must skip exactly the results still owed to the commands before it. The
+  // gap and the result delays are swept so that the two meet many times.
+  task automatic test_result_crossing();
+    int saved = result_delay_max;
+    result_delay_max = 12;
+    for (int trial = 0; trial < 80; trial++) begin
+      int lane = trial % 12;
+      int channel = (trial + 5) % 24;
+      axil_write(channel_address(0, trial % 24, 4 * lane), 32'h1000 + trial);
+      wait_cycles(trial % 9);
+      expect_read(channel_address(0, channel, 4 * lane), lane_value(0, channel, lane));
+    end
+    result_delay_max = saved;
+    wait_cycles(40);
+    command_log.delete();
+  endtask
+
   task automatic test_other_rings();
     logic [511:0] record_meas;
     logic [511:0] record_acq;
@@ -1582,6 +1600,8 @@ module ml_host_tb;
     $display("cycle %0d: test_unit_pages done, %0d errors", cycle, errors);
     test_unit_sources();
     $display("cycle %0d: test_unit_sources done, %0d errors", cycle, errors);
+    test_result_crossing();
+    $display("cycle %0d: test_result_crossing done, %0d errors", cycle, errors);
     test_random_traffic();
     $display("cycle %0d: test_random_traffic done, %0d errors", cycle, errors);
     test_software_header();
