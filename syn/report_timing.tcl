@@ -2,8 +2,7 @@
 # buffered at this stage, so the asynchronous group is reported separately and is not
 # a sign-off figure.
 set lib_dir $::env(PLATFORM_DIR)/lib/NLDM
-foreach lib [concat [glob $lib_dir/*RVT_SS*.lib*] \
-    [list $lib_dir/fakeram_256x128.lib $lib_dir/fakeram7_256x32.lib $lib_dir/fakeregfile_64x64.lib]] {
+foreach lib [concat [glob $lib_dir/*RVT_SS*.lib*] [glob $lib_dir/fake*.lib]] {
   read_liberty $lib
 }
 read_db $::env(RESULTS_DIR)/2_1_floorplan.odb

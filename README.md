@@ -85,22 +85,22 @@ loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | FLOPS_ELAB | `make elab` |
-| Flip-flops after synthesis | under 40,000 | FLOPS_SYNTH | `make synth` |
-| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis and floorplan (ideal clocks, no wires) | 0 or better | SLACK_SYNTH | `make synth` |
+| Flop bits at elaboration | under 40,000 | 35,567, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
+| Flip-flops after synthesis | under 40,000 | 34,426 | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +131 ps (loop CORDIC), +155 ps (notch product) | `make synth` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
 | Use case 1: full sky, every dump bit exact, no overrun | 40 ms | 40 ms, 521 dumps bit exact (measured before the loop, acquisition, symbol and time units joined the block) | `make full-sky-long` |
 | Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.19 deg against 3.19 (1.00), 35 dB-Hz 5.39 against 5.16 (1.05), 28 dB-Hz 12.15 against 10.55 (1.15), no slip | `make loop-long` |
 | Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90) | `make multipath-long` |
-| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | TRIALS | `make acq-trials` |
+| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz | `make acq-trials` |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
 | Loop routine, longest of the program | at most 1,200 cycles | 945 cycles | `make test TESTS=loop_xcorr` |
 | 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,401 cycles after its dump (2.7 blocks), no mailbox drop | `make test TESTS=loop_burst` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
-| Mutants caught or waived | every row | MUTANTS | `make mutants` |
+| Mutants caught or waived | every row of 30 | 28 killed, M05 and M06 waived as equivalent | `make mutants` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
@@ -132,10 +132,12 @@ Tests listed as known failures:
 
 Measured gaps and weaknesses:
 
-- Timing is known only after synthesis and floorplan, with ideal clocks and no wires.
-  Placement, the clock and reset trees, routing, the fast corner and hold and the
-  gate-level simulation of the netlist have not been run.
-- CI takes CI_TIME on an eight-core machine against the aim of ten minutes. The largest
+- Timing is known only after synthesis, with ideal clocks and no wires. The floorplan
+  stage of `make synth` was stopped in its timing repair of the unbuffered reset nets
+  (about 14,000 asynchronous-reset flops), so the reset recovery paths were not
+  measured. Placement, the clock and reset trees, routing, the fast corner and hold and
+  the gate-level simulation of the netlist have not been run.
+- CI took 37 minutes (2,243 s) on an eight-core machine against the aim of ten minutes. The largest
   costs are the builds of the top-level and acquisition testbenches, each dominated by
   one large generated C++ file, and the 30 mutant builds.
 - Use case 2 at 28 dB-Hz passes with little margin (1.15 against 1.20): the loop's noise
@@ -145,7 +147,7 @@ Measured gaps and weaknesses:
 - The use case 3 margin at zero code Doppler is small (0.121 of the wide peak against
   0.125), and with the dither off the gated error is 0.0410 chip against a limit of
   0.0302.
-- The scheduler uses 1,390 flops a band against the plan's 500, the slew engine 1,428
+- The scheduler uses 1,492 flops a band against the plan's 500, the slew engine 1,428
   against the plan's 600 for the whole generator, within the block's total budget.
 - The loop processor keeps its per-channel mailbox flags and generations (504 bits), and
   the symbol path its copy of the generations (288 bits), in flops, against the rule that
@@ -155,8 +157,11 @@ Measured gaps and weaknesses:
   time base is checked independently at the top level only.
 - A decoded-data record finished before the first coded-message window decides can
   carry wrong bits if the symbol pairing started wrong.
-- `ml_acq.v` and `ml_sym_job.v` are longer than the 600 lines of logic at which a module
-  is split.
+- `ml_loop_core.v`, `ml_acq.v` and `ml_sym_job.v` are longer than the 600 lines at
+  which a module is split.
+- The ports of the acquisition, symbol-path, generator, engine and scheduler files still
+  declare literal widths. The host, loop, time, transform, front-end and top files use
+  named widths.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
 - At the top, gaps, slips and block overruns cannot occur with the exact clock ratio and
   the pass budget, so they are checked only at unit level. `DUMP_DROPS` is never
