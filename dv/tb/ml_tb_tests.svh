@@ -80,6 +80,10 @@ endfunction
 `include "ml_tb_burst_test.svh"
 `include "ml_tb_cl_tests.svh"
 `include "ml_tb_unit_tests.svh"
+`include "ml_tb_loop_tests.svh"
+`include "ml_tb_uc5_tests.svh"
+`include "ml_tb_misc_tests.svh"
+`include "ml_tb_acq_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -98,6 +102,13 @@ task automatic run_test(string name, int seed);
     "loop_monitor": test_loop_monitor(seed);
     "fe_blank": test_fe_blank(seed);
     "acq_job": test_acq_job(seed);
-    default: fail($sformatf("no test named %s", name));
+    default: begin
+      bit found;
+      run_loop_tests(name, seed, found);
+      if (!found) run_uc5_tests(name, seed, found);
+      if (!found) run_misc_tests(name, seed, found);
+      if (!found) run_acq_tests(name, seed, found);
+      if (!found) fail($sformatf("no test named %s", name));
+    end
   endcase
 endtask
