@@ -9,7 +9,7 @@ control-store image when a test starts, and firmware loads the image through
 Routines
 --------
 
-Control-store words 0 to 2 hold the routine table, so the routine field of a channel's
+Control-store words 0 to 5 hold the routine table, so the routine field of a channel's
 MODE word selects one of the following.
 
 .. list-table::
@@ -23,10 +23,16 @@ MODE word selects one of the following.
      - Costas loop on a data arm (C/A, CM, I5)
    * - 2, idle
      - ends at once
+   * - 3, CL search
+     - Costas on CM, then the CM-to-CL handover (see *Handovers*)
+   * - 4, aided
+     - L1-to-L2/L5 handover of a new L2C or L5 channel
+   * - 5, inverted PLL
+     - pure PLL on the negated prompt, for CL after Costas locked half a cycle off
 
-Both tracking routines share one body. For each dump it reads the eight correlators,
-runs the carrier discriminator on the CORDIC, updates the loop filter, forms the code
-rate and sends one ``nco``. It then updates the detectors, scans for cross-correlation,
+The tracking routines 0, 1, 3 and 5 share one body. For each dump it reads the eight
+correlators, runs the carrier discriminator on the CORDIC, updates the loop filter, forms
+the code rate and sends one ``nco``. It then updates the detectors, scans for cross-correlation,
 sends the data-arm prompt as a soft value and, every few dumps, a status record. A
 refused ``nco`` is not repeated, because the next dump sends fresh rates. A refused
 job or record stays due in the MODE word and is sent at the next dump. A refused soft
@@ -36,8 +42,10 @@ erases that epoch.
 Correlators
 ~~~~~~~~~~~
 
-Every channel uses one layout, so the program reads fixed accumulators. Offsets are in
-1/256 chip, and the tracking arm is the pilot arm, or the data arm on C/A.
+Every tracking channel uses one layout, so the program reads fixed accumulators. Offsets
+are in 1/256 chip, and the tracking arm is the pilot arm, or the data arm on C/A. An L2C
+channel uses another layout while it tracks CM and searches for the CL phase (see
+*Handovers*).
 
 .. list-table::
    :header-rows: 1
@@ -77,7 +85,8 @@ by the program alone.
    * - 0
      - MODE: routine 3:0, data on -Q 4, gated code loop 5, record due 6, job wanted 7,
        parameter set 10:8, cross-correlation flag 11, job posted 12, cross-correlation
-       scan 13, soft values 14, dump count 27:16
+       scan 13, soft values 14, handover source 15, dump count 27:16, routine after
+       the aided handover 30:28
    * - 1
      - carrier frequency F, NCO rate x 2^8
    * - 2
@@ -104,6 +113,22 @@ Parameter sets of 16 words start at 0x600 and hold the filter gains, shifts, thr
 and intervals of one dump period. Job templates of 8 words a band start at 0x680.
 Firmware also sets every unused channel to the idle routine, because the
 cross-correlation scan reads the MODE words of the whole band.
+
+The handovers use the free parts of the data RAM as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Contents
+   * - 512 b + 384 + 4 c to + 3
+     - extension words X0 to X3 of channel c of band b (see *Handovers*)
+   * - 0x6A0 + 16 b
+     - aided job settings of band b (1 and 2)
+   * - 0x6D0 to 0x6D3
+     - correlator lanes 4 to 7 of CL tracking
+   * - 0x6E0 + c
+     - epoch sample of L1 channel c, written when its MODE has the handover source bit
 
 Fixed-point scaling
 -------------------
@@ -194,6 +219,238 @@ continuous third-order loop (a3 1.1, b3 2.4) run over the same trajectory, whose
 state under a constant jerk is jerk / w0^3. The trajectory swings the acceleration
 between +29.8 and -29.8 Hz/s at 9.6 Hz/s^2 with 2 s holds.
 
+Handovers
+---------
+
+CM to CL
+~~~~~~~~
+
+An L2C channel that starts on routine 3 tracks CM with Costas and then resolves the CL
+phase. Firmware starts it with a dump period of 10 ms, parameter set 0 and the CM
+layout below. It writes the CL layout to 0x6D0, clears X0 and writes the parity into
+X1 and the candidates into X3. The tracking body runs as for Costas, and a search step
+follows it on every dump.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Correlator
+     - CM layout
+     - CL layout
+   * - 0, 1, 2, 3
+     - data arm, as the tracking arm
+     - pilot arm
+   * - 4, 6
+     - data prompt and late
+     - data prompt and late
+   * - 5
+     - pilot prompt, the CL probe
+     - data early
+   * - 7
+     - data arm, noise
+     - pilot arm, noise
+
+The CL phase j of a request names the CL state at a CM epoch (see *CL phase requests* in
+the specification), and it advances by one each CM period. We therefore search over a
+hypothesis h, the phase at CM epoch number 0, and request j = (h + n) mod 75 at CM epoch
+n. The dump with epoch field k ends at a CM epoch when k + p is even, where p is the
+parity bit in X1. After INIT the first epoch falls on chip 10,230 of the CM period, so
+p is 1, and firmware inverts it when it slews the code by an odd number of 10 ms before
+START. The CM epoch that ends dump k has number (k + p) / 2.
+
+The search goes through these stages, held in X0.
+
+#. Wait until the phase lock flag is set and the dump count is at least 32, so that the
+   averages and Costas have settled.
+#. Request the next candidate with ``cmd cl_phase``, for the next dump E that ends at a
+   CM epoch (k + 1 or k + 2). The candidates are h0 + i for i = 0, 1, ... up to the
+   count in X3, and the search starts again at h0 after the last one.
+#. At the first dump after E, which integrates wholly over the installed phase, compare
+   the probe power with the averages of words 7 and 8. The test passes when the probe
+   power is at least (P + N) / 2, half way from the noise average N to the prompt
+   average P. Both arms carry half the power, so the right phase brings the probe to P
+   and a wrong one leaves only noise. A miss requests the next candidate in the same
+   dump, so each candidate costs one CM period.
+#. A hit is confirmed by the same test on the next dump, to keep false alarms at low
+   C/N0 from ending the search.
+#. Write the CL layout to lanes 4 to 7 with one WRITE each, then switch the MODE word to
+   routine 0, or to routine 5 when the CL probe was negative. The filter state carries
+   over, since both sides use parameter set 0.
+
+The search step adds about 120 cycles to the body (685 against about 565 in
+``loop_handover_cl``), so even an L2C channel with the cross-correlation scan would stay
+near 1,080 cycles, below the limit. All 75 candidates
+take at most 75 CM periods, which is 1.5 s, plus the confirmation.
+Fewer are enough when firmware knows the time of transmission. The CL phase at a CM epoch
+is the number of whole CM periods since the last 1.5 s CL epoch of the satellite, so it
+follows from the transmission time modulo 1.5 s. With the time base frame aligned to GPS
+time, the reception time of each CM epoch is known, and the travel time of 67 to 86 ms
+for a satellite above the horizon spans at most two CM periods, so two candidates cover
+it. Once the C/A channel of the same satellite has its time of week, the transmission
+time is known directly and one candidate is enough. We use 75 only without either.
+
+A refused ``cmd`` leaves the stage unchanged, so the request is sent again at the next
+dump. A request that the scheduler rejects (BUSY while another channel of the band holds
+the CL entry, or late) is not visible to the program. The test then fails and the search
+moves on, and the missed candidate comes round again on the next pass. The WRITEs of the
+switch are sent in lane order, and a refused one is sent again at the next dump.
+Costas goes on meanwhile, because it works on either arm. A WRITE takes effect at the
+channel's next context load, so the first CL dump holds a few blocks of the old layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - X0
+     - stage 1:0 (0 waiting, 1 requested, 2 confirming, 3 switching), CL probe negative
+       2, candidates tried 15:8, lanes written 19:16
+   * - X1
+     - epoch E of the latest request 15:0, parity p 31
+   * - X3
+     - first candidate h0 6:0, number of candidates 14:8 (0 stands for 75), written by
+       firmware
+
+L1 to L2 and L5
+~~~~~~~~~~~~~~~
+
+A locked C/A channel hands its carrier and code timing to a new L2C or L5 channel of the
+same satellite. ``cmd`` and ``nco`` reach only the channel of the dump being served, so
+the new channel does the work in its own routine 4. Firmware sets the handover source bit
+in the MODE word of the C/A channel, which then writes the tracking sample of each epoch,
+modulo 2^25, to 0x6E0 + c. It enables and starts the new channel with the settings below,
+its MODE at routine 4, the tracking parameter set and the routine to follow in bits
+30:28. On L2C it must start the CM period within half a millisecond of the right one,
+which it takes from the C/A bit edge that the symbol path found, because the source gives
+the code timing only modulo one millisecond.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents during the handover
+   * - 1
+     - carrier frequency, from the source
+   * - 3, 4
+     - nominal code rate and aiding gain, as for tracking
+   * - 5
+     - data RAM address of the source channel 10:0, carrier ratio x 2^17 in 31:14
+       (102,135 for 1200/1540, 97,879 for 1150/1540)
+   * - 6, 7, 8
+     - initial states of LFSR 0, 1 and 2 for the replica (JOB1, JOB2, JOB3)
+   * - 10
+     - code rate offset of the latest update
+   * - 12
+     - code loop gain
+   * - X0
+     - stage 1:0, dumps waited for the result 15:8, peak bin less the centre bin 23:16
+   * - X1
+     - block of the latest dump 15:0, parity p 31
+   * - X2
+     - code offset left in 2^-16 chip, or the epoch sample of the job while it runs
+
+On every dump until the switch the routine sets its carrier to the source's filter
+frequency times the ratio and its code rate to the nominal rate plus carrier aiding and
+the code rate offset of the stage.
+
+#. Stage 0 waits for the source's phase lock flag and skips the first dump. The offset
+   of the code is then the fraction of a millisecond from the source's latest epoch to
+   this dump's epoch, times the chips of a millisecond, taken between -0.5 and 0.5 ms.
+   All codes of a satellite start their milliseconds together, apart from an
+   inter-signal bias of a few nanoseconds that the search removes.
+#. Stage 1 moves the code by a code rate offset of the remaining offset x 2^32 / N,
+   where N is the samples of a dump, limited to an eighth of the nominal rate. The offset
+   sent at one dump runs from its effective block to the next dump's, so at each dump the
+   routine subtracts exactly what it moved, 512 x blocks x offset / 2^32 chips. Once less
+   than a chip is left and the last offset was zero, it posts the aided job.
+#. Stage 2 waits for the result in slot 0x780 + 8 (c mod 16). The job tag is
+   32 b + c, and the whole header (type, band, channel, generation, source and tag) must
+   match, because channels with the same low channel bits share the slot. A result with a
+   status other than OK, a peak power below 2^s times the noise mean (s in word 13 of the
+   settings), or no result within the timeout posts the job again.
+#. Stage 3 moves the code by the offset the search found in the same way, to within 1/16
+   chip. The carrier then moves to the peak bin, the loop words are cleared and the MODE
+   word takes the routine in bits 30:28 with a dump count of 0.
+
+The job names the replica that should arrive a little after the snapshot starts. The
+local chip at the dump epoch is 0 on L5 and, on L2C, 0 at a CM epoch and 10,230 at the
+other dumps. The replica starts at that chip plus the chip lead. A peak at lag t means that
+the replica's first chip began at tracking sample r (S + t), where S is the start field of
+the record and r is 10 on L2 and 1 on L5, so the code offset is the chip lead less the
+chips the local code advanced from its epoch to that sample. The L2 job snapshots at once,
+because the acquisition index counts tracking samples divided by ten and cannot be formed
+from the 16-bit block field. The L5 index is the tracking sample count itself, so its
+snapshot is named to start 10 blocks after the epoch, where the chip lead of 3,072 puts
+the code at lag 1,024.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word of 0x6A0 + 16 b
+     - Use
+     - L2 (aided CM)
+     - L5 (aided L5)
+   * - 0
+     - JOB0 without the tags
+     - mode 1, L2C profile, data arm, now, N 1
+     - mode 2, L5 profile, pilot arm, N 1
+   * - 1
+     - coherent field of JOB1
+     - 20
+     - 1
+   * - 2, 3
+     - spacing of JOB4, bins of JOB5
+     - 10 (19.5 Hz), 5
+     - 10 (195 Hz), 5
+   * - 4
+     - snapshot start after the epoch, samples
+     - unused
+     - 5,120
+   * - 5
+     - chip lead
+     - 600
+     - 3,072
+   * - 6
+     - tracking samples a snapshot sample, r
+     - 10
+     - 1
+   * - 7
+     - local chip at a dump that is not a CM epoch
+     - 10,230
+     - 0
+   * - 8
+     - centre rate less the rate of bin 0, 2^-24 cycle a sample
+     - 320
+     - 320
+   * - 9
+     - carrier step a bin, in units of 2^8 of word 1
+     - 4,096
+     - 40,960
+   * - 10
+     - centre bin
+     - 2
+     - 2
+   * - 11
+     - chips a millisecond
+     - 1,023
+     - 10,230
+   * - 12
+     - samples a dump, N
+     - 204,600
+     - 20,460
+   * - 13
+     - peak over noise, as a power of two
+     - 3
+     - 3
+   * - 14
+     - timeout in dumps
+     - 8
+     - 12
+
+A refused ``nco`` leaves the previous offset running, and the next dump accounts for it.
+A refused ``job`` is posted again at the next dump. These settings assume the dump
+periods of the table (10 ms on L2C, 1 ms on L5).
+
 Verification
 ------------
 
@@ -223,6 +480,28 @@ covariance of the correlator references. Real arithmetic is used throughout, and
 ``loop_model_stats`` checks its prompt amplitude, noise and correlator shapes against
 their closed forms, and ``loop_model_pll`` closes a real-arithmetic copy of the CL loop
 on it.
+
+For the handovers the bench also acts on the commands a routine sends and on its jobs.
+
+- A CL phase request is installed when the channel's dump of epoch count E ends at a
+  local CM epoch, and is dropped as late otherwise. The CL arm then correlates only if
+  the installed phase, carried back to the local CM period 0, equals the true CL phase.
+- A WRITE of lanes 4 to 7 changes the correlator layout from the next block.
+- An aided job is answered from the truth. The bench finds the tracking sample at which
+  the replica's first chip arrives after the snapshot start (two blocks after the dump
+  for a job with now set), converts it to a lag, adds a uniform error of up to 0.3 lag
+  and rounds it, so the lag is off by up to 0.8 lag (0.4 chip). The bin is the one
+  nearest the true Doppler, the peak is 200 times the noise mean, and the record arrives
+  when the snapshot and the search of the budget would have ended.
+- The source and the new channel follow one trajectory scaled by the carrier ratio, and
+  their true codes keep their milliseconds together apart from an inter-signal bias of
+  0.15 chip on L2C and 1.3 chips on L5. The new channel starts at the block that puts its
+  code 0.31 ms (L2C) or 0.37 ms (L5) off.
+
+The handover tests take the code and phase errors from the truth over 0.6 s, starting
+0.6 s after the channel reached its final routine. ``loop_handover_l2`` loses the first
+aided result, as when another channel overwrites the slot, and ``loop_handover_l5``
+holds the job port not ready for 15 ms, so both retry paths are taken.
 
 Results
 ~~~~~~~
@@ -276,12 +555,29 @@ Results
      - ``loop_xcorr``
    * - 72 dumps in one block, three bursts
      - every update within 8 blocks (105,944 cycles after its dump)
-     - 36,401 cycles worst, no mailbox drop
+     - 36,700 cycles worst, no mailbox drop
      - ``loop_burst``
    * - longest routine
      - 1,200 cycles
-     - 945 (Costas with the cross-correlation scan), 592 (PLL)
-     - ``loop_burst``, ``loop_refusals``
+     - 952 (Costas with the cross-correlation scan), 600 (PLL), 685 (CL search), 676
+       and 578 (runs with the aided handover to L2C and L5)
+     - ``loop_burst``, ``loop_refusals``, ``loop_handover_*``
+   * - CM to CL at 45 dB-Hz, 75 candidates from 0, command port refused for 60 ms
+     - CL phase resolved, PLL on CL locked
+     - right phase (22) at 0.86 s, PLL inverted after Costas locked half a cycle off,
+       1.27 deg RMS, no slip
+     - ``loop_handover_cl``
+   * - L1 to L2C, started 0.31 ms off, first result lost, then CM to CL over 5
+       candidates
+     - code within 0.1 chip after pull-in, carrier locked, CL phase resolved
+     - job posted again after the timeout, handed over 0.19 s after the start, lag error
+       -0.26, right phase, code 0.0149 chip worst, 2.11 deg RMS, no slip
+     - ``loop_handover_l2``
+   * - L1 to L5, started 0.37 ms (3,774 chips) off, job port not ready for 15 ms
+     - code within 0.1 chip after pull-in, carrier locked
+     - handed over 25 ms after the start, lag error 0.06, code 0.0241 chip worst,
+       7.87 deg RMS, no slip
+     - ``loop_handover_l5``
    * - routines matching the instruction-set model, cycles included
      - every routine
      - every routine of every test, 640 of them random programs
@@ -305,4 +601,17 @@ Known issues
   the loop's noise bandwidth is 9.05 Hz rather than 8 Hz.
 - The cross-correlation model holds the code lag between the two signals fixed, so the
   line does not fade as it would with a code Doppler difference.
-- The CM-to-CL and L1-to-L2/L5 handovers are not written.
+- The handovers count dumps. The CM epoch parity and the code slew of the aided
+  handover are wrong after a dump of the channel is dropped at the mailbox, and the
+  aided settings hold only for 10 ms dumps on L2C and 1 ms dumps on L5.
+- The aided handover to L2C moves the code by less than half a millisecond. Firmware
+  must start the CM period at the right millisecond from the C/A bit edge.
+- The CL search cannot tell a request that the scheduler rejected from a wrong
+  candidate, so such a rejection costs one more pass over the candidates.
+- The CL test is one 10 ms dump and its confirmation. Outside CI we ran
+  ``loop_handover_cl`` with ``+cn0``: at 35 dB-Hz three seeds resolved on the first
+  pass, and at 30 dB-Hz of three seeds one resolved on the first pass, one on the
+  second and one not within 3 s. A longer dwell would be needed at such levels.
+- The bench answers aided jobs from the truth with the record format of the
+  specification and a stated lag and bin error. It does not run ``ml_acq``, so the
+  handovers have not been run with real search results.

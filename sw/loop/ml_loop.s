@@ -25,6 +25,7 @@
 .equ M_JOB_POSTED, 0x1000
 .equ M_XCORR_CHECK, 0x2000
 .equ M_SOFT, 0x4000
+.equ M_SOURCE, 0x8000       ; publish the epoch sample for a handover
 
 ; LOCK FLAGS
 .equ F_PHASE, 1
@@ -54,14 +55,64 @@
 ; JOB TEMPLATES, 8 WORDS A BAND
 .equ JOB_BASE, 0x680
 
+; HANDOVER AREAS
+.equ X_BASE, 384            ; four extension words a channel, 512 b + 384 + 4 c
+.equ X_STATE, 0
+.equ X_EPOCH, 1             ; CM epoch parity in bit 31
+.equ X_REMAINING, 2
+.equ X_CANDIDATES, 3
+.equ AIDED_BASE, 0x6A0      ; aided job settings, 16 words at AIDED_BASE + 16 b
+.equ CL_LAYOUT, 0x6D0       ; correlator lanes 4 to 7 for CL tracking
+.equ SOURCE_BASE, 0x6E0     ; latest epoch sample of L1 channel c
+
+; AIDED JOB SETTINGS
+.equ A_JOB0, 0
+.equ A_JOB1, 1
+.equ A_SPACING, 2
+.equ A_BINS, 3
+.equ A_START_LEAD, 4
+.equ A_CHIP_LEAD, 5
+.equ A_SAMPLE_RATIO, 6
+.equ A_HALF_CHIPS, 7
+.equ A_FIRST_OFFSET, 8
+.equ A_BIN_STEP, 9
+.equ A_CENTER_BIN, 10
+.equ A_MS_CHIPS, 11
+.equ A_DUMP_SAMPLES, 12
+.equ A_POWER_SHIFT, 13
+.equ A_TIMEOUT, 14
+
+; CHANNEL WORDS DURING THE AIDED HANDOVER
+.equ W_SOURCE, 5            ; source channel address 10:0, carrier ratio x 2^17 in 31:14
+.equ W_INIT0, 6
+.equ W_INIT1, 7
+.equ W_INIT2, 8
+.equ W_RATE_OFFSET, 10      ; code rate offset of the latest update
+
+; DISCRIMINATOR KINDS IN R16
+.equ KIND_CL_SEARCH, 2
+
+; ACQUISITION RESULT SLOTS
+.equ ACQ_RESULTS, 0x780
+.equ ACQ_RECORD_TYPE, 6
+
 ; ROUTINE TABLE
 .org 0
         jmp  pll
         jmp  costas
         end
+        jmp  cl_search
+        jmp  aided
+        jmp  pll_inverted
 
 .org 16
 pll:    addi r16, r0, 0
+        jmp  track
+pll_inverted:
+        addi r16, r0, -1
+        jmp  track
+cl_search:
+        addi r16, r0, KIND_CL_SEARCH
         jmp  track
 costas: addi r16, r0, 1
 
@@ -106,8 +157,9 @@ track:  ldc  r1, W_MODE
         add  r20, r4, r0
         add  r21, r5, r0
         beq  r16, r0, phase
+        blt  r16, r0, invert
         bge  r4, r0, phase
-        sub  r20, r0, r4
+invert: sub  r20, r0, r4
         sub  r21, r0, r5
 phase:  vec  r20, r21
 
@@ -190,7 +242,7 @@ fll:    ori  r25, r25, F_FLL
         mul  r28, r5
         msu  r29, r4
         mfp  r31, 5
-        beq  r16, r0, fll_vec
+        bge  r0, r16, fll_vec
         bge  r30, r0, fll_vec
         sub  r30, r0, r30
         sub  r31, r0, r31
@@ -531,4 +583,549 @@ clear_flag:
         xori r1, r1, M_XCORR_FLAG
 store_mode:
         stc  r1, W_MODE
+        andi r3, r1, M_SOURCE
+        bne  r3, r0, publish
+tails:  addi r3, r0, KIND_CL_SEARCH
+        beq  r16, r3, cl_tail
+        end
+
+; EPOCH OF A HANDOVER SOURCE
+; Tracking sample of the epoch modulo 2^25, which the block field allows.
+publish:
+        mfs  r3, effblock
+        addi r3, r3, -8
+        slli r3, r3, 9
+        drd  r28, 1
+        extu r28, r28, r0, 19, 9
+        add  r3, r3, r28
+        slli r3, r3, 7
+        srli r3, r3, 7
+        mfs  r28, channel
+        andi r28, r28, 31
+        st   r3, [r28 + SOURCE_BASE]
+        jmp  tails
+
+; CM-TO-CL HANDOVER
+; Runs after the Costas body on CM. X_STATE holds the stage in 1:0, the CL sign
+; in 2, the candidates tried in 15:8 and the CL lanes written in 19:16.
+cl_tail:
+        mfs  r2, channel
+        extu r3, r2, r0, 5, 2
+        slli r3, r3, 9
+        andi r4, r2, 31
+        slli r4, r4, 2
+        add  r2, r3, r4
+        ld   r3, [r2 + X_BASE + X_STATE]
+        ld   r4, [r2 + X_BASE + X_EPOCH]
+        drd  r5, 0
+        andi r5, r5, 0x8000
+        bne  r5, r0, cl_done
+        mfs  r6, epoch
+        andi r7, r3, 3
+        beq  r7, r0, cl_idle
+        addi r8, r0, 3
+        beq  r7, r8, cl_switch
+
+; PILOT TEST
+; The installed phase stays, so a test after a lost dump is still valid. Stage 1
+; tests the first full integration after the install and stage 2 the next one.
+; The probe must reach half way from the noise average to the prompt average.
+        sub  r8, r6, r4
+        slli r8, r8, 16
+        srai r8, r8, 16
+        blt  r8, r7, cl_done
+        drd  r8, 10
+        drd  r9, 11
+        exts r12, r8, r9, 30, 27
+        drd  r8, 12
+        exts r13, r9, r8, 25, 27
+        min  r12, r12, r17
+        max  r12, r12, r18
+        min  r13, r13, r17
+        max  r13, r13, r18
+        mul  r12, r12
+        mac  r13, r13
+        mfp  r15, 5
+        ldc  r14, W_POWER
+        ldc  r10, W_NOISE
+        add  r14, r14, r10
+        srai r14, r14, 1
+        blt  r15, r14, cl_miss
+        addi r8, r0, 2
+        beq  r7, r8, cl_found
+        lui  r8, 0xFFFF
+        ori  r8, r8, 0xFFF8
+        and  r3, r3, r8
+        ori  r3, r3, 2
+        bge  r12, r0, cl_store
+        ori  r3, r3, 4
+        jmp  cl_store
+cl_found:
+        lui  r8, 0xFFF0
+        ori  r8, r8, 0xFFFC
+        and  r3, r3, r8
+        ori  r3, r3, 3
+        jmp  cl_switch
+
+; Candidates are taken in turn from the first one, and the search starts again
+; after the last, because a request that the scheduler rejected looks like a miss.
+cl_miss:
+        extu r8, r3, r0, 8, 8
+        addi r8, r8, 1
+        ld   r9, [r2 + X_BASE + X_CANDIDATES]
+        extu r9, r9, r0, 8, 7
+        addi r10, r0, 75
+        beq  r9, r0, cl_count
+        min  r10, r10, r9
+cl_count:
+        blt  r8, r10, cl_next
+        addi r8, r0, 0
+cl_next:
+        lui  r9, 0xFFFF
+        ori  r9, r9, 0x00F8
+        and  r3, r3, r9
+        slli r8, r8, 8
+        or   r3, r3, r8
+        jmp  cl_request
+
+; The lock flag is also set while the averages start from zero, so the search
+; waits for 32 dumps of them. The CL sign taken in the test needs Costas settled.
+cl_idle:
+        andi r8, r25, F_PHASE
+        beq  r8, r0, cl_done
+        slti r8, r27, 32
+        bne  r8, r0, cl_done
+
+; CL PHASE REQUEST
+; The CM epoch that ends dump k has number (k + p) / 2 when k + p is even, p
+; being the parity bit. Candidate h stands for phase h + n at CM epoch n.
+cl_request:
+        srli r8, r4, 31
+        add  r9, r6, r8
+        andi r9, r9, 1
+        addi r10, r6, 2
+        sub  r10, r10, r9
+        andi r10, r10, 0xFFFF
+        add  r11, r10, r8
+        srli r11, r11, 1
+        ld   r12, [r2 + X_BASE + X_CANDIDATES]
+        andi r12, r12, 127
+        add  r11, r11, r12
+        extu r12, r3, r0, 8, 8
+        add  r11, r11, r12
+
+; Modulo 75 by a reciprocal, which is at most one too large or too small
+        addi r12, r0, 874
+        mul  r11, r12
+        mfp  r12, 16
+        addi r13, r0, 75
+        mul  r12, r13
+        mfp  r12, 0
+        sub  r11, r11, r12
+        blt  r11, r13, cl_low
+        sub  r11, r11, r13
+cl_low: bge  r11, r0, cl_send
+        add  r11, r11, r13
+cl_send:
+        slli r12, r10, 16
+        or   r12, r12, r11
+        mts  aux, r12
+        cmd  cl_phase, 0, r0, r0
+        bna  cl_done
+        lui  r12, 0xFFFF
+        ori  r12, r12, 0xFFF8
+        and  r3, r3, r12
+        ori  r3, r3, 1
+        lui  r12, 0x8000
+        and  r4, r4, r12
+        or   r4, r4, r10
+        jmp  cl_store
+
+; TRACKING ARM TO CL
+; One WRITE a lane. A refused one is sent again at the next dump, and Costas
+; goes on meanwhile because it works on either arm.
+cl_switch:
+        extu r8, r3, r0, 16, 4
+        bne  r8, r0, cl_lane5
+        ld   r9, [r0 + CL_LAYOUT]
+        mts  aux, r9
+        cmd  write, 4, r0, r0
+        bna  cl_progress
+        addi r8, r0, 1
+cl_lane5:
+        addi r9, r0, 1
+        bne  r8, r9, cl_lane6
+        ld   r9, [r0 + CL_LAYOUT + 1]
+        mts  aux, r9
+        cmd  write, 5, r0, r0
+        bna  cl_progress
+        addi r8, r0, 2
+cl_lane6:
+        addi r9, r0, 2
+        bne  r8, r9, cl_lane7
+        ld   r9, [r0 + CL_LAYOUT + 2]
+        mts  aux, r9
+        cmd  write, 6, r0, r0
+        bna  cl_progress
+        addi r8, r0, 3
+cl_lane7:
+        ld   r9, [r0 + CL_LAYOUT + 3]
+        mts  aux, r9
+        cmd  write, 7, r0, r0
+        bna  cl_progress
+        addi r8, r0, 4
+
+; Costas may have locked half a cycle off, which the sign of the CL prompt
+; shows, and then the PLL runs on the negated prompt.
+        lui  r9, 0xFFFF
+        ori  r9, r9, 0xFFF0
+        and  r1, r1, r9
+        andi r9, r3, 4
+        beq  r9, r0, cl_routine
+        ori  r1, r1, 5
+cl_routine:
+        stc  r1, W_MODE
+cl_progress:
+        lui  r9, 0xFFF0
+        ori  r9, r9, 0xFFFF
+        and  r3, r3, r9
+        slli r8, r8, 16
+        or   r3, r3, r8
+cl_store:
+        st   r3, [r2 + X_BASE + X_STATE]
+        st   r4, [r2 + X_BASE + X_EPOCH]
+cl_done:
+        end
+
+; L1-TO-L2/L5 HANDOVER
+; Stage 0 follows the source carrier until the source is locked, stage 1 moves the
+; code to the source timing, stage 2 waits for the aided search, stage 3 applies
+; its code offset, then the channel goes to the routine in MODE bits 30:28.
+aided:  ldc  r1, W_MODE
+        mfs  r2, channel
+        extu r3, r2, r0, 5, 2
+        slli r4, r3, 4
+        addi r4, r4, AIDED_BASE
+        slli r5, r3, 9
+        andi r6, r2, 31
+        slli r6, r6, 2
+        add  r5, r5, r6
+        ld   r6, [r5 + X_BASE + X_STATE]
+        ld   r7, [r5 + X_BASE + X_EPOCH]
+        ld   r8, [r5 + X_BASE + X_REMAINING]
+        lui  r29, 0x8000
+        and  r29, r7, r29
+        andi r7, r7, 0xFFFF
+
+; DUMP TIME
+        mfs  r9, effblock
+        addi r9, r9, -8
+        andi r9, r9, 0xFFFF
+        drd  r10, 1
+        extu r10, r10, r0, 19, 9
+        slli r11, r9, 9
+        add  r11, r11, r10
+        slli r11, r11, 7
+        srli r11, r11, 7
+
+; CARRIER FROM THE SOURCE
+        ldc  r12, W_SOURCE
+        andi r13, r12, 0x7FF
+        srli r14, r12, 14
+        ld   r15, [r13 + W_FREQ]
+        srai r16, r15, 16
+        andi r17, r15, 0xFFFF
+        mul  r16, r14
+        mfp  r18, 1
+        mul  r17, r14
+        mfp  r19, 17
+        add  r18, r18, r19
+        ld   r20, [r13 + W_CN0]
+        addi r22, r0, 0
+        andi r21, r6, 3
+        beq  r21, r0, ho_align
+        addi r23, r0, 2
+        beq  r21, r23, ho_wait
+
+; CODE SLEW
+; The offset sent at the previous dump ran from its effective block to this
+; one's, so what it moved is known exactly and the rest is sent again.
+ho_slew:
+        ldc  r22, W_RATE_OFFSET
+        sub  r23, r9, r7
+        andi r23, r23, 0xFFFF
+        srai r24, r22, 14
+        mul  r24, r23
+        mfp  r24, 0
+        slli r24, r24, 7
+        andi r25, r22, 0x3FFF
+        mul  r25, r23
+        mfp  r25, 7
+        add  r24, r24, r25
+        sub  r8, r8, r24
+        add  r7, r9, r0
+        abs  r24, r8
+        lui  r25, 1
+        addi r26, r0, 3
+        bne  r21, r26, ho_limit
+        addi r25, r0, 0x1000
+ho_limit:
+        blt  r24, r25, ho_settled
+
+; An offset of at most an eighth of the code rate keeps the next dump close to
+; its nominal time, so each step removes most of the rest.
+        ld   r26, [r4 + A_DUMP_SAMPLES]
+        div  r8, r26
+        mfs  r22, cz
+        ldc  r26, W_CODE_NOMINAL
+        srli r26, r26, 3
+        min  r22, r22, r26
+        sub  r26, r0, r26
+        max  r22, r22, r26
+        jmp  ho_send
+
+ho_settled:
+        addi r22, r0, 0
+        addi r26, r0, 3
+        beq  r21, r26, ho_track
+        ldc  r26, W_RATE_OFFSET
+        bne  r26, r0, ho_send
+        jmp  ho_post
+
+ho_align:
+        extu r23, r20, r0, 16, 1
+        beq  r23, r0, ho_send
+        drd  r23, 0
+        andi r23, r23, 0x8000
+        bne  r23, r0, ho_send
+
+; Code timing from the source. Both codes start their milliseconds together at
+; the satellite, so the fraction of a millisecond since the source epoch is the
+; offset of this channel's code.
+        extu r23, r12, r0, 4, 5
+        ld   r23, [r23 + SOURCE_BASE]
+        sub  r23, r11, r23
+        slli r23, r23, 7
+        srai r23, r23, 7
+        addi r24, r0, 20460
+        div  r23, r24
+        mfs  r23, cz
+        slli r23, r23, 16
+        srai r23, r23, 16
+        ld   r24, [r4 + A_MS_CHIPS]
+        mul  r23, r24
+        mfp  r8, 0
+        addi r6, r0, 1
+        addi r21, r0, 1
+        add  r7, r9, r0
+        stc  r0, W_RATE_OFFSET
+        jmp  ho_slew
+
+; AIDED JOB
+; The replica starts A_CHIP_LEAD chips after this epoch's chip, which is 0 at a
+; CM epoch and A_HALF_CHIPS at the other 10 ms dumps.
+ho_post:
+        mfs  r23, epoch
+        srli r24, r29, 31
+        add  r23, r23, r24
+        andi r23, r23, 1
+        ld   r24, [r4 + A_HALF_CHIPS]
+        mul  r23, r24
+        mfp  r23, 0
+        ld   r24, [r4 + A_CHIP_LEAD]
+        add  r23, r23, r24
+        slli r23, r23, 13
+        ldc  r24, W_INIT2
+        or   r23, r23, r24
+        mts  job3, r23
+        ldc  r23, W_INIT0
+        ld   r24, [r4 + A_JOB1]
+        or   r23, r23, r24
+        mts  job1, r23
+        ldc  r23, W_INIT1
+        mts  job2, r23
+        srai r23, r18, 16
+        ld   r24, [r4 + A_SAMPLE_RATIO]
+        mul  r23, r24
+        mfp  r23, 0
+        ld   r24, [r4 + A_FIRST_OFFSET]
+        sub  r23, r23, r24
+        slli r23, r23, 12
+        srli r23, r23, 12
+        ld   r24, [r4 + A_SPACING]
+        or   r23, r23, r24
+        mts  job4, r23
+        ld   r23, [r4 + A_START_LEAD]
+        add  r23, r23, r11
+        slli r23, r23, 8
+        srli r23, r23, 8
+        ld   r24, [r4 + A_BINS]
+        or   r23, r23, r24
+        mts  job5, r23
+        extu r24, r2, r0, 0, 7
+        slli r23, r24, 8
+        andi r25, r2, 31
+        slli r25, r25, 16
+        or   r23, r23, r25
+        extu r25, r2, r0, 8, 4
+        slli r25, r25, 21
+        or   r23, r23, r25
+        ld   r25, [r4 + A_JOB0]
+        or   r23, r23, r25
+        mts  job0, r23
+        job
+        bna  ho_send
+        andi r24, r2, 15
+        slli r24, r24, 3
+        st   r0, [r24 + ACQ_RESULTS]
+        addi r6, r0, 2
+        add  r8, r11, r0
+        jmp  ho_send
+
+; RESULT
+; The slot is shared by channels with equal low channel bits, so the header must
+; match in full. A failed, weak or missing result posts the job again.
+ho_wait:
+        andi r23, r2, 15
+        slli r23, r23, 3
+        addi r23, r23, ACQ_RESULTS
+        ld   r24, [r23]
+        extu r25, r2, r0, 0, 7
+        slli r26, r25, 16
+        extu r27, r2, r0, 5, 2
+        slli r27, r27, 4
+        or   r26, r26, r27
+        andi r27, r2, 31
+        slli r27, r27, 6
+        or   r26, r26, r27
+        extu r27, r2, r0, 8, 4
+        slli r27, r27, 11
+        or   r26, r26, r27
+        ori  r26, r26, 0x8000 + ACQ_RECORD_TYPE
+        extu r27, r24, r0, 0, 24
+        beq  r27, r26, ho_result
+        extu r24, r6, r0, 8, 8
+        addi r24, r24, 1
+        slli r25, r24, 8
+        andi r6, r6, 3
+        or   r6, r6, r25
+        ld   r25, [r4 + A_TIMEOUT]
+        blt  r24, r25, ho_send
+ho_repost:
+        addi r6, r0, 1
+        addi r8, r0, 0
+        add  r7, r9, r0
+        jmp  ho_send
+
+ho_result:
+        st   r0, [r23]
+        extu r27, r24, r0, 24, 4
+        bne  r27, r0, ho_repost
+        ld   r24, [r23 + 4]
+        ld   r25, [r4 + A_POWER_SHIFT]
+        srl  r24, r24, r25
+        ld   r25, [r23 + 2]
+        sltu r26, r24, r25
+        bne  r26, r0, ho_repost
+
+; Chip A_CHIP_LEAD after this channel's epoch chip began at snapshot sample
+; lag, so the local code is moved by the lead less what it advanced since.
+        ld   r24, [r23 + 1]
+        srli r24, r24, 8
+        ld   r25, [r23 + 3]
+        andi r26, r25, 0xFFFF
+        add  r24, r24, r26
+        ld   r26, [r4 + A_SAMPLE_RATIO]
+        addi r27, r0, 1
+        beq  r26, r27, ho_sample
+        slli r26, r24, 3
+        slli r24, r24, 1
+        add  r24, r24, r26
+ho_sample:
+        sub  r24, r24, r8
+        slli r24, r24, 7
+        srai r24, r24, 7
+        ldc  r26, W_CODE_NOMINAL
+        srli r27, r26, 16
+        mul  r24, r27
+        mfp  r27, 0
+        andi r26, r26, 0xFFFF
+        mul  r24, r26
+        mfp  r26, 16
+        add  r27, r27, r26
+        ld   r8, [r4 + A_CHIP_LEAD]
+        slli r8, r8, 16
+        sub  r8, r8, r27
+        srli r25, r25, 16
+        ld   r26, [r4 + A_CENTER_BIN]
+        sub  r25, r25, r26
+        andi r25, r25, 255
+        slli r25, r25, 16
+        addi r6, r0, 3
+        or   r6, r6, r25
+        addi r21, r0, 3
+        add  r7, r9, r0
+        stc  r0, W_RATE_OFFSET
+        jmp  ho_slew
+
+; TO TRACKING
+; The carrier moves to the peak bin, and the words the tracking routines use
+; start from zero.
+ho_track:
+        exts r23, r6, r0, 16, 8
+        ld   r24, [r4 + A_BIN_STEP]
+        mul  r23, r24
+        mfp  r23, 0
+        slli r23, r23, 8
+        add  r18, r18, r23
+        stc  r0, W_ACCEL
+        stc  r0, 5
+        stc  r0, 6
+        stc  r0, 7
+        stc  r0, 8
+        stc  r0, 9
+        stc  r0, W_RATE_OFFSET
+        stc  r0, 11
+        stc  r0, 13
+        stc  r0, 15
+        extu r23, r1, r0, 28, 3
+        lui  r24, 0x8000
+        ori  r24, r24, 0xFFF0
+        and  r1, r1, r24
+        or   r1, r1, r23
+        stc  r1, W_MODE
+        addi r6, r0, 0
+        addi r7, r0, 0
+        addi r8, r0, 0
+
+; NCO UPDATE
+; A refused update leaves the previous offset running, which the next dump
+; accounts for.
+ho_send:
+        stc  r18, W_FREQ
+        srai r23, r18, 8
+        ldc  r24, W_AID
+        extu r25, r24, r0, 24, 8
+        extu r24, r24, r0, 0, 24
+        srai r26, r23, 8
+        mul  r26, r24
+        mfp  r27, 7
+        add  r25, r25, r27
+        andi r26, r23, 255
+        mul  r26, r24
+        mfp  r27, 15
+        add  r25, r25, r27
+        srai r25, r25, 8
+        ldc  r24, W_CODE_NOMINAL
+        add  r24, r24, r25
+        add  r24, r24, r22
+        nco  r23, r24
+        bna  ho_store
+        stc  r22, W_RATE_OFFSET
+        stc  r23, W_CARRIER
+ho_store:
+        or   r7, r7, r29
+        st   r6, [r5 + X_BASE + X_STATE]
+        st   r7, [r5 + X_BASE + X_EPOCH]
+        st   r8, [r5 + X_BASE + X_REMAINING]
         end

@@ -92,6 +92,20 @@ class ml_loop_corr_channel;
   int acc_samples;
   real phase_sum;
 
+  // CL PHASE
+  // With cl_modeled set, the CL arm correlates only while the local CL phase
+  // matches the true one. Phases are those of the CM period starting at chip 0
+  // of the true or of the local code.
+  bit cl_modeled;
+  int cl_true;
+  int cl_local;
+  bit cl_pending;
+  int cl_request_phase;
+  bit [15:0] cl_request_epoch;
+  int cl_installs;
+  int cl_late;
+  int cl_busy;
+
   // Noise covariance factor, per sample, one row a correlator
   real chol[ML_CORRELATORS][ML_CORRELATORS];
 
@@ -121,6 +135,13 @@ class ml_loop_corr_channel;
     end
     set_kind(signal_kind);
     active = 1'b0;
+    cl_modeled = 1'b0;
+    cl_true = 0;
+    cl_local = 0;
+    cl_pending = 1'b0;
+    cl_installs = 0;
+    cl_late = 0;
+    cl_busy = 0;
   endfunction
 
   function void set_kind(ml_loop_signal_e signal_kind);
@@ -230,6 +251,54 @@ class ml_loop_corr_channel;
     pend_block = effective_block;
   endfunction
 
+  // CL PHASE REQUEST, AS THE SLEW ENGINE AND THE ENGINE HANDLE IT
+  // A second request while one waits is refused with BUSY.
+  function void cl_request(int phase, bit [15:0] epoch_count);
+    if (cl_pending) begin
+      cl_busy++;
+      return;
+    end
+    cl_pending = 1'b1;
+    cl_request_phase = phase;
+    cl_request_epoch = epoch_count;
+  endfunction
+
+  static function int mod75(longint value);
+    longint r = value % 75;
+    return int'((r < 0) ? r + 75 : r);
+  endfunction
+
+  // The install falls on the CM epoch that ends the integration of epoch count E.
+  function void cl_check_install();
+    bit [15:0] past = epoch - cl_request_epoch;
+    longint chip = next_epoch_chip >>> 32;
+    if (!cl_pending || started) return;
+    if (epoch == cl_request_epoch && chip % 20460 == 0) begin
+      cl_local = mod75(longint'(cl_request_phase) - chip / 20460);
+      cl_installs++;
+      cl_pending = 1'b0;
+    end else if (epoch == cl_request_epoch || (past != 0 && !past[15])) begin
+      cl_late++;
+      cl_pending = 1'b0;
+    end
+  endfunction
+
+  function bit cl_aligned();
+    return !cl_modeled || cl_local == cl_true;
+  endfunction
+
+  // CORRELATOR LANE WRITE, USED FROM THE NEXT BLOCK
+  function void write_lane(int lane, bit [31:0] value);
+    for (int half = 0; half < 2; half++) begin
+      int k = 2 * (lane - 4) + half;
+      bit [15:0] field = value[16*half+:16];
+      offset[k] = int'($signed(field[10:0]));
+      arm[k] = field[11] ? ML_ARM_PILOT : ML_ARM_DATA;
+      gated[k] = int'(field[12]);
+    end
+    build_covariance();
+  endfunction
+
   // CORRELATION SHAPES
   static function real triangle(real x);
     real m = (x < 0.0) ? -x : x;
@@ -336,6 +405,7 @@ class ml_loop_corr_channel;
     for (int k = 0; k < ML_CORRELATORS; k++) begin
       real s = amp * arm_amplitude[arm[k]] * arm_duty[arm[k]] * shape(k, tau) * atten;
       real angle = TwoPi * (dphi + arm_phase[arm[k]]);
+      if (arm[k] == ML_ARM_PILOT && !cl_aligned()) s = 0.0;
       if (arm[k] == ML_ARM_DATA) s = s * data;
       acc_i[k] += s * $cos(angle);
       acc_q[k] += s * $sin(angle);
@@ -407,6 +477,7 @@ class ml_loop_corr_channel;
           to_field(acc_q[k] + noise_scale * n_q);
     end
 
+    cl_check_install();
     d.record = r;
     d.band = band;
     d.channel = channel;

@@ -25,6 +25,7 @@ class ml_loop_firmware;
   localparam int ModeJobPosted = 'h1000;
   localparam int ModeXcorrCheck = 'h2000;
   localparam int ModeSoft = 'h4000;
+  localparam int ModeSource = 'h8000;
   localparam int FlagPhase = 1;
   localparam int FlagSignal = 2;
   localparam int FlagFll = 4;
@@ -32,8 +33,24 @@ class ml_loop_firmware;
   localparam int RoutinePll = 0;
   localparam int RoutineCostas = 1;
   localparam int RoutineIdle = 2;
+  localparam int RoutineClSearch = 3;
+  localparam int RoutineAided = 4;
+  localparam int RoutinePllInverted = 5;
+  localparam int NextRoutineLsb = 28;
   localparam int ParamBase = 'h600;
   localparam int JobBase = 'h680;
+
+  // Handover areas
+  localparam int ExtensionBase = 384;
+  localparam int AidedBase = 'h6A0;
+  localparam int ClLayout = 'h6D0;
+  localparam int SourceBase = 'h6E0;
+  localparam int WordSource = 5;
+  localparam int WordInit0 = 6;
+  localparam int WordInit1 = 7;
+  localparam int WordInit2 = 8;
+  localparam int RatioL2 = 102135;  // 1200 / 1540 x 2^17
+  localparam int RatioL5 = 97879;  // 1150 / 1540 x 2^17
 
   // Parameter set indices
   localparam int SetCl = 0;  // pure PLL, 10 ms
@@ -141,6 +158,44 @@ class ml_loop_firmware;
 
   static function int address(int band, int channel, int word);
     return 512 * band + 16 * channel + word;
+  endfunction
+
+  static function int extension(int band, int channel, int word);
+    return 512 * band + ExtensionBase + 4 * channel + word;
+  endfunction
+
+  // AIDED JOB SETTINGS OF A BAND
+  // Aided CM: 5 bins of 19.5 Hz over 20 ms, snapshot at once, replica 600 chips
+  // ahead. Aided L5: 5 bins of 195 Hz over 1 ms, snapshot 10 blocks after the
+  // epoch and replica 3,072 chips ahead, so the code is expected at lag 1,024.
+  static function void aided_words(int band, output bit [31:0] w[16]);
+    bit cm = (band == ML_BAND_L2);
+    foreach (w[i]) w[i] = '0;
+    w[0]  = cm ? (32'd1 | 32'd1 << 2 | 32'd1 << 4 | 32'd0 << 6 | 32'd1 << 7 | 32'd1 << 25) :
+                 (32'd2 | 32'd2 << 2 | 32'd2 << 4 | 32'd1 << 6 | 32'd1 << 25);
+    w[1]  = cm ? 32'd20 << 27 : 32'd1 << 27;
+    w[2]  = 32'd10 << 20;
+    w[3]  = 32'd5 << 24;
+    w[4]  = cm ? 32'd0 : 32'd5120;
+    w[5]  = cm ? 32'd600 : 32'd3072;
+    w[6]  = cm ? 32'd10 : 32'd1;
+    w[7]  = cm ? 32'd10230 : 32'd0;
+    w[8]  = 32'd320;
+    w[9]  = cm ? 32'd4096 : 32'd40960;
+    w[10] = 32'd2;
+    w[11] = cm ? 32'd1023 : 32'd10230;
+    w[12] = cm ? 32'd204600 : 32'd20460;
+    w[13] = 32'd3;
+    w[14] = cm ? 32'd8 : 32'd12;
+  endfunction
+
+  // Lanes 4 to 7 of CL tracking: E, P, L and gated on the pilot, E, P, L on the
+  // data arm and the pilot noise correlator
+  static function void cl_layout_words(output bit [31:0] w[4]);
+    w[0] = 32'h0880_0800;
+    w[1] = 32'h1800_0F80;
+    w[2] = 32'h0080_0000;
+    w[3] = 32'h0A00_0780;
   endfunction
 
   // Channel words for a channel starting at a carrier estimate in Hz

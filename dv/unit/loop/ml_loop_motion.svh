@@ -42,6 +42,14 @@ class ml_loop_motion;
     state_in(cursor, t - start_time[cursor], p, f, a);
   endfunction
 
+  // The same trajectory on another carrier, scaled by the carrier ratio
+  function ml_loop_motion scaled(real ratio);
+    ml_loop_motion m = new(phase_at[0] * ratio, freq_at[0] * ratio, accel_at[0] * ratio);
+    m.jerk[0] = jerk[0] * ratio;
+    for (int s = 1; s < start_time.size(); s++) m.add_segment(start_time[s], jerk[s] * ratio);
+    return m;
+  endfunction
+
   // DYNAMICS PROFILES
   // Acceleration swings between +accel_max and -accel_max at the given jerk,
   // with holds of hold_s at each extreme, until the duration is covered.

@@ -240,6 +240,10 @@ class ml_loop_rtl_processor extends ml_loop_processor;
     repeat (64) @(negedge vif.clk);
   endtask
 
+  task deliver_acq_result(bit [159:0] data);
+    send_acq_result(data);
+  endtask
+
   // DUMP PORT
   task send_beats(int band, bit [ML_RECORD_BITS-1:0] record);
     for (int j = 0; j < ML_RECORD_BEATS; j++) begin

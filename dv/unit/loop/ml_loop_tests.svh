@@ -554,6 +554,250 @@ class ml_loop_tests;
   endtask
 
 
+  // HANDOVERS
+  // CM tracking layout: E, P, L and gated on the data arm, the data prompt, a CL
+  // probe at the pilot prompt, data late and a data noise correlator
+  function void set_cm_layout(ml_loop_corr_channel c, int gate);
+    c.offset = '{0, 128, -128, 0, 0, 0, -128, 512};
+    c.arm = '{ML_ARM_DATA, ML_ARM_DATA, ML_ARM_DATA, ML_ARM_DATA, ML_ARM_DATA, ML_ARM_PILOT,
+              ML_ARM_DATA, ML_ARM_DATA};
+    c.gated = '{0, 0, 0, 1, 0, 0, 0, 0};
+    c.gate_half = gate;
+  endfunction
+
+  function int routine_of(ml_loop_corr_channel c);
+    return int'(proc.model.ram[ml_loop_firmware::address(c.band, c.channel, 0)] & 15);
+  endfunction
+
+  function bit [31:0] channel_word(ml_loop_corr_channel c, int word);
+    return proc.model.ram[ml_loop_firmware::address(c.band, c.channel, word)];
+  endfunction
+
+  // Runs until the channel leaves the given routine or the time is up, and
+  // returns the time it left
+  task run_while_routine(ml_loop_corr_channel c, int routine, real seconds, output real left);
+    left = -1.0;
+    while (scenario.block * BlockSeconds < seconds) begin
+      scenario.run_until(scenario.block * BlockSeconds + 0.01);
+      if (routine_of(c) != routine) begin
+        left = scenario.block * BlockSeconds;
+        return;
+      end
+    end
+  endtask
+
+  // CM TO CL
+  // The channel tracks CM with Costas from 0.47 cycle off, so it locks half a cycle
+  // away and the PLL must run inverted. It then searches all 75 CL candidates
+  // from 0, with the command port refused for 60 ms once it has begun (it waits
+  // 32 dumps, 0.32 s, for the averages).
+  task test_handover_cl();
+    ml_loop_corr_channel c = new(ML_BAND_L2, 5, SIGNAL_L2C);
+    ml_loop_stats s = new(100.0, 1.0);
+    real found, refuse_at;
+    int refusals_before, refusals;
+    bit [31:0] cn0;
+    c.motion = ml_loop_motion::ramp(1300.0, 4.0);
+    c.dump_ms = 10;
+    c.cn0_dbhz = 45.0;
+    void'($value$plusargs("cn0=%f", c.cn0_dbhz));
+    set_cm_layout(c, 26);
+    c.cl_modeled = 1'b1;
+    c.cl_true = $urandom_range(74);
+    scenario.setup_handover();
+    add(c, ml_loop_firmware::RoutineClSearch, ml_loop_firmware::SetCl, ml_loop_firmware::ModeSoft,
+        1300.0, 1.0, 0.05, 0.47, s);
+    proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, 0), 32'd0);
+    proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, 1), 32'h8000_0000);
+    proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, 2), 32'd0);
+    proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, 3), 32'd0);
+
+    refuse_at = 0.40;
+    run_while_routine(c, ml_loop_firmware::RoutineClSearch, refuse_at, found);
+    if (found < 0.0) scenario.run_until(refuse_at);
+    refusals_before = proc.model.refusals;
+    proc.cmd_ready[ML_BAND_L2] = 1'b0;
+    scenario.run_until(refuse_at + 0.06);
+    proc.cmd_ready[ML_BAND_L2] = 1'b1;
+    refusals = proc.model.refusals - refusals_before;
+    if (found < 0.0) run_while_routine(c, ml_loop_firmware::RoutineClSearch, 3.0, found);
+    check(found > 0.0, "CL phase not resolved within 3 s");
+    if (found < 0.0) found = 3.0;
+    s.settle_s = found + 0.5;
+    if (routine_of(c) == ml_loop_firmware::RoutinePllInverted) s.phase_offset = 0.5;
+    scenario.run_until(found + 1.5);
+    proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), cn0);
+    $display(
+        "handover cl: true phase %0d, local %0d, resolved at %.2f s, %0d installs, %0d late, %0d busy, routine %0d, %0d refusals in the window",
+        c.cl_true, c.cl_local, found, c.cl_installs, c.cl_late, c.cl_busy, routine_of(c),
+        refusals);
+    $display("handover cl: PLL on CL %0d dumps, rms %.2f deg, slips %0d, flags %02x, code rms %.4f",
+             s.dumps, s.rms_degrees(), s.slips, cn0[23:16], s.code_rms());
+    check(c.cl_local == c.cl_true, "wrong CL phase installed");
+    check(routine_of(c) == ml_loop_firmware::RoutinePllInverted,
+          "Costas locked half a cycle off, but the PLL does not run inverted");
+    check(refusals > 0, "no refused command in the window");
+    check(s.dumps > 90 && s.slips == 0, "cycle slip on CL");
+    check(s.rms_degrees() < 15.0, "CL phase error above 15 degrees RMS");
+    check((cn0[23:16] & ml_loop_firmware::FlagPhase) != 0, "no phase lock on CL");
+    proc.check_ram(ml_loop_firmware::extension(c.band, c.channel, 0), 4);
+  endtask
+
+  // L1 TO L2 OR L5
+  // A locked C/A channel hands its carrier and code timing to a channel of the
+  // same satellite. The true codes of the two keep their milliseconds together,
+  // offset by an inter-signal bias, and the new channel starts a fraction of a
+  // millisecond off. Only the millisecond is placed by firmware on L2C, from the
+  // C/A bit edge. On L2 the first result is lost, so the job is posted again after
+  // the timeout, and on L5 the job port refuses for the first 15 ms.
+  task test_handover_aided(int band);
+    bit l2 = (band == ML_BAND_L2);
+    ml_loop_corr_channel source = new(ML_BAND_L1, 3, SIGNAL_CA);
+    ml_loop_corr_channel c = new(band, l2 ? 6 : 4, l2 ? SIGNAL_L2C : SIGNAL_L5);
+    ml_loop_stats source_stats = new(0.5, 0.5);
+    ml_loop_stats s = new(100.0, 1.0);
+    real ratio = l2 ? 1200.0 / 1540.0 : 1150.0 / 1540.0;
+    real bias_chips = l2 ? 0.15 : 1.3;
+    real start_offset_ms = l2 ? -0.31 : 0.37;
+    real doppler = 2400.0;
+    real t0, p, f, a, start_error, handed, code_sum, code_max, freq_sum, period;
+    int code_count;
+    int job_refusals = 0;
+    real aided_done;
+    int next_routine = l2 ? ml_loop_firmware::RoutineClSearch : ml_loop_firmware::RoutinePll;
+    int flags = ml_loop_firmware::ModeSoft | (l2 ? 0 : ml_loop_firmware::ModeDataQ);
+    bit [31:0] cn0, mode;
+
+    scenario.setup_handover();
+    source.motion = ml_loop_motion::ramp(doppler, 3.0);
+    source.dump_ms = 1;
+    source.cn0_dbhz = 45.0;
+    set_standard_layout(source, 128, 26);
+    add(source, ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa,
+        ml_loop_firmware::ModeSoft | ml_loop_firmware::ModeSource, doppler + 2.0, 1.0, 0.03, 0.05,
+        source_stats);
+    scenario.run_until(0.3);
+
+    // The new channel's code error at start follows from the source's true code,
+    // and firmware starts it a fraction of a millisecond off.
+    c.motion = source.motion.scaled(ratio);
+    c.dump_ms = l2 ? 10 : 1;
+    c.cn0_dbhz = 45.0;
+    void'($value$plusargs("cn0=%f", c.cn0_dbhz));
+    if (l2) set_cm_layout(c, 26);
+    else set_standard_layout(c, 128, 26);
+    c.cl_modeled = l2;
+    c.cl_true = $urandom_range(74);
+    // The true code moves against a local code started at rest, so the start
+    // block is chosen to give the wanted sub-millisecond error.
+    period = real'(c.ms_chips);
+    forever begin
+      real miss;
+      t0 = scenario.block * BlockSeconds;
+      c.motion.at(t0, p, f, a);
+      start_error = real'(c.ms_chips) * (source.code_start / 1023.0) + bias_chips +
+          c.true_code_offset(t0, p);
+      start_error = start_error - period * $floor(start_error / period + 0.5);
+      miss = start_error - start_offset_ms * period;
+      miss = miss - period * $floor(miss / period + 0.5);
+      if ((miss < 0 ? -miss : miss) < 0.0135 * period) break;
+      scenario.run_until(t0 + BlockSeconds);
+    end
+    proc.generation_event(c.band, c.channel, c.generation);
+    scenario.add_channel(c, ml_loop_firmware::RoutineAided,
+                         l2 ? ml_loop_firmware::SetCl : ml_loop_firmware::SetCa,
+                         flags | (next_routine << ml_loop_firmware::NextRoutineLsb),
+                         doppler * ratio + 40.0, 1.0, start_error, 0.3, s);
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordSource),
+                   32'(ml_loop_firmware::address(source.band, source.channel, 0)) |
+                   32'(l2 ? ml_loop_firmware::RatioL2 : ml_loop_firmware::RatioL5) << 14);
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordInit0),
+                   32'h0155_A3C1);
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordInit1),
+                   32'h02D1_0F0E);
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordInit2),
+                   32'h0000_1A5B);
+    for (int i = 0; i < 4; i++)
+      proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, i), 32'd0);
+    if (l2) begin
+      proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, 1), 32'h8000_0000);
+      proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, 3),
+                     32'((c.cl_true + 73) % 75) | 32'd5 << 8);
+    end
+
+    if (l2) scenario.acq_lost = 1;
+    else begin
+      proc.job_ready = 1'b0;
+      job_refusals = proc.model.refusals;
+      scenario.run_until(scenario.block * BlockSeconds + 0.015);
+      proc.job_ready = 1'b1;
+      job_refusals = proc.model.refusals - job_refusals;
+    end
+    run_while_routine(c, ml_loop_firmware::RoutineAided, 1.8, handed);
+    aided_done = handed;
+    check(handed > 0.0, "the handover did not finish within 1.8 s");
+    if (handed < 0.0) handed = 1.8;
+    if (l2) begin
+      real resolved;
+      run_while_routine(c, ml_loop_firmware::RoutineClSearch, handed + 2.0, resolved);
+      check(resolved > 0.0, "CL phase not resolved after the handover");
+      if (resolved < 0.0) resolved = handed + 2.0;
+      $display("handover l2: CL resolved at %.2f s, true phase %0d, local %0d", resolved,
+               c.cl_true, c.cl_local);
+      check(c.cl_local == c.cl_true, "wrong CL phase installed");
+      handed = resolved;
+    end
+    if (routine_of(c) == ml_loop_firmware::RoutinePllInverted) s.phase_offset = 0.5;
+    if (!l2) s.phase_offset = 0.25;
+    s.settle_s = handed + 0.6;
+    scenario.keep_history = 1'b1;
+    scenario.run_until(handed + 1.2);
+
+    // Code and carrier over the last 0.6 s
+    code_sum = 0.0;
+    code_max = 0.0;
+    freq_sum = 0.0;
+    code_count = 0;
+    foreach (scenario.dump_history[i]) begin
+      ml_loop_dump d = scenario.dump_history[i];
+      if (d.band != c.band || d.channel != c.channel || d.block * BlockSeconds < s.settle_s)
+        continue;
+      code_sum += d.code_error * d.code_error;
+      freq_sum += d.freq_error * d.freq_error;
+      if ((d.code_error < 0 ? -d.code_error : d.code_error) > code_max)
+        code_max = (d.code_error < 0 ? -d.code_error : d.code_error);
+      code_count++;
+    end
+    scenario.keep_history = 1'b0;
+    proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), cn0);
+    mode = channel_word(c, 0);
+    $display(
+        "handover %s: started at %.3f s, %.2f chips off, aided handover done at %.3f s, %0d jobs, %0d results, %0d refusals while the job port was not ready",
+        l2 ? "l2" : "l5", t0, start_error, aided_done, scenario.acq_jobs,
+        scenario.acq_delivered.size(), job_refusals);
+    foreach (scenario.acq_delivered[i])
+      $display("handover %s: result %0d lag error %.2f lags, bin error %0d", l2 ? "l2" : "l5", i,
+               scenario.acq_delivered[i].lag_error, scenario.acq_delivered[i].bin_error);
+    $display(
+        "handover %s: routine %0d, %0d dumps after pull-in, code rms %.4f max %.4f chip, frequency rms %.2f Hz, phase rms %.2f deg, slips %0d, flags %02x",
+        l2 ? "l2" : "l5", mode[3:0], code_count, $sqrt(code_sum / code_count), code_max, $sqrt(
+        freq_sum / code_count), s.rms_degrees(), s.slips, cn0[23:16]);
+    $display("handover %s: source rms %.2f deg, slips %0d", l2 ? "l2" : "l5",
+             source_stats.rms_degrees(), source_stats.slips);
+    check(scenario.acq_delivered.size() >= 1, "no aided result delivered");
+    if (l2) check(scenario.acq_jobs == 2, "the job was not posted again after the lost result");
+    else check(job_refusals > 0 && scenario.acq_jobs == 1, "the refused job was not posted once");
+    check(
+        (l2 && (mode[3:0] == ml_loop_firmware::RoutinePll || mode[3:0] == ml_loop_firmware::RoutinePllInverted)) ||
+        (!l2 && mode[3:0] == ml_loop_firmware::RoutinePll), "not tracking with the PLL");
+    check(code_count > 20 && code_max < 0.1, "code error of a tenth of a chip or more after pull-in");
+    check(s.slips == 0 && s.rms_degrees() < 15.0, "carrier not locked after the handover");
+    check((cn0[23:16] & ml_loop_firmware::FlagPhase) != 0, "no phase lock flag");
+    check(source_stats.slips == 0, "the source slipped");
+    proc.check_ram(ml_loop_firmware::extension(c.band, c.channel, 0), 4);
+    proc.check_ram(ml_loop_firmware::SourceBase + source.channel, 1);
+  endtask
+
   // RANDOM PROGRAMS
   // Random straight-line code with forward branches, run for random dumps and
   // receiver readiness, compared with the model instruction by instruction
@@ -877,6 +1121,9 @@ class ml_loop_tests;
       "stale": test_stale();
       "cycles": test_cycles();
       "limits": test_limits();
+      "handover_cl": test_handover_cl();
+      "handover_l2": test_handover_aided(ML_BAND_L2);
+      "handover_l5": test_handover_aided(ML_BAND_L5);
       "random": begin
         for (int b = 0; b < ML_BANDS; b++)
         for (int c = 0; c < 4; c++) proc.generation_event(b, c, 1);
