@@ -84,6 +84,7 @@ endfunction
 `include "ml_tb_uc5_tests.svh"
 `include "ml_tb_misc_tests.svh"
 `include "ml_tb_acq_tests.svh"
+`include "ml_tb_uc4_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -108,6 +109,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_uc5_tests(name, seed, found);
       if (!found) run_misc_tests(name, seed, found);
       if (!found) run_acq_tests(name, seed, found);
+      if (!found) run_uc4_tests(name, seed, found);
       if (!found) fail($sformatf("no test named %s", name));
     end
   endcase
