@@ -1,29 +1,48 @@
 // Code generator of the engine, one composite chip per prompt advance.
 module ml_cgen (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [863:0] profile_bus,
-    input  wire         cgen_load_valid,
-    input  wire [  3:0] cgen_load_index,
-    input  wire [127:0] cgen_load_data,
-    input  wire         cgen_advance,
-    output wire [ 24:0] cgen_window,
-    output wire [ 80:0] cgen_lfsr,
-    output wire [ 19:0] cgen_count0,
-    output wire [ 13:0] cgen_count1,
-    output wire [ 12:0] cgen_count2,
-    output wire [ 13:0] cgen_ms_chip,
-    output wire         cgen_parity,
-    output wire [  4:0] cgen_sec_index0,
-    output wire [  4:0] cgen_sec_index1,
-    input  wire         cgen_cl_armed,
-    output wire         cgen_cl_install
+    clk,
+    rst_n,
+    profile_bus,
+    cgen_load_valid,
+    cgen_load_index,
+    cgen_load_data,
+    cgen_advance,
+    cgen_window,
+    cgen_lfsr,
+    cgen_count0,
+    cgen_count1,
+    cgen_count2,
+    cgen_ms_chip,
+    cgen_parity,
+    cgen_sec_index0,
+    cgen_sec_index1,
+    cgen_cl_armed,
+    cgen_cl_install
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_engine.vh"
   `include "ml_profile.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
+  input wire cgen_load_valid;
+  input wire [ML_CTX_INDEX_BITS-1:0] cgen_load_index;
+  input wire [ML_CTX_WORD_BITS-1:0] cgen_load_data;
+  input wire cgen_advance;
+  output wire [ML_WINDOW_BITS-1:0] cgen_window;
+  output wire [ML_LFSRS*ML_LFSR_BITS-1:0] cgen_lfsr;
+  output wire [CTX_COUNT0_BITS-1:0] cgen_count0;
+  output wire [CTX_COUNT1_BITS-1:0] cgen_count1;
+  output wire [CTX_COUNT2_BITS-1:0] cgen_count2;
+  output wire [ML_MS_CHIP_BITS-1:0] cgen_ms_chip;
+  output wire cgen_parity;
+  output wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index0;
+  output wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index1;
+  input wire cgen_cl_armed;
+  output wire cgen_cl_install;
 
   localparam integer INIT_BITS = ML_LFSRS * ML_LFSR_BITS;
   localparam integer CM_SLOTS_LSB = 2;  // clock slots of LFSR 1

@@ -2,31 +2,51 @@
 module ml_cgen_slew #(
     parameter integer BAND = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [863:0] profile_bus,
-    // CONTEXT LOAD
-    input  wire         slew_load_valid,
-    input  wire [  3:0] slew_load_index,
-    input  wire [127:0] slew_load_data,
-    // OPERATION
-    input  wire         slew_start,
-    input  wire         slew_init,
-    input  wire [  4:0] slew_channel,
-    input  wire [ 23:0] slew_count,
-    input  wire [ 95:0] slew_args,
-    output wire         slew_busy,
-    output wire         slew_done,
-    // CONTEXT STORE
-    input  wire         slew_store_request,
-    input  wire [  3:0] slew_store_index,
-    output reg  [127:0] slew_store_data
+    clk,
+    rst_n,
+    profile_bus,
+    slew_load_valid,
+    slew_load_index,
+    slew_load_data,
+    slew_start,
+    slew_init,
+    slew_channel,
+    slew_count,
+    slew_args,
+    slew_busy,
+    slew_done,
+    slew_store_request,
+    slew_store_index,
+    slew_store_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_profile.vh"
   `include "ml_cmd.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
+
+  // CONTEXT LOAD
+  input wire slew_load_valid;
+  input wire [ML_CTX_INDEX_BITS-1:0] slew_load_index;
+  input wire [ML_CTX_WORD_BITS-1:0] slew_load_data;
+
+  // OPERATION
+  input wire slew_start;
+  input wire slew_init;
+  input wire [ML_CHANNEL_BITS-1:0] slew_channel;
+  input wire [ML_SLEW_BITS-1:0] slew_count;
+  input wire [CMD_ARGUMENT_BITS-1:0] slew_args;
+  output wire slew_busy;
+  output wire slew_done;
+
+  // CONTEXT STORE
+  input wire slew_store_request;
+  input wire [ML_CTX_INDEX_BITS-1:0] slew_store_index;
+  output reg [ML_CTX_WORD_BITS-1:0] slew_store_data;
 
   localparam integer LANE = ML_CTX_LANE_BITS;
   localparam integer WORD = ML_CTX_WORD_BITS;

@@ -2,28 +2,49 @@
 module ml_cgen_slew_lfsr #(
     parameter integer COUNT_BITS = 20
 ) (
-    input  wire [          26:0] lfsr_state,
-    input  wire [          26:0] lfsr_taps,
-    input  wire [          26:0] lfsr_init,
-    input  wire [COUNT_BITS-1:0] lfsr_short,          // short-cycle count, 0 for none
-    input  wire [COUNT_BITS-1:0] lfsr_distance,       // clocks left before the reload clock
-    input  wire [           1:0] lfsr_slots,
-    input  wire                  lfsr_restart,
-    input  wire [           7:0] lfsr_clocked,        // clocks of this cycle
-    input  wire [           7:0] lfsr_reload,         // reloads of this cycle
-    input  wire [           7:0] lfsr_ms_end,         // sub-step that ends a millisecond
-    input  wire [COUNT_BITS-1:0] lfsr_plan_distance,  // distance at the start of the next cycle
-    input  wire                  lfsr_plan_parity,    // slot parity of the next sub-step 0
-    input  wire [           7:0] lfsr_plan_chip_on,
-    input  wire [           7:0] lfsr_plan_ms_end,
-    output reg  [           7:0] lfsr_plan_clocked,
-    output reg  [           7:0] lfsr_plan_reload,
-    output reg  [           7:0] lfsr_outputs,        // output bit of each sub-step
-    output reg  [          26:0] lfsr_state_next,
-    output wire [COUNT_BITS-1:0] lfsr_distance_next
+    lfsr_state,
+    lfsr_taps,
+    lfsr_init,
+    lfsr_short,
+    lfsr_distance,
+    lfsr_slots,
+    lfsr_restart,
+    lfsr_clocked,
+    lfsr_reload,
+    lfsr_ms_end,
+    lfsr_plan_distance,
+    lfsr_plan_parity,
+    lfsr_plan_chip_on,
+    lfsr_plan_ms_end,
+    lfsr_plan_clocked,
+    lfsr_plan_reload,
+    lfsr_outputs,
+    lfsr_state_next,
+    lfsr_distance_next
 );
 
   `include "ml_sizes.vh"
+  `include "ml_profile.vh"
+
+  input wire [ML_LFSR_BITS-1:0] lfsr_state;
+  input wire [ML_LFSR_BITS-1:0] lfsr_taps;
+  input wire [ML_LFSR_BITS-1:0] lfsr_init;
+  input wire [COUNT_BITS-1:0] lfsr_short;  // short-cycle count, 0 for none
+  input wire [COUNT_BITS-1:0] lfsr_distance;  // clocks left before the reload clock
+  input wire [PROF_SLOT_BITS-1:0] lfsr_slots;
+  input wire lfsr_restart;
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_clocked;  // clocks of this cycle
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_reload;  // reloads of this cycle
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_ms_end;  // sub-step that ends a millisecond
+  input wire [COUNT_BITS-1:0] lfsr_plan_distance;  // distance at the start of the next cycle
+  input wire lfsr_plan_parity;  // slot parity of the next sub-step 0
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_plan_chip_on;
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_plan_ms_end;
+  output reg [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_plan_clocked;
+  output reg [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_plan_reload;
+  output reg [ML_SLEW_CHIPS_PER_CYCLE-1:0] lfsr_outputs;  // output bit of each sub-step
+  output reg [ML_LFSR_BITS-1:0] lfsr_state_next;
+  output wire [COUNT_BITS-1:0] lfsr_distance_next;
 
   localparam integer STEPS = ML_SLEW_CHIPS_PER_CYCLE;
   localparam integer STEP_COUNT_BITS = 4;  // 0 to 8 clocks

@@ -1,51 +1,93 @@
 // Up to eight prompt advances of a parked channel in one cycle, combinational.
 module ml_cgen_slew_step (
-    input  wire [215:0] step_profile,
-    input  wire [ 80:0] step_init,
-    input  wire [  3:0] step_chips,             // 0 to 8 composite chips
-    input  wire [  7:0] step_chip_on,           // sub-steps taken
-    input  wire [  7:0] step_ms_end,            // sub-step that ends a millisecond
-    input  wire [ 23:0] step_clocked,           // LFSR clocks, eight per LFSR
-    input  wire [ 23:0] step_reload,            // LFSR reloads, eight per LFSR
-    input  wire         step_advance,           // 1 for prompt advances, 0 for the INIT fill
-    input  wire [  4:0] step_dump_period,
-    input  wire [ 80:0] step_lfsr_in,
-    input  wire [ 19:0] step_distance0_in,
-    input  wire [ 13:0] step_distance1_in,
-    input  wire [ 12:0] step_distance2_in,
-    input  wire [ 13:0] step_ms_distance_in,    // chips left before the millisecond end
-    input  wire [ 13:0] step_ms_chip_in,
-    input  wire         step_parity_in,
-    input  wire [  4:0] step_sec_index0_in,
-    input  wire [  4:0] step_sec_index1_in,
-    input  wire [ 24:0] step_window_in,
-    input  wire [  4:0] step_dump_ms_in,
-    input  wire [  3:0] step_plan_chips,        // chips of the next cycle
-    input  wire         step_plan_parity,
-    input  wire [ 19:0] step_plan_distance0,
-    input  wire [ 13:0] step_plan_distance1,
-    input  wire [ 12:0] step_plan_distance2,
-    input  wire [ 13:0] step_plan_ms_distance,
-    output wire [ 80:0] step_lfsr_out,
-    output wire [ 19:0] step_distance0_out,
-    output wire [ 13:0] step_distance1_out,
-    output wire [ 12:0] step_distance2_out,
-    output wire [ 13:0] step_ms_distance_out,
-    output wire [ 13:0] step_ms_chip_out,
-    output wire         step_parity_out,
-    output wire [  4:0] step_sec_index0_out,
-    output wire [  4:0] step_sec_index1_out,
-    output wire [ 24:0] step_window_out,
-    output wire [  4:0] step_dump_ms_out,
-    output reg  [  7:0] step_plan_chip_on,
-    output reg  [  7:0] step_plan_ms_end,
-    output wire [ 23:0] step_plan_clocked,
-    output wire [ 23:0] step_plan_reload
+    step_profile,
+    step_init,
+    step_chips,
+    step_chip_on,
+    step_ms_end,
+    step_clocked,
+    step_reload,
+    step_advance,
+    step_dump_period,
+    step_lfsr_in,
+    step_distance0_in,
+    step_distance1_in,
+    step_distance2_in,
+    step_ms_distance_in,
+    step_ms_chip_in,
+    step_parity_in,
+    step_sec_index0_in,
+    step_sec_index1_in,
+    step_window_in,
+    step_dump_ms_in,
+    step_plan_chips,
+    step_plan_parity,
+    step_plan_distance0,
+    step_plan_distance1,
+    step_plan_distance2,
+    step_plan_ms_distance,
+    step_lfsr_out,
+    step_distance0_out,
+    step_distance1_out,
+    step_distance2_out,
+    step_ms_distance_out,
+    step_ms_chip_out,
+    step_parity_out,
+    step_sec_index0_out,
+    step_sec_index1_out,
+    step_window_out,
+    step_dump_ms_out,
+    step_plan_chip_on,
+    step_plan_ms_end,
+    step_plan_clocked,
+    step_plan_reload
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_profile.vh"
+
+  input wire [PBUS_BITS-1:0] step_profile;
+  input wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_init;
+  input wire [ML_SLEW_STEP_BITS-1:0] step_chips;  // 0 to 8 composite chips
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] step_chip_on;  // sub-steps taken
+  input wire [ML_SLEW_CHIPS_PER_CYCLE-1:0] step_ms_end;  // sub-step that ends a millisecond
+  input wire [ML_LFSRS*ML_SLEW_CHIPS_PER_CYCLE-1:0] step_clocked;  // LFSR clocks, eight per LFSR
+  input wire [ML_LFSRS*ML_SLEW_CHIPS_PER_CYCLE-1:0] step_reload;  // LFSR reloads, eight per LFSR
+  input wire step_advance;  // 1 for prompt advances, 0 for the INIT fill
+  input wire [ML_DUMP_MS_BITS-1:0] step_dump_period;
+  input wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_lfsr_in;
+  input wire [CTX_COUNT0_BITS-1:0] step_distance0_in;
+  input wire [CTX_COUNT1_BITS-1:0] step_distance1_in;
+  input wire [CTX_COUNT2_BITS-1:0] step_distance2_in;
+  input wire [ML_MS_CHIP_BITS-1:0] step_ms_distance_in;  // chips left before the millisecond end
+  input wire [ML_MS_CHIP_BITS-1:0] step_ms_chip_in;
+  input wire step_parity_in;
+  input wire [ML_SEC_INDEX_BITS-1:0] step_sec_index0_in;
+  input wire [ML_SEC_INDEX_BITS-1:0] step_sec_index1_in;
+  input wire [ML_WINDOW_BITS-1:0] step_window_in;
+  input wire [ML_DUMP_MS_BITS-1:0] step_dump_ms_in;
+  input wire [ML_SLEW_STEP_BITS-1:0] step_plan_chips;  // chips of the next cycle
+  input wire step_plan_parity;
+  input wire [CTX_COUNT0_BITS-1:0] step_plan_distance0;
+  input wire [CTX_COUNT1_BITS-1:0] step_plan_distance1;
+  input wire [CTX_COUNT2_BITS-1:0] step_plan_distance2;
+  input wire [ML_MS_CHIP_BITS-1:0] step_plan_ms_distance;
+  output wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_lfsr_out;
+  output wire [CTX_COUNT0_BITS-1:0] step_distance0_out;
+  output wire [CTX_COUNT1_BITS-1:0] step_distance1_out;
+  output wire [CTX_COUNT2_BITS-1:0] step_distance2_out;
+  output wire [ML_MS_CHIP_BITS-1:0] step_ms_distance_out;
+  output wire [ML_MS_CHIP_BITS-1:0] step_ms_chip_out;
+  output wire step_parity_out;
+  output wire [ML_SEC_INDEX_BITS-1:0] step_sec_index0_out;
+  output wire [ML_SEC_INDEX_BITS-1:0] step_sec_index1_out;
+  output wire [ML_WINDOW_BITS-1:0] step_window_out;
+  output wire [ML_DUMP_MS_BITS-1:0] step_dump_ms_out;
+  output reg [ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_chip_on;
+  output reg [ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_ms_end;
+  output wire [ML_LFSRS*ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_clocked;
+  output wire [ML_LFSRS*ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_reload;
 
   localparam integer STEPS = ML_SLEW_CHIPS_PER_CYCLE;
   localparam integer STEP_COUNT_BITS = 4;

@@ -1,34 +1,59 @@
 // One composite chip of the code generator, combinational.
 module ml_cgen_step (
-    input  wire [215:0] step_profile,
-    input  wire [ 80:0] step_init,
-    input  wire [ 13:0] step_ms_last,
-    input  wire [ 19:0] step_short_last0,
-    input  wire [ 13:0] step_short_last1,
-    input  wire [ 12:0] step_short_last2,
-    input  wire [ 80:0] step_lfsr_in,
-    input  wire [ 19:0] step_count0_in,
-    input  wire [ 13:0] step_count1_in,
-    input  wire [ 12:0] step_count2_in,
-    input  wire [ 13:0] step_ms_chip_in,
-    input  wire         step_parity_in,
-    input  wire [  4:0] step_sec_index0_in,
-    input  wire [  4:0] step_sec_index1_in,
-    input  wire [ 24:0] step_window_in,
-    output wire [ 80:0] step_lfsr_out,
-    output wire [ 19:0] step_count0_out,
-    output wire [ 13:0] step_count1_out,
-    output wire [ 12:0] step_count2_out,
-    output wire [ 13:0] step_ms_chip_out,
-    output wire         step_parity_out,
-    output wire [  4:0] step_sec_index0_out,
-    output wire [  4:0] step_sec_index1_out,
-    output wire [ 24:0] step_window_out
+    step_profile,
+    step_init,
+    step_ms_last,
+    step_short_last0,
+    step_short_last1,
+    step_short_last2,
+    step_lfsr_in,
+    step_count0_in,
+    step_count1_in,
+    step_count2_in,
+    step_ms_chip_in,
+    step_parity_in,
+    step_sec_index0_in,
+    step_sec_index1_in,
+    step_window_in,
+    step_lfsr_out,
+    step_count0_out,
+    step_count1_out,
+    step_count2_out,
+    step_ms_chip_out,
+    step_parity_out,
+    step_sec_index0_out,
+    step_sec_index1_out,
+    step_window_out
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_profile.vh"
+
+  input wire [PBUS_BITS-1:0] step_profile;
+  input wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_init;
+  input wire [ML_MS_CHIP_BITS-1:0] step_ms_last;
+  input wire [CTX_COUNT0_BITS-1:0] step_short_last0;
+  input wire [CTX_COUNT1_BITS-1:0] step_short_last1;
+  input wire [CTX_COUNT2_BITS-1:0] step_short_last2;
+  input wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_lfsr_in;
+  input wire [CTX_COUNT0_BITS-1:0] step_count0_in;
+  input wire [CTX_COUNT1_BITS-1:0] step_count1_in;
+  input wire [CTX_COUNT2_BITS-1:0] step_count2_in;
+  input wire [ML_MS_CHIP_BITS-1:0] step_ms_chip_in;
+  input wire step_parity_in;
+  input wire [ML_SEC_INDEX_BITS-1:0] step_sec_index0_in;
+  input wire [ML_SEC_INDEX_BITS-1:0] step_sec_index1_in;
+  input wire [ML_WINDOW_BITS-1:0] step_window_in;
+  output wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_lfsr_out;
+  output wire [CTX_COUNT0_BITS-1:0] step_count0_out;
+  output wire [CTX_COUNT1_BITS-1:0] step_count1_out;
+  output wire [CTX_COUNT2_BITS-1:0] step_count2_out;
+  output wire [ML_MS_CHIP_BITS-1:0] step_ms_chip_out;
+  output wire step_parity_out;
+  output wire [ML_SEC_INDEX_BITS-1:0] step_sec_index0_out;
+  output wire [ML_SEC_INDEX_BITS-1:0] step_sec_index1_out;
+  output wire [ML_WINDOW_BITS-1:0] step_window_out;
 
   localparam integer SLOT_BITS = 2;
   localparam integer SELECT_BITS = 3;

@@ -2,52 +2,94 @@
 module ml_corr #(
     parameter integer BAND = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [863:0] profile_bus,
-    // SLOT
-    input  wire         eng_slot_start,
-    input  wire [  4:0] eng_channel,
-    input  wire [ 31:0] eng_block,
-    input  wire [  3:0] eng_generation,
-    input  wire         eng_activate,
-    input  wire         eng_pending,
-    input  wire         eng_replaced,
-    input  wire         eng_overrun,
-    // CONTEXT LOAD
-    input  wire         eng_load_valid,
-    input  wire [  3:0] eng_load_index,
-    input  wire [127:0] eng_load_data,
-    // SAMPLES
-    input  wire         eng_sample_valid,
-    input  wire [  7:0] eng_sample_data,
-    input  wire [  8:0] eng_sample_index,
-    input  wire         eng_sample_last,
-    // STORE
-    output wire         eng_drained,
-    input  wire         eng_store_request,
-    input  wire [  3:0] eng_store_index,
-    output wire [127:0] eng_store_data,
-    output wire         eng_promoted,
-    // DUMPS
-    output wire         dump_valid,
-    output wire [  1:0] dump_beat,
-    output wire [127:0] dump_data,
-    output wire         dump_raw_log,
-    // MEASUREMENT LATCH
-    input  wire         latch_armed,
-    input  wire [ 31:0] latch_block,
-    input  wire [  8:0] latch_position,
-    output wire         capture_valid,
-    output wire [  4:0] capture_channel,
-    output wire [  3:0] capture_generation,
-    output wire [127:0] capture_data
+    clk,
+    rst_n,
+    profile_bus,
+    eng_slot_start,
+    eng_channel,
+    eng_block,
+    eng_generation,
+    eng_activate,
+    eng_pending,
+    eng_replaced,
+    eng_overrun,
+    eng_load_valid,
+    eng_load_index,
+    eng_load_data,
+    eng_sample_valid,
+    eng_sample_data,
+    eng_sample_index,
+    eng_sample_last,
+    eng_drained,
+    eng_store_request,
+    eng_store_index,
+    eng_store_data,
+    eng_promoted,
+    dump_valid,
+    dump_beat,
+    dump_data,
+    dump_raw_log,
+    latch_armed,
+    latch_block,
+    latch_position,
+    capture_valid,
+    capture_channel,
+    capture_generation,
+    capture_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_record.vh"
   `include "ml_engine.vh"
+  `include "ml_profile.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
+
+  // SLOT
+  input wire eng_slot_start;
+  input wire [ML_CHANNEL_BITS-1:0] eng_channel;
+  input wire [ML_INDEX_BITS-1:0] eng_block;
+  input wire [ML_GENERATION_BITS-1:0] eng_generation;
+  input wire eng_activate;
+  input wire eng_pending;
+  input wire eng_replaced;
+  input wire eng_overrun;
+
+  // CONTEXT LOAD
+  input wire eng_load_valid;
+  input wire [ML_CTX_INDEX_BITS-1:0] eng_load_index;
+  input wire [ML_CTX_WORD_BITS-1:0] eng_load_data;
+
+  // SAMPLES
+  input wire eng_sample_valid;
+  input wire [ML_SAMPLE_BITS-1:0] eng_sample_data;
+  input wire [ML_BLOCK_SAMPLE_BITS-1:0] eng_sample_index;
+  input wire eng_sample_last;
+
+  // STORE
+  output wire eng_drained;
+  input wire eng_store_request;
+  input wire [ML_CTX_INDEX_BITS-1:0] eng_store_index;
+  output wire [ML_CTX_WORD_BITS-1:0] eng_store_data;
+  output wire eng_promoted;
+
+  // DUMPS
+  output wire dump_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] dump_beat;
+  output wire [ML_BEAT_BITS-1:0] dump_data;
+  output wire dump_raw_log;
+
+  // MEASUREMENT LATCH
+  input wire latch_armed;
+  input wire [ML_INDEX_BITS-1:0] latch_block;
+  input wire [ML_BLOCK_SAMPLE_BITS-1:0] latch_position;
+  output wire capture_valid;
+  output wire [ML_CHANNEL_BITS-1:0] capture_channel;
+  output wire [ML_GENERATION_BITS-1:0] capture_generation;
+  output wire [CAPTURE_BITS-1:0] capture_data;
 
   genvar lane;
 

@@ -1,17 +1,27 @@
 // Two dump-record holding registers, each drained as four 128-bit beats.
 module ml_corr_dump (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         dump_capture,
-    input  wire [511:0] dump_record,
-    input  wire         dump_record_raw_log,
-    output wire         dump_valid,
-    output wire [  1:0] dump_beat,
-    output wire [127:0] dump_data,
-    output wire         dump_raw_log
+    clk,
+    rst_n,
+    dump_capture,
+    dump_record,
+    dump_record_raw_log,
+    dump_valid,
+    dump_beat,
+    dump_data,
+    dump_raw_log
 );
 
   `include "ml_sizes.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire dump_capture;
+  input wire [ML_RECORD_BITS-1:0] dump_record;
+  input wire dump_record_raw_log;
+  output wire dump_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] dump_beat;
+  output wire [ML_BEAT_BITS-1:0] dump_data;
+  output wire dump_raw_log;
 
   localparam integer HOLDERS = 2;
   localparam integer BEAT_BITS = 2;

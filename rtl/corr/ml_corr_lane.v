@@ -2,28 +2,46 @@
 module ml_corr_lane #(
     parameter integer LANE = 0
 ) (
-    input  wire         clk,
-    input  wire         lane_load_valid,
-    input  wire [  3:0] lane_load_index,
-    input  wire [127:0] lane_load_data,
-    input  wire         lane_clear,
-    input  wire [  7:0] lane_gate,
-    input  wire [  9:0] lane_base_s3,
-    input  wire [ 24:0] lane_window_s4,
-    input  wire [  5:0] lane_in_phase_s4,
-    input  wire [  5:0] lane_quadrature_s4,
-    input  wire         lane_accumulate_s4,
-    input  wire         lane_valid_s5,
-    input  wire         lane_dump_s5,
-    output wire [ 26:0] lane_acc_i,
-    output wire [ 26:0] lane_acc_q,
-    output wire [ 26:0] lane_sum_i,
-    output wire [ 26:0] lane_sum_q
+    clk,
+    lane_load_valid,
+    lane_load_index,
+    lane_load_data,
+    lane_clear,
+    lane_gate,
+    lane_base_s3,
+    lane_window_s4,
+    lane_in_phase_s4,
+    lane_quadrature_s4,
+    lane_accumulate_s4,
+    lane_valid_s5,
+    lane_dump_s5,
+    lane_acc_i,
+    lane_acc_q,
+    lane_sum_i,
+    lane_sum_q
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_engine.vh"
+
+  input wire clk;
+  input wire lane_load_valid;
+  input wire [ML_CTX_INDEX_BITS-1:0] lane_load_index;
+  input wire [ML_CTX_WORD_BITS-1:0] lane_load_data;
+  input wire lane_clear;
+  input wire [CFG_GATE_BITS-1:0] lane_gate;
+  input wire [BASE_BITS-1:0] lane_base_s3;
+  input wire [ML_WINDOW_BITS-1:0] lane_window_s4;
+  input wire [WIPE_BITS-1:0] lane_in_phase_s4;
+  input wire [WIPE_BITS-1:0] lane_quadrature_s4;
+  input wire lane_accumulate_s4;
+  input wire lane_valid_s5;
+  input wire lane_dump_s5;
+  output wire [ML_ACC_BITS-1:0] lane_acc_i;
+  output wire [ML_ACC_BITS-1:0] lane_acc_q;
+  output wire [ML_ACC_BITS-1:0] lane_sum_i;
+  output wire [ML_ACC_BITS-1:0] lane_sum_q;
 
   localparam integer POSITION_BITS = 12;  // 1/256 chip, covers f + d + o
   localparam integer CHIP_BITS = POSITION_BITS - 8;

@@ -1,28 +1,47 @@
 // Carrier and code NCOs and the dither generator of the engine.
 module ml_corr_nco (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         nco_load_valid,
-    input  wire [  3:0] nco_load_index,
-    input  wire [127:0] nco_load_data,
-    input  wire         nco_promote,
-    input  wire         nco_valid_s1,
-    output reg  [  2:0] nco_quadrant_s2,
-    output reg  [  7:0] nco_fraction_s2,
-    output reg  [  7:0] nco_dither_s2,
-    output reg          nco_advance_s2,
-    output wire [ 31:0] nco_phase,
-    output wire [ 31:0] nco_cycles,
-    output wire [ 31:0] nco_fraction,
-    output wire [ 31:0] nco_chip_count,
-    output wire [ 31:0] nco_carrier_rate,
-    output wire [ 31:0] nco_code_rate,
-    output wire [ 31:0] nco_dither_state
+    clk,
+    rst_n,
+    nco_load_valid,
+    nco_load_index,
+    nco_load_data,
+    nco_promote,
+    nco_valid_s1,
+    nco_quadrant_s2,
+    nco_fraction_s2,
+    nco_dither_s2,
+    nco_advance_s2,
+    nco_phase,
+    nco_cycles,
+    nco_fraction,
+    nco_chip_count,
+    nco_carrier_rate,
+    nco_code_rate,
+    nco_dither_state
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_engine.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire nco_load_valid;
+  input wire [ML_CTX_INDEX_BITS-1:0] nco_load_index;
+  input wire [ML_CTX_WORD_BITS-1:0] nco_load_data;
+  input wire nco_promote;
+  input wire nco_valid_s1;
+  output reg [QUADRANT_BITS-1:0] nco_quadrant_s2;
+  output reg [REPLICA_TOP_BITS-1:0] nco_fraction_s2;
+  output reg [REPLICA_TOP_BITS-1:0] nco_dither_s2;
+  output reg nco_advance_s2;
+  output wire [ML_NCO_BITS-1:0] nco_phase;
+  output wire [ML_NCO_BITS-1:0] nco_cycles;
+  output wire [ML_NCO_BITS-1:0] nco_fraction;
+  output wire [ML_NCO_BITS-1:0] nco_chip_count;
+  output wire [ML_NCO_BITS-1:0] nco_carrier_rate;
+  output wire [ML_NCO_BITS-1:0] nco_code_rate;
+  output wire [ML_NCO_BITS-1:0] nco_dither_state;
 
   reg  [ML_NCO_BITS-1:0] nco_phase_q;
   reg  [ML_NCO_BITS-1:0] nco_cycles_q;

@@ -19,6 +19,7 @@ localparam integer PCLK_SLOTS0_LSB = 0;  // 2 bits: bit 0 even chips, bit 1 odd 
 localparam integer PCLK_SLOTS1_LSB = 2;
 localparam integer PCLK_SLOTS2_LSB = 4;
 localparam integer PCLK_RESTART_LSB = 8;  // 3 bits, restart LFSR k at each millisecond
+localparam integer PROF_SLOT_BITS = 2;  // clock or arm slots of one LFSR
 
 // ARM REGISTER
 localparam integer PARM_SELECT0_LSB = 0;  // 3 bits, LFSRs summed into the data arm

@@ -71,6 +71,7 @@ localparam integer ML_SEC_INDEX_BITS = 5;
 localparam integer ML_MS_CHIP_BITS = 14;
 localparam integer ML_SLEW_BITS = 24;
 localparam integer ML_SLEW_CHIPS_PER_CYCLE = 8;
+localparam integer ML_SLEW_STEP_BITS = 4;  // 0 to 8 chips a slew cycle
 localparam integer ML_COUNT_SAT_BITS = 10;  // gap and blank counts in a dump
 localparam [31:0] ML_DITHER_SEED = 32'h2545_F491;
 

@@ -2,73 +2,137 @@
 module ml_sched #(
     parameter integer BAND = 0
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         track_valid,
-    input  wire [  7:0] track_sample,
-    input  wire [ 31:0] track_index,
-    input  wire [863:0] profile_bus,
-    input  wire         host_cmd_valid,
-    output wire         host_cmd_ready,
-    input  wire [115:0] host_cmd_data,
-    output wire         host_result_valid,
-    output wire [ 44:0] host_result_data,
-    input  wire         loop_cmd_valid,
-    output wire         loop_cmd_ready,
-    input  wire [115:0] loop_cmd_data,
-    output wire         loop_result_valid,
-    output wire [ 44:0] loop_result_data,
-    input  wire [  4:0] status_channel,
-    output wire [ 31:0] status_word,
-    output wire [ 31:0] sched_cmd_status,
-    output wire [ 31:0] sched_reject_count,
-    output wire [ 31:0] sched_overrun_count,
-    output wire [ 31:0] sched_stale_count,
-    output wire         sched_reject_event,
-    output wire         sched_overrun_event,
-    output wire         sched_pass_start,
-    input  wire         sched_hold,
-    output wire         eng_slot_start,
-    output wire [  4:0] eng_channel,
-    output wire [ 31:0] eng_block,
-    output wire [  3:0] eng_generation,
-    output wire         eng_activate,
-    output wire         eng_pending,
-    output wire         eng_replaced,
-    output wire         eng_overrun,
-    output wire         eng_load_valid,
-    output wire [  3:0] eng_load_index,
-    output wire [127:0] eng_load_data,
-    output wire         eng_sample_valid,
-    output wire [  7:0] eng_sample_data,
-    output wire [  8:0] eng_sample_index,
-    output wire         eng_sample_last,
-    input  wire         eng_drained,
-    output wire         eng_store_request,
-    output wire [  3:0] eng_store_index,
-    input  wire [127:0] eng_store_data,
-    input  wire         eng_promoted,
-    output wire         slew_load_valid,
-    output wire [  3:0] slew_load_index,
-    output wire [127:0] slew_load_data,
-    output wire         slew_start,
-    output wire         slew_init,
-    output wire [  4:0] slew_channel,
-    output wire [ 23:0] slew_count,
-    output wire [ 95:0] slew_args,
-    input  wire         slew_busy,
-    input  wire         slew_done,
-    output wire         slew_store_request,
-    output wire [  3:0] slew_store_index,
-    input  wire [127:0] slew_store_data,
-    output wire         chan_event_valid,
-    output wire [  4:0] chan_event_channel,
-    output wire [  3:0] chan_event_generation
+    clk,
+    rst_n,
+    track_valid,
+    track_sample,
+    track_index,
+    profile_bus,
+    host_cmd_valid,
+    host_cmd_ready,
+    host_cmd_data,
+    host_result_valid,
+    host_result_data,
+    loop_cmd_valid,
+    loop_cmd_ready,
+    loop_cmd_data,
+    loop_result_valid,
+    loop_result_data,
+    status_channel,
+    status_word,
+    sched_cmd_status,
+    sched_reject_count,
+    sched_overrun_count,
+    sched_stale_count,
+    sched_reject_event,
+    sched_overrun_event,
+    sched_pass_start,
+    sched_hold,
+    eng_slot_start,
+    eng_channel,
+    eng_block,
+    eng_generation,
+    eng_activate,
+    eng_pending,
+    eng_replaced,
+    eng_overrun,
+    eng_load_valid,
+    eng_load_index,
+    eng_load_data,
+    eng_sample_valid,
+    eng_sample_data,
+    eng_sample_index,
+    eng_sample_last,
+    eng_drained,
+    eng_store_request,
+    eng_store_index,
+    eng_store_data,
+    eng_promoted,
+    slew_load_valid,
+    slew_load_index,
+    slew_load_data,
+    slew_start,
+    slew_init,
+    slew_channel,
+    slew_count,
+    slew_args,
+    slew_busy,
+    slew_done,
+    slew_store_request,
+    slew_store_index,
+    slew_store_data,
+    chan_event_valid,
+    chan_event_channel,
+    chan_event_generation
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_cmd.vh"
+  `include "ml_profile.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire track_valid;
+  input wire [ML_SAMPLE_BITS-1:0] track_sample;
+  input wire [ML_INDEX_BITS-1:0] track_index;
+  input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
+  input wire host_cmd_valid;
+  output wire host_cmd_ready;
+  input wire [CMD_BITS-1:0] host_cmd_data;
+  output wire host_result_valid;
+  output wire [RESULT_BITS-1:0] host_result_data;
+  input wire loop_cmd_valid;
+  output wire loop_cmd_ready;
+  input wire [CMD_BITS-1:0] loop_cmd_data;
+  output wire loop_result_valid;
+  output wire [RESULT_BITS-1:0] loop_result_data;
+  input wire [ML_CHANNEL_BITS-1:0] status_channel;
+  output wire [ML_AXIL_DATA_BITS-1:0] status_word;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_cmd_status;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_reject_count;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_overrun_count;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_stale_count;
+  output wire sched_reject_event;
+  output wire sched_overrun_event;
+  output wire sched_pass_start;
+  input wire sched_hold;
+  output wire eng_slot_start;
+  output wire [ML_CHANNEL_BITS-1:0] eng_channel;
+  output wire [ML_INDEX_BITS-1:0] eng_block;
+  output wire [ML_GENERATION_BITS-1:0] eng_generation;
+  output wire eng_activate;
+  output wire eng_pending;
+  output wire eng_replaced;
+  output wire eng_overrun;
+  output wire eng_load_valid;
+  output wire [ML_CTX_INDEX_BITS-1:0] eng_load_index;
+  output wire [ML_CTX_WORD_BITS-1:0] eng_load_data;
+  output wire eng_sample_valid;
+  output wire [ML_SAMPLE_BITS-1:0] eng_sample_data;
+  output wire [ML_BLOCK_SAMPLE_BITS-1:0] eng_sample_index;
+  output wire eng_sample_last;
+  input wire eng_drained;
+  output wire eng_store_request;
+  output wire [ML_CTX_INDEX_BITS-1:0] eng_store_index;
+  input wire [ML_CTX_WORD_BITS-1:0] eng_store_data;
+  input wire eng_promoted;
+  output wire slew_load_valid;
+  output wire [ML_CTX_INDEX_BITS-1:0] slew_load_index;
+  output wire [ML_CTX_WORD_BITS-1:0] slew_load_data;
+  output wire slew_start;
+  output wire slew_init;
+  output wire [ML_CHANNEL_BITS-1:0] slew_channel;
+  output wire [ML_SLEW_BITS-1:0] slew_count;
+  output wire [CMD_ARGUMENT_BITS-1:0] slew_args;
+  input wire slew_busy;
+  input wire slew_done;
+  output wire slew_store_request;
+  output wire [ML_CTX_INDEX_BITS-1:0] slew_store_index;
+  input wire [ML_CTX_WORD_BITS-1:0] slew_store_data;
+  output wire chan_event_valid;
+  output wire [ML_CHANNEL_BITS-1:0] chan_event_channel;
+  output wire [ML_GENERATION_BITS-1:0] chan_event_generation;
 
   localparam [3:0] WORD_CL = CTX_W_CL[3:0];
 

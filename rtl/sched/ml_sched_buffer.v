@@ -1,24 +1,41 @@
 // Two-block sample buffer of one band with its block bookkeeping.
 module ml_sched_buffer (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        track_valid,
-    input  wire [ 7:0] track_sample,
-    input  wire [31:0] track_index,
-    input  wire        sched_seq_buffer_read,
-    input  wire [ 7:0] sched_seq_buffer_address,
-    input  wire        sched_seq_pass_accept,
-    input  wire        sched_seq_pass_release,
-    output wire [31:0] sched_buf_word,
-    output wire        sched_buf_pass_request,
-    output wire [31:0] sched_buf_pass_block,
-    output wire        sched_buf_ending,
-    output wire        sched_buf_drop,
-    output wire [31:0] sched_overrun_count,
-    output wire        sched_overrun_event
+    clk,
+    rst_n,
+    track_valid,
+    track_sample,
+    track_index,
+    sched_seq_buffer_read,
+    sched_seq_buffer_address,
+    sched_seq_pass_accept,
+    sched_seq_pass_release,
+    sched_buf_word,
+    sched_buf_pass_request,
+    sched_buf_pass_block,
+    sched_buf_ending,
+    sched_buf_drop,
+    sched_overrun_count,
+    sched_overrun_event
 );
 
   `include "ml_sizes.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire track_valid;
+  input wire [ML_SAMPLE_BITS-1:0] track_sample;
+  input wire [ML_INDEX_BITS-1:0] track_index;
+  input wire sched_seq_buffer_read;
+  input wire [ML_BUFFER_ADDR_BITS-1:0] sched_seq_buffer_address;
+  input wire sched_seq_pass_accept;
+  input wire sched_seq_pass_release;
+  output wire [ML_BUFFER_WORD_BITS-1:0] sched_buf_word;
+  output wire sched_buf_pass_request;
+  output wire [ML_INDEX_BITS-1:0] sched_buf_pass_block;
+  output wire sched_buf_ending;
+  output wire sched_buf_drop;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_overrun_count;
+  output wire sched_overrun_event;
 
   localparam [1:0] WORD_LAST_LANE = 2'd3;
   localparam integer HALF_WORD_BITS = ML_BUFFER_ADDR_BITS - 1;

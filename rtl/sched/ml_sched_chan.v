@@ -1,39 +1,70 @@
 // Run states and flags of the channels of one band.
 module ml_sched_chan (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        sched_seq_activate,
-    input  wire [15:0] sched_seq_pass_tag,
-    input  wire        sched_seq_select,
-    input  wire [ 4:0] sched_seq_select_channel,
-    input  wire        sched_seq_store_done,
-    input  wire [ 4:0] sched_seq_channel,
-    input  wire        sched_seq_in_engine,
-    input  wire        eng_promoted,
-    input  wire        sched_buf_drop,
-    input  wire        sched_cmd_commit,
-    input  wire [ 4:0] sched_cmd_channel,
-    input  wire [ 3:0] sched_cmd_op,
-    input  wire [15:0] sched_cmd_start_block,
-    input  wire        sched_slew_finish,
-    input  wire [ 4:0] sched_slew_channel,
-    input  wire [ 4:0] status_channel,
-    output wire [23:0] sched_chan_active,
-    output wire        sched_chan_select_pending,
-    output wire        sched_chan_select_replaced,
-    output wire        sched_chan_select_overrun,
-    output wire        sched_chan_select_activate,
-    output wire [ 3:0] sched_chan_select_generation,
-    output wire [ 2:0] sched_chan_state,
-    output wire [ 3:0] sched_chan_generation,
-    output wire [31:0] status_word,
-    output reg         chan_event_valid,
-    output reg  [ 4:0] chan_event_channel,
-    output reg  [ 3:0] chan_event_generation
+    clk,
+    rst_n,
+    sched_seq_activate,
+    sched_seq_pass_tag,
+    sched_seq_select,
+    sched_seq_select_channel,
+    sched_seq_store_done,
+    sched_seq_channel,
+    sched_seq_in_engine,
+    eng_promoted,
+    sched_buf_drop,
+    sched_cmd_commit,
+    sched_cmd_channel,
+    sched_cmd_op,
+    sched_cmd_start_block,
+    sched_slew_finish,
+    sched_slew_channel,
+    status_channel,
+    sched_chan_active,
+    sched_chan_select_pending,
+    sched_chan_select_replaced,
+    sched_chan_select_overrun,
+    sched_chan_select_activate,
+    sched_chan_select_generation,
+    sched_chan_state,
+    sched_chan_generation,
+    status_word,
+    chan_event_valid,
+    chan_event_channel,
+    chan_event_generation
 );
 
   `include "ml_sizes.vh"
   `include "ml_cmd.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_seq_activate;
+  input wire [ML_BLOCK_TAG_BITS-1:0] sched_seq_pass_tag;
+  input wire sched_seq_select;
+  input wire [ML_CHANNEL_BITS-1:0] sched_seq_select_channel;
+  input wire sched_seq_store_done;
+  input wire [ML_CHANNEL_BITS-1:0] sched_seq_channel;
+  input wire sched_seq_in_engine;
+  input wire eng_promoted;
+  input wire sched_buf_drop;
+  input wire sched_cmd_commit;
+  input wire [ML_CHANNEL_BITS-1:0] sched_cmd_channel;
+  input wire [CMD_OP_BITS-1:0] sched_cmd_op;
+  input wire [ML_BLOCK_TAG_BITS-1:0] sched_cmd_start_block;
+  input wire sched_slew_finish;
+  input wire [ML_CHANNEL_BITS-1:0] sched_slew_channel;
+  input wire [ML_CHANNEL_BITS-1:0] status_channel;
+  output wire [ML_CHANNELS-1:0] sched_chan_active;
+  output wire sched_chan_select_pending;
+  output wire sched_chan_select_replaced;
+  output wire sched_chan_select_overrun;
+  output wire sched_chan_select_activate;
+  output wire [ML_GENERATION_BITS-1:0] sched_chan_select_generation;
+  output wire [RUN_STATE_BITS-1:0] sched_chan_state;
+  output wire [ML_GENERATION_BITS-1:0] sched_chan_generation;
+  output wire [ML_AXIL_DATA_BITS-1:0] status_word;
+  output reg chan_event_valid;
+  output reg [ML_CHANNEL_BITS-1:0] chan_event_channel;
+  output reg [ML_GENERATION_BITS-1:0] chan_event_generation;
 
   localparam integer STATE_VECTOR_BITS = ML_CHANNELS * RUN_STATE_BITS;
   localparam integer GENERATION_VECTOR_BITS = ML_CHANNELS * ML_GENERATION_BITS;
@@ -291,18 +322,19 @@ module ml_sched_chan (
   // Up to three channels can change generation in one cycle (a command, the
   // end of a slew and the end of a store), so changes are marked and sent one
   // a cycle, lowest channel first, each with the generation current when sent.
-  reg  [    ML_CHANNELS-1:0] sched_chan_changed;
-  reg  [    ML_CHANNELS-1:0] sched_chan_changed_next;
-  reg                        sched_chan_event_found;
-  reg  [ML_CHANNEL_BITS-1:0] sched_chan_event_pick;
-  integer                    change_channel;
+  reg     [    ML_CHANNELS-1:0] sched_chan_changed;
+  reg     [    ML_CHANNELS-1:0] sched_chan_changed_next;
+  reg                           sched_chan_event_found;
+  reg     [ML_CHANNEL_BITS-1:0] sched_chan_event_pick;
+  integer                       change_channel;
 
   always @(*) begin
     sched_chan_changed_next = sched_chan_changed;
-    sched_chan_event_found = 1'b0;
-    sched_chan_event_pick = {ML_CHANNEL_BITS{1'b0}};
-    for (change_channel = ML_CHANNELS - 1; change_channel >= 0; change_channel = change_channel - 1)
-    begin
+    sched_chan_event_found  = 1'b0;
+    sched_chan_event_pick   = {ML_CHANNEL_BITS{1'b0}};
+    for (
+        change_channel = ML_CHANNELS - 1; change_channel >= 0; change_channel = change_channel - 1
+    ) begin
       if (sched_chan_changed[change_channel]) begin
         sched_chan_event_found = 1'b1;
         sched_chan_event_pick  = change_channel[ML_CHANNEL_BITS-1:0];
@@ -311,7 +343,9 @@ module ml_sched_chan (
     if (sched_chan_event_found) begin
       sched_chan_changed_next[sched_chan_event_pick] = 1'b0;
     end
-    for (change_channel = 0; change_channel < ML_CHANNELS; change_channel = change_channel + 1) begin
+    for (
+        change_channel = 0; change_channel < ML_CHANNELS; change_channel = change_channel + 1
+    ) begin
       if (sched_chan_generations_next[ML_GENERATION_BITS*change_channel+:ML_GENERATION_BITS] !=
           sched_chan_generations[ML_GENERATION_BITS*change_channel+:ML_GENERATION_BITS]) begin
         sched_chan_changed_next[change_channel] = 1'b1;

@@ -1,44 +1,44 @@
 // Command processor of one band: checks, context writes, reads and results.
 module ml_sched_cmd (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         sched_queue_valid,
-    input  wire [115:0] sched_queue_head,
-    output wire         sched_cmd_pop,
-    input  wire [863:0] profile_bus,
-    input  wire [  2:0] sched_chan_state,
-    input  wire [  3:0] sched_chan_generation,
-    output wire         sched_cmd_commit,
-    output wire [  4:0] sched_cmd_channel,
-    output wire [  3:0] sched_cmd_op,
-    output wire [ 15:0] sched_cmd_start_block,
-    input  wire         sched_seq_window,
-    input  wire [  1:0] sched_slew_state,
-    input  wire         slew_busy,
-    input  wire         sched_slew_cl_busy,
-    output wire         sched_cmd_slew_begin,
-    output wire         sched_cmd_cl,
-    output wire         sched_cmd_inflight,
-    output wire         sched_cmd_ctx_read,
-    output wire         sched_cmd_ctx_write,
-    output wire [  7:0] sched_cmd_ctx_address,
-    output wire [127:0] sched_cmd_ctx_write_data,
-    input  wire [127:0] sched_ctx_data_s2,
-    output wire         slew_load_valid,
-    output wire [  3:0] slew_load_index,
-    output wire         slew_start,
-    output wire         slew_init,
-    output wire [  4:0] slew_channel,
-    output wire [ 23:0] slew_count,
-    output wire [ 95:0] slew_args,
-    output wire         host_result_valid,
-    output wire [ 44:0] host_result_data,
-    output wire         loop_result_valid,
-    output wire [ 44:0] loop_result_data,
-    output wire [ 31:0] sched_cmd_status,
-    output wire [ 31:0] sched_reject_count,
-    output wire [ 31:0] sched_stale_count,
-    output wire         sched_reject_event
+    clk,
+    rst_n,
+    sched_queue_valid,
+    sched_queue_head,
+    sched_cmd_pop,
+    profile_bus,
+    sched_chan_state,
+    sched_chan_generation,
+    sched_cmd_commit,
+    sched_cmd_channel,
+    sched_cmd_op,
+    sched_cmd_start_block,
+    sched_seq_window,
+    sched_slew_state,
+    slew_busy,
+    sched_slew_cl_busy,
+    sched_cmd_slew_begin,
+    sched_cmd_cl,
+    sched_cmd_inflight,
+    sched_cmd_ctx_read,
+    sched_cmd_ctx_write,
+    sched_cmd_ctx_address,
+    sched_cmd_ctx_write_data,
+    sched_ctx_data_s2,
+    slew_load_valid,
+    slew_load_index,
+    slew_start,
+    slew_init,
+    slew_channel,
+    slew_count,
+    slew_args,
+    host_result_valid,
+    host_result_data,
+    loop_result_valid,
+    loop_result_data,
+    sched_cmd_status,
+    sched_reject_count,
+    sched_stale_count,
+    sched_reject_event
 );
 
   `include "ml_sizes.vh"
@@ -46,6 +46,46 @@ module ml_sched_cmd (
   `include "ml_cmd.vh"
   `include "ml_profile.vh"
   `include "ml_sched.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_queue_valid;
+  input wire [CMD_BITS-1:0] sched_queue_head;
+  output wire sched_cmd_pop;
+  input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
+  input wire [RUN_STATE_BITS-1:0] sched_chan_state;
+  input wire [ML_GENERATION_BITS-1:0] sched_chan_generation;
+  output wire sched_cmd_commit;
+  output wire [ML_CHANNEL_BITS-1:0] sched_cmd_channel;
+  output wire [CMD_OP_BITS-1:0] sched_cmd_op;
+  output wire [ML_BLOCK_TAG_BITS-1:0] sched_cmd_start_block;
+  input wire sched_seq_window;
+  input wire [SLEWC_STATE_BITS-1:0] sched_slew_state;
+  input wire slew_busy;
+  input wire sched_slew_cl_busy;
+  output wire sched_cmd_slew_begin;
+  output wire sched_cmd_cl;
+  output wire sched_cmd_inflight;
+  output wire sched_cmd_ctx_read;
+  output wire sched_cmd_ctx_write;
+  output wire [ML_CTX_ADDR_BITS-1:0] sched_cmd_ctx_address;
+  output wire [ML_CTX_WORD_BITS-1:0] sched_cmd_ctx_write_data;
+  input wire [ML_CTX_WORD_BITS-1:0] sched_ctx_data_s2;
+  output wire slew_load_valid;
+  output wire [ML_CTX_INDEX_BITS-1:0] slew_load_index;
+  output wire slew_start;
+  output wire slew_init;
+  output wire [ML_CHANNEL_BITS-1:0] slew_channel;
+  output wire [ML_SLEW_BITS-1:0] slew_count;
+  output wire [CMD_ARGUMENT_BITS-1:0] slew_args;
+  output wire host_result_valid;
+  output wire [RESULT_BITS-1:0] host_result_data;
+  output wire loop_result_valid;
+  output wire [RESULT_BITS-1:0] loop_result_data;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_cmd_status;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_reject_count;
+  output wire [ML_AXIL_DATA_BITS-1:0] sched_stale_count;
+  output wire sched_reject_event;
 
   localparam integer LANE_BITS = ML_CTX_LANE_BITS;
   localparam integer PERIOD_BITS = PBUS_SEC0_LSB - PBUS_PERIOD_MS_LSB;

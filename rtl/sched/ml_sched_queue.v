@@ -1,19 +1,31 @@
 // Command queue of one band with entries reserved for the loop processor.
 module ml_sched_queue (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         host_cmd_valid,
-    output wire         host_cmd_ready,
-    input  wire [115:0] host_cmd_data,
-    input  wire         loop_cmd_valid,
-    output wire         loop_cmd_ready,
-    input  wire [115:0] loop_cmd_data,
-    input  wire         sched_cmd_pop,
-    output wire         sched_queue_valid,
-    output wire [115:0] sched_queue_head
+    clk,
+    rst_n,
+    host_cmd_valid,
+    host_cmd_ready,
+    host_cmd_data,
+    loop_cmd_valid,
+    loop_cmd_ready,
+    loop_cmd_data,
+    sched_cmd_pop,
+    sched_queue_valid,
+    sched_queue_head
 );
 
   `include "ml_cmd.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire host_cmd_valid;
+  output wire host_cmd_ready;
+  input wire [CMD_BITS-1:0] host_cmd_data;
+  input wire loop_cmd_valid;
+  output wire loop_cmd_ready;
+  input wire [CMD_BITS-1:0] loop_cmd_data;
+  input wire sched_cmd_pop;
+  output wire sched_queue_valid;
+  output wire [CMD_BITS-1:0] sched_queue_head;
 
   localparam integer ENTRIES = CMD_QUEUE_HOST + CMD_QUEUE_LOOP;
   localparam integer COUNT_BITS = $clog2(ENTRIES + 1);

@@ -1,56 +1,103 @@
 // Pass and slot sequencer driving the engine port of one band.
 module ml_sched_seq (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        sched_hold,
-    input  wire        sched_buf_pass_request,
-    input  wire [31:0] sched_buf_pass_block,
-    input  wire        sched_buf_ending,
-    input  wire [31:0] sched_buf_word,
-    output wire        sched_seq_pass_accept,
-    output wire        sched_seq_pass_release,
-    output wire        sched_seq_buffer_read,
-    output wire [ 7:0] sched_seq_buffer_address,
-    input  wire [23:0] sched_chan_active,
-    input  wire        sched_chan_select_pending,
-    input  wire        sched_chan_select_replaced,
-    input  wire        sched_chan_select_overrun,
-    input  wire        sched_chan_select_activate,
-    input  wire [ 3:0] sched_chan_select_generation,
-    output wire        sched_seq_activate,
-    output wire [15:0] sched_seq_pass_tag,
-    output wire        sched_seq_select,
-    output wire [ 4:0] sched_seq_select_channel,
-    output wire        sched_seq_store_done,
-    output wire [ 4:0] sched_seq_channel,
-    output wire        sched_seq_in_engine,
-    output wire        sched_seq_ctx_read,
-    output wire        sched_seq_ctx_write,
-    output wire [ 7:0] sched_seq_ctx_address,
-    output wire        sched_seq_window,
-    output wire        sched_pass_start,
-    output wire        eng_slot_start,
-    output wire [ 4:0] eng_channel,
-    output wire [31:0] eng_block,
-    output wire [ 3:0] eng_generation,
-    output wire        eng_activate,
-    output wire        eng_pending,
-    output wire        eng_replaced,
-    output wire        eng_overrun,
-    output wire        eng_load_valid,
-    output wire [ 3:0] eng_load_index,
-    output wire        eng_sample_valid,
-    output wire [ 7:0] eng_sample_data,
-    output wire [ 8:0] eng_sample_index,
-    output wire        eng_sample_last,
-    input  wire        eng_drained,
-    output wire        eng_store_request,
-    output wire [ 3:0] eng_store_index
+    clk,
+    rst_n,
+    sched_hold,
+    sched_buf_pass_request,
+    sched_buf_pass_block,
+    sched_buf_ending,
+    sched_buf_word,
+    sched_seq_pass_accept,
+    sched_seq_pass_release,
+    sched_seq_buffer_read,
+    sched_seq_buffer_address,
+    sched_chan_active,
+    sched_chan_select_pending,
+    sched_chan_select_replaced,
+    sched_chan_select_overrun,
+    sched_chan_select_activate,
+    sched_chan_select_generation,
+    sched_seq_activate,
+    sched_seq_pass_tag,
+    sched_seq_select,
+    sched_seq_select_channel,
+    sched_seq_store_done,
+    sched_seq_channel,
+    sched_seq_in_engine,
+    sched_seq_ctx_read,
+    sched_seq_ctx_write,
+    sched_seq_ctx_address,
+    sched_seq_window,
+    sched_pass_start,
+    eng_slot_start,
+    eng_channel,
+    eng_block,
+    eng_generation,
+    eng_activate,
+    eng_pending,
+    eng_replaced,
+    eng_overrun,
+    eng_load_valid,
+    eng_load_index,
+    eng_sample_valid,
+    eng_sample_data,
+    eng_sample_index,
+    eng_sample_last,
+    eng_drained,
+    eng_store_request,
+    eng_store_index
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_sched.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_hold;
+  input wire sched_buf_pass_request;
+  input wire [ML_INDEX_BITS-1:0] sched_buf_pass_block;
+  input wire sched_buf_ending;
+  input wire [ML_BUFFER_WORD_BITS-1:0] sched_buf_word;
+  output wire sched_seq_pass_accept;
+  output wire sched_seq_pass_release;
+  output wire sched_seq_buffer_read;
+  output wire [ML_BUFFER_ADDR_BITS-1:0] sched_seq_buffer_address;
+  input wire [ML_CHANNELS-1:0] sched_chan_active;
+  input wire sched_chan_select_pending;
+  input wire sched_chan_select_replaced;
+  input wire sched_chan_select_overrun;
+  input wire sched_chan_select_activate;
+  input wire [ML_GENERATION_BITS-1:0] sched_chan_select_generation;
+  output wire sched_seq_activate;
+  output wire [ML_BLOCK_TAG_BITS-1:0] sched_seq_pass_tag;
+  output wire sched_seq_select;
+  output wire [ML_CHANNEL_BITS-1:0] sched_seq_select_channel;
+  output wire sched_seq_store_done;
+  output wire [ML_CHANNEL_BITS-1:0] sched_seq_channel;
+  output wire sched_seq_in_engine;
+  output wire sched_seq_ctx_read;
+  output wire sched_seq_ctx_write;
+  output wire [ML_CTX_ADDR_BITS-1:0] sched_seq_ctx_address;
+  output wire sched_seq_window;
+  output wire sched_pass_start;
+  output wire eng_slot_start;
+  output wire [ML_CHANNEL_BITS-1:0] eng_channel;
+  output wire [ML_INDEX_BITS-1:0] eng_block;
+  output wire [ML_GENERATION_BITS-1:0] eng_generation;
+  output wire eng_activate;
+  output wire eng_pending;
+  output wire eng_replaced;
+  output wire eng_overrun;
+  output wire eng_load_valid;
+  output wire [ML_CTX_INDEX_BITS-1:0] eng_load_index;
+  output wire eng_sample_valid;
+  output wire [ML_SAMPLE_BITS-1:0] eng_sample_data;
+  output wire [ML_BLOCK_SAMPLE_BITS-1:0] eng_sample_index;
+  output wire eng_sample_last;
+  input wire eng_drained;
+  output wire eng_store_request;
+  output wire [ML_CTX_INDEX_BITS-1:0] eng_store_index;
 
   localparam integer HALF_WORD_BITS = ML_BUFFER_ADDR_BITS - 1;
   localparam [SEQ_COUNT_BITS-1:0] LOAD_LAST = SEQ_LOAD_CYCLES[SEQ_COUNT_BITS-1:0] - 1'b1;

@@ -1,43 +1,76 @@
 // Slew engine control of one band: ownership, write-back and the CL phase entry.
 module ml_sched_slew (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         sched_cmd_slew_begin,
-    input  wire         sched_cmd_cl,
-    input  wire [  4:0] sched_cmd_channel,
-    input  wire [  3:0] sched_cmd_generation,
-    input  wire [ 15:0] sched_cmd_cl_epoch,
-    input  wire         sched_cmd_inflight,
-    input  wire         sched_seq_window,
-    input  wire         slew_start,
-    input  wire         slew_done,
-    input  wire [127:0] slew_store_data,
-    output wire [  1:0] sched_slew_state,
-    output wire         slew_store_request,
-    output wire [  3:0] slew_store_index,
-    output wire         sched_slew_ctx_write,
-    output wire [  7:0] sched_slew_ctx_address,
-    output wire         sched_slew_finish,
-    output wire [  4:0] sched_slew_channel,
-    input  wire         eng_slot_start,
-    input  wire [  4:0] eng_channel,
-    input  wire [  3:0] eng_generation,
-    input  wire         eng_store_request,
-    input  wire [  3:0] eng_store_index,
-    input  wire [127:0] eng_store_data,
-    input  wire         chan_event_valid,
-    input  wire [  4:0] chan_event_channel,
-    input  wire [  4:0] status_channel,
-    output wire         sched_slew_cl_busy,
-    output wire         sched_cl_load_valid,
-    output wire [127:0] sched_cl_load_data,
-    output wire [  2:0] sched_cl_status
+    clk,
+    rst_n,
+    sched_cmd_slew_begin,
+    sched_cmd_cl,
+    sched_cmd_channel,
+    sched_cmd_generation,
+    sched_cmd_cl_epoch,
+    sched_cmd_inflight,
+    sched_seq_window,
+    slew_start,
+    slew_done,
+    slew_store_data,
+    sched_slew_state,
+    slew_store_request,
+    slew_store_index,
+    sched_slew_ctx_write,
+    sched_slew_ctx_address,
+    sched_slew_finish,
+    sched_slew_channel,
+    eng_slot_start,
+    eng_channel,
+    eng_generation,
+    eng_store_request,
+    eng_store_index,
+    eng_store_data,
+    chan_event_valid,
+    chan_event_channel,
+    status_channel,
+    sched_slew_cl_busy,
+    sched_cl_load_valid,
+    sched_cl_load_data,
+    sched_cl_status
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_cmd.vh"
   `include "ml_sched.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sched_cmd_slew_begin;
+  input wire sched_cmd_cl;
+  input wire [ML_CHANNEL_BITS-1:0] sched_cmd_channel;
+  input wire [ML_GENERATION_BITS-1:0] sched_cmd_generation;
+  input wire [ML_EPOCH_BITS-1:0] sched_cmd_cl_epoch;
+  input wire sched_cmd_inflight;
+  input wire sched_seq_window;
+  input wire slew_start;
+  input wire slew_done;
+  input wire [ML_CTX_WORD_BITS-1:0] slew_store_data;
+  output wire [SLEWC_STATE_BITS-1:0] sched_slew_state;
+  output wire slew_store_request;
+  output wire [ML_CTX_INDEX_BITS-1:0] slew_store_index;
+  output wire sched_slew_ctx_write;
+  output wire [ML_CTX_ADDR_BITS-1:0] sched_slew_ctx_address;
+  output wire sched_slew_finish;
+  output wire [ML_CHANNEL_BITS-1:0] sched_slew_channel;
+  input wire eng_slot_start;
+  input wire [ML_CHANNEL_BITS-1:0] eng_channel;
+  input wire [ML_GENERATION_BITS-1:0] eng_generation;
+  input wire eng_store_request;
+  input wire [ML_CTX_INDEX_BITS-1:0] eng_store_index;
+  input wire [ML_CTX_WORD_BITS-1:0] eng_store_data;
+  input wire chan_event_valid;
+  input wire [ML_CHANNEL_BITS-1:0] chan_event_channel;
+  input wire [ML_CHANNEL_BITS-1:0] status_channel;
+  output wire sched_slew_cl_busy;
+  output wire sched_cl_load_valid;
+  output wire [ML_CTX_WORD_BITS-1:0] sched_cl_load_data;
+  output wire [CL_STATE_BITS-1:0] sched_cl_status;
 
   localparam [ML_CTX_INDEX_BITS-1:0] FIRST_DYNAMIC = CTX_FIRST_DYNAMIC[ML_CTX_INDEX_BITS-1:0];
   localparam [ML_CTX_INDEX_BITS-1:0] STORE_LAST = SEQ_STORE_WORDS[ML_CTX_INDEX_BITS-1:0] - 1'b1;

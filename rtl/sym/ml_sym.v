@@ -1,30 +1,52 @@
 // Symbol path with its copy of the channel generations.
 module ml_sym (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         sym_reg_request,
-    input  wire         ureg_write,
-    input  wire [ 15:0] ureg_address,
-    input  wire [ 31:0] ureg_write_data,
-    output wire         sym_reg_done,
-    output wire         sym_reg_error,
-    output wire [ 31:0] sym_reg_read_data,
-    input  wire         soft_valid,
-    output wire         soft_ready,
-    input  wire [ 47:0] soft_data,
-    input  wire [  2:0] chan_event_valid,
-    input  wire [ 14:0] chan_event_channel,
-    input  wire [ 11:0] chan_event_generation,
-    output wire         sym_record_valid,
-    output wire [  1:0] sym_record_beat,
-    output wire [127:0] sym_record_data,
-    input  wire         sym_record_ready,
-    output wire [  1:0] sym_irq_event,
-    output wire         sym_stale_event
+    clk,
+    rst_n,
+    sym_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    sym_reg_done,
+    sym_reg_error,
+    sym_reg_read_data,
+    soft_valid,
+    soft_ready,
+    soft_data,
+    chan_event_valid,
+    chan_event_channel,
+    chan_event_generation,
+    sym_record_valid,
+    sym_record_beat,
+    sym_record_data,
+    sym_record_ready,
+    sym_irq_event,
+    sym_stale_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_sym.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sym_reg_request;
+  input wire ureg_write;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  output wire sym_reg_done;
+  output wire sym_reg_error;
+  output wire [ML_AXIL_DATA_BITS-1:0] sym_reg_read_data;
+  input wire soft_valid;
+  output wire soft_ready;
+  input wire [SOFT_BITS-1:0] soft_data;
+  input wire [ML_BANDS-1:0] chan_event_valid;
+  input wire [ML_BANDS*ML_CHANNEL_BITS-1:0] chan_event_channel;
+  input wire [ML_BANDS*ML_GENERATION_BITS-1:0] chan_event_generation;
+  output wire sym_record_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] sym_record_beat;
+  output wire [ML_BEAT_BITS-1:0] sym_record_data;
+  input wire sym_record_ready;
+  output wire [SYM_IRQ_BITS-1:0] sym_irq_event;
+  output wire sym_stale_event;
 
   localparam integer GENERATION_VECTOR_BITS = ML_CHANNELS * ML_GENERATION_BITS;
   localparam [ML_CHANNEL_BITS-1:0] CHANNEL_LIMIT = ML_CHANNELS[ML_CHANNEL_BITS-1:0];

@@ -1,52 +1,95 @@
 // Soft value sequencer of the symbol path.
 module ml_sym_job (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         soft_valid,
-    output wire         soft_ready,
-    input  wire [ 47:0] soft_data,
-    output wire [  6:0] job_lookup_channel,
-    input  wire [  3:0] job_lookup_generation,
-    output wire         job_config_read,
-    output wire [  6:0] job_config_channel,
-    input  wire [  7:0] job_config_data,
-    output reg          job_status_write,
-    output wire [  6:0] job_status_channel,
-    output wire [ 11:0] job_status_data,
-    input  wire [  6:0] reg_g1,
-    input  wire [  6:0] reg_g2,
-    input  wire [  5:0] reg_sync_threshold,
-    input  wire [  9:0] reg_secondary,
-    input  wire [  7:0] reg_power_dumps,
-    input  wire [  7:0] reg_message_steps,
-    input  wire [  2:0] reg_coded_shift,
-    output reg  [  7:0] job_count,
-    output reg          vit_start,
-    output wire [  5:0] vit_slot,
-    output wire [  4:0] vit_pointer,
-    output wire         vit_first,
-    output wire [  7:0] vit_norm,
-    output wire         vit_trace,
-    output wire         vit_sign1,
-    output wire [  2:0] vit_magnitude1,
-    output wire         vit_sign2,
-    output wire [  2:0] vit_magnitude2,
-    output wire [  6:0] vit_g1,
-    output wire [  6:0] vit_g2,
-    input  wire         vit_done,
-    input  wire [  7:0] vit_norm_next,
-    input  wire [  5:0] vit_best,
-    input  wire         vit_bit,
-    output wire         sym_record_valid,
-    output wire [  1:0] sym_record_beat,
-    output wire [127:0] sym_record_data,
-    output reg  [  1:0] sym_irq_event,
-    output reg          sym_stale_event
+    clk,
+    rst_n,
+    soft_valid,
+    soft_ready,
+    soft_data,
+    job_lookup_channel,
+    job_lookup_generation,
+    job_config_read,
+    job_config_channel,
+    job_config_data,
+    job_status_write,
+    job_status_channel,
+    job_status_data,
+    reg_g1,
+    reg_g2,
+    reg_sync_threshold,
+    reg_secondary,
+    reg_power_dumps,
+    reg_message_steps,
+    reg_coded_shift,
+    job_count,
+    vit_start,
+    vit_slot,
+    vit_pointer,
+    vit_first,
+    vit_norm,
+    vit_trace,
+    vit_sign1,
+    vit_magnitude1,
+    vit_sign2,
+    vit_magnitude2,
+    vit_g1,
+    vit_g2,
+    vit_done,
+    vit_norm_next,
+    vit_best,
+    vit_bit,
+    sym_record_valid,
+    sym_record_beat,
+    sym_record_data,
+    sym_irq_event,
+    sym_stale_event
 );
 
   `include "ml_sizes.vh"
   `include "ml_record.vh"
   `include "ml_sym.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire soft_valid;
+  output wire soft_ready;
+  input wire [SOFT_BITS-1:0] soft_data;
+  output wire [SYM_CHANNEL_INDEX_BITS-1:0] job_lookup_channel;
+  input wire [ML_GENERATION_BITS-1:0] job_lookup_generation;
+  output wire job_config_read;
+  output wire [SYM_CHANNEL_INDEX_BITS-1:0] job_config_channel;
+  input wire [CONFIG_BITS-1:0] job_config_data;
+  output reg job_status_write;
+  output wire [SYM_CHANNEL_INDEX_BITS-1:0] job_status_channel;
+  output wire [STATUS_BITS+ML_GENERATION_BITS-1:0] job_status_data;
+  input wire [SYM_POLY_BITS-1:0] reg_g1;
+  input wire [SYM_POLY_BITS-1:0] reg_g2;
+  input wire [SYNC_THRESHOLD_BITS-1:0] reg_sync_threshold;
+  input wire [SYM_SECONDARY_CHIPS-1:0] reg_secondary;
+  input wire [DETECT_WINDOW_BITS-1:0] reg_power_dumps;
+  input wire [DETECT_WINDOW_BITS-1:0] reg_message_steps;
+  input wire [DETECT_SHIFT_BITS-1:0] reg_coded_shift;
+  output reg [SYM_COUNTERS-1:0] job_count;
+  output reg vit_start;
+  output wire [SYM_SLOT_BITS-1:0] vit_slot;
+  output wire [VIT_DEPTH_BITS-1:0] vit_pointer;
+  output wire vit_first;
+  output wire [VIT_METRIC_BITS-1:0] vit_norm;
+  output wire vit_trace;
+  output wire vit_sign1;
+  output wire [SYM_MAGNITUDE_BITS-1:0] vit_magnitude1;
+  output wire vit_sign2;
+  output wire [SYM_MAGNITUDE_BITS-1:0] vit_magnitude2;
+  output wire [SYM_POLY_BITS-1:0] vit_g1;
+  output wire [SYM_POLY_BITS-1:0] vit_g2;
+  input wire vit_done;
+  input wire [VIT_METRIC_BITS-1:0] vit_norm_next;
+  input wire [VIT_STATE_BITS-1:0] vit_best;
+  input wire vit_bit;
+  output wire sym_record_valid;
+  output wire [ML_RECORD_BEAT_BITS-1:0] sym_record_beat;
+  output wire [ML_BEAT_BITS-1:0] sym_record_data;
+  output reg [SYM_IRQ_BITS-1:0] sym_irq_event;
+  output reg sym_stale_event;
 
   localparam integer STATE_RAM_DEPTH = 256;
   localparam integer STATE_ADDRESS_BITS = 8;

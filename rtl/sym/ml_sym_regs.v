@@ -1,34 +1,60 @@
 // Symbol page registers and counters.
 module ml_sym_regs (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        sym_reg_request,
-    input  wire        ureg_write,
-    input  wire [15:0] ureg_address,
-    input  wire [31:0] ureg_write_data,
-    output reg         sym_reg_done,
-    output reg         sym_reg_error,
-    output reg  [31:0] sym_reg_read_data,
-    output reg  [ 6:0] reg_g1,
-    output reg  [ 6:0] reg_g2,
-    output reg  [ 5:0] reg_sync_threshold,
-    output reg  [ 9:0] reg_secondary,
-    output reg  [ 7:0] reg_power_dumps,
-    output reg  [ 7:0] reg_message_steps,
-    output reg  [ 2:0] reg_coded_shift,
-    output reg  [ 6:0] reg_select,
-    input  wire [ 3:0] reg_select_generation,
-    input  wire [ 7:0] job_count,
-    input  wire        job_config_read,
-    input  wire [ 6:0] job_config_channel,
-    output wire [ 7:0] job_config_data,
-    input  wire        job_status_write,
-    input  wire [ 6:0] job_status_channel,
-    input  wire [11:0] job_status_data
+    clk,
+    rst_n,
+    sym_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    sym_reg_done,
+    sym_reg_error,
+    sym_reg_read_data,
+    reg_g1,
+    reg_g2,
+    reg_sync_threshold,
+    reg_secondary,
+    reg_power_dumps,
+    reg_message_steps,
+    reg_coded_shift,
+    reg_select,
+    reg_select_generation,
+    job_count,
+    job_config_read,
+    job_config_channel,
+    job_config_data,
+    job_status_write,
+    job_status_channel,
+    job_status_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_sym.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire sym_reg_request;
+  input wire ureg_write;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  output reg sym_reg_done;
+  output reg sym_reg_error;
+  output reg [ML_AXIL_DATA_BITS-1:0] sym_reg_read_data;
+  output reg [SYM_POLY_BITS-1:0] reg_g1;
+  output reg [SYM_POLY_BITS-1:0] reg_g2;
+  output reg [SYNC_THRESHOLD_BITS-1:0] reg_sync_threshold;
+  output reg [SYM_SECONDARY_CHIPS-1:0] reg_secondary;
+  output reg [DETECT_WINDOW_BITS-1:0] reg_power_dumps;
+  output reg [DETECT_WINDOW_BITS-1:0] reg_message_steps;
+  output reg [DETECT_SHIFT_BITS-1:0] reg_coded_shift;
+  output reg [SELECT_BITS-1:0] reg_select;
+  input wire [ML_GENERATION_BITS-1:0] reg_select_generation;
+  input wire [SYM_COUNTERS-1:0] job_count;
+  input wire job_config_read;
+  input wire [SYM_CHANNEL_INDEX_BITS-1:0] job_config_channel;
+  output wire [CONFIG_BITS-1:0] job_config_data;
+  input wire job_status_write;
+  input wire [SYM_CHANNEL_INDEX_BITS-1:0] job_status_channel;
+  input wire [STATUS_BITS+ML_GENERATION_BITS-1:0] job_status_data;
 
   localparam integer ARRAY_WIDTH = 46;
   localparam integer ARRAY_DEPTH = 32;

@@ -1,26 +1,45 @@
 // Time-shared K=7 rate-1/2 Viterbi step.
 module ml_sym_viterbi (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       vit_start,
-    input  wire [5:0] vit_slot,
-    input  wire [4:0] vit_pointer,
-    input  wire       vit_first,
-    input  wire [7:0] vit_norm,
-    input  wire       vit_trace,
-    input  wire       vit_sign1,
-    input  wire [2:0] vit_magnitude1,
-    input  wire       vit_sign2,
-    input  wire [2:0] vit_magnitude2,
-    input  wire [6:0] vit_g1,
-    input  wire [6:0] vit_g2,
-    output reg        vit_done,
-    output reg  [7:0] vit_norm_next,
-    output reg  [5:0] vit_best,
-    output reg        vit_bit
+    clk,
+    rst_n,
+    vit_start,
+    vit_slot,
+    vit_pointer,
+    vit_first,
+    vit_norm,
+    vit_trace,
+    vit_sign1,
+    vit_magnitude1,
+    vit_sign2,
+    vit_magnitude2,
+    vit_g1,
+    vit_g2,
+    vit_done,
+    vit_norm_next,
+    vit_best,
+    vit_bit
 );
 
   `include "ml_sym.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire vit_start;
+  input wire [SYM_SLOT_BITS-1:0] vit_slot;
+  input wire [VIT_DEPTH_BITS-1:0] vit_pointer;
+  input wire vit_first;
+  input wire [VIT_METRIC_BITS-1:0] vit_norm;
+  input wire vit_trace;
+  input wire vit_sign1;
+  input wire [SYM_MAGNITUDE_BITS-1:0] vit_magnitude1;
+  input wire vit_sign2;
+  input wire [SYM_MAGNITUDE_BITS-1:0] vit_magnitude2;
+  input wire [SYM_POLY_BITS-1:0] vit_g1;
+  input wire [SYM_POLY_BITS-1:0] vit_g2;
+  output reg vit_done;
+  output reg [VIT_METRIC_BITS-1:0] vit_norm_next;
+  output reg [VIT_STATE_BITS-1:0] vit_best;
+  output reg vit_bit;
 
   localparam integer METRIC_RAM_DEPTH = 256;
   localparam integer METRIC_ADDRESS_BITS = 8;
