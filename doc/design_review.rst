@@ -23,7 +23,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - high
      - Loop instructions never block and return accepted or refused. Each band's command
        queue reserves entries for the loop. A halted ring drops and counts.
-     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts), ``loop_refusals`` (command queue full, acquisition port, symbol port and ring not ready, each refused and retried at the channel's next dump), ``loop_smoke_units``
+     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts), ``loop_refusals`` (command queue full, acquisition port, symbol port and ring not ready, each refused and retried at the channel's next dump), ``loop_smoke_units``, ``loop_handover_cl`` (refused CL requests retried), ``loop_handover_l2`` and ``loop_handover_l5`` (refused or lost acquisition jobs posted again)
    * - R2
      - L5 with a 1,023-chip dump period dumps every four blocks. Updates written eight
        blocks ahead replace each other, and in a 72-dump burst the mailbox is still full
@@ -55,7 +55,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - medium
      - The request names its CM epoch. The state is installed only at that epoch, and a
        late one is discarded and reported.
-     - ``top_cl_phase`` (phase installed exactly at its CM epoch while the channel tracks, every dump bit exact), ``top_cl_late`` (reported late, CL left at its phase), ``engine_cl1``, ``engine_cl2``, ``sched_random1``
+     - ``top_cl_phase`` (phase installed exactly at its CM epoch while the channel tracks, every dump bit exact), ``top_cl_late`` (reported late, CL left at its phase), ``engine_cl1``, ``engine_cl2``, ``sched_random1``, ``loop_handover_cl`` (the loop names the epoch and finds the phase)
    * - R6
      - A channel is disabled and reloaded while an old dump waits for the loop. The old
        loop writes the old satellite's rates into the new track.

@@ -97,8 +97,9 @@ loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (
 | Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz | `make acq-trials` |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
-| Loop routine, longest of the program | at most 1,200 cycles | 945 cycles | `make test TESTS=loop_xcorr` |
-| 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,401 cycles after its dump (2.7 blocks), no mailbox drop | `make test TESTS=loop_burst` |
+| Loop routine, longest of the program | at most 1,200 cycles | 952 cycles | `make test TESTS=loop_xcorr` |
+| 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,700 cycles after its dump (2.76 blocks), no mailbox drop | `make test TESTS=loop_burst` |
+| Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
 | Mutants caught or waived | every row of 30 | 28 killed, M05 and M06 waived as equivalent | `make mutants` |
 
@@ -115,8 +116,8 @@ Features not built yet:
 - Aided CM and aided L5 acquisition jobs are rejected with NOT_BUILT, so their 3 ms and 2
   ms search figures are not measured, and the aided L2C and L5 handovers of use case 4 are
   not run.
-- The loop program has no CM-to-CL or L1-to-L2/L5 handover routine, and no top-level test
-  closes the loop program on the RF generator's signals.
+- The CM-to-CL and L1-to-L2/L5 handovers of the loop program have run only on the loop
+  bench, with aided acquisition results computed from the truth.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded. The top-level CL tests run
   about 3 ms and compare three dumps each.
@@ -159,10 +160,11 @@ Measured gaps and weaknesses:
   carry wrong bits if the symbol pairing started wrong.
 - `ml_loop_core.v`, `ml_acq.v` and `ml_sym_job.v` are longer than the 600 lines at
   which a module is split.
-- The ports of the acquisition, symbol-path, generator, engine and scheduler files still
-  declare literal widths. The host, loop, time, transform, front-end and top files use
-  named widths.
+- The ports of the acquisition files still declare literal widths. Every other RTL file
+  uses named widths.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
+  M05 is proved equivalent by k-induction under the sample buffer's input rules
+  (`make m05-proof`). M06 changes only when an idle register loads and has no proof.
 - At the top, gaps, slips and block overruns cannot occur with the exact clock ratio and
   the pass budget, so they are checked only at unit level. `DUMP_DROPS` is never
   provoked at the top, `irq` is compared with the status registers only at quiet moments,
