@@ -124,11 +124,13 @@ Manager
 -------
 
 The manager decides on one record every other cycle. In the select cycle it picks, round
-robin, one of the seven intakes that holds an undecided record. The record is admitted if
-its ring is enabled, not halted and has room, and if the issue queue has space and fewer
-than eight records are outstanding. Otherwise the record is refused, dropped and counted
-in R_DROPS with interrupt bit 6 + r. A refusal waits until every admitted record of that
-intake has been read, so records are always released in order. In the apply cycle the
+robin, one of the seven intakes that holds an undecided record. A record whose ring is
+enabled, not halted and has room is admitted once the issue queue has space and fewer
+than eight records are outstanding. Until then its intake is not selected, so a stalled
+memory port fills the intakes and the bands' dumps are then dropped at the intake and
+counted in DUMP_DROPS. A record whose ring does not accept it is refused, dropped and
+counted in R_DROPS with interrupt bit 6 + r. A refusal waits until every admitted record
+of that intake has been read, so records are always released in order. In the apply cycle the
 address R_ADDR + 64 x index is formed and the record enters the issue queue. The gap
 cycle lets the next select see the indices left by the last admission.
 

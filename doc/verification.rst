@@ -310,6 +310,34 @@ when it made checks and none failed.
        must count on from its start. Every dump must match the model, and ``OVERRUNS``,
        ``DUMP_DROPS`` and ``R_DROPS`` must stay 0.
 
+   * - ``top_dump_drops``
+     - The dump ring fills while the host does not read: nothing unread is overwritten,
+       the held records are the first dumps in order, and every missing dump is counted
+       in ``R_DROPS``. Then the memory port stalls for 60 blocks: the intakes fill and the
+       dumps after them are counted in ``DUMP_DROPS``. Every dump after each stall
+       arrives bit exact.
+   * - ``top_irq_status``
+     - ``irq`` is checked in every cycle against what the status reads and enable writes
+       prove, while traffic raises the watermark, ring-drop, reject, commit and
+       intake-drop bits. Clears race a new event at offsets of -3 to +3 cycles, and a
+       clear in the event's own cycle leaves the bit set.
+   * - ``top_corr_active``
+     - Forty correlator lane writes (offsets up to 512, arms, gated) and NCO updates to
+       active channels, landing before and after the channel's load in a pass. Every
+       dump matches the model, and CFG writes to active channels and bad lane values are
+       rejected.
+   * - ``corner_cm_symbol_edge``
+     - Five L2C channels with their 20 ms CM edge from two samples before to two after
+       the first sample of a block. An NCO update due at that block and a correlator
+       change written in it take effect there, and every dump matches the model.
+   * - ``corner_l5_xb_restart``
+     - Six L5 channels slewed across the code restart, the XA short cycle and the XB
+       wrap, from INIT and after tracking. Lanes after each slew, the final chip count
+       and fraction, and every dump match the model.
+   * - ``corner_epoch_last_sample``
+     - Fifteen C/A, L2C and L5 channels with their first epoch at block positions 509 to
+       1, every dump label and dump matched against the model.
+
 CI runs ``top_full_sky`` for 4 ms of traffic after the channels start, with dump periods
 of 1 to 4 ms (1 to 5 ms on L2C). The full run lasts 40 ms with every legal dump period,
 and is started with ``+run_ms=40`` outside CI. With seed 8 it compares 521 dumps and
@@ -366,12 +394,9 @@ times measured with the eight top-level tests running at once on 8 cores:
 Not covered
 ~~~~~~~~~~~
 
-- The ``irq`` line is compared with the status registers only at quiet moments.
 - The exact slot of the FIFO flush after a sample-domain reset is taken from the gap
   count of the dumps, because the specification does not fix it. ``FE_GAPS`` after such
   a reset is reported but not checked.
-- Correlator lane writes on active channels are not compared with the model, because
-  the block at which they apply is chosen by the hardware.
 - Only one band is blanked in ``top_fe_blank``, and the notch and histograms are
   checked at unit level only.
 - The project's loop program closes no loop at the top level. ``top_loop_monitor`` runs
@@ -381,9 +406,6 @@ Not covered
   rejection is checked.
 - The channels' initial code phases are random, so they do not line up with their
   satellites and no correlation peak is checked. The dumps are checked bit for bit only.
-- Dumps dropped at the host intake (``DUMP_DROPS``, interrupt 16) are never provoked.
-  A stalled memory fills the ring's admission limit first, so records are dropped by the
-  ring instead.
 - Gaps and slips after the start (``FE_GAPS``, ``FE_SLIPS``, interrupt 17) and block
   overruns cannot occur with the exact clock ratio and the pass budget, so the top tests
   only check that they stay at zero.

@@ -166,9 +166,7 @@ Measured gaps and weaknesses:
   M05 is proved equivalent by k-induction under the sample buffer's input rules
   (`make m05-proof`). M06 changes only when an idle register loads and has no proof.
 - At the top, gaps, slips and block overruns cannot occur with the exact clock ratio and
-  the pass budget, so they are checked only at unit level. `DUMP_DROPS` is never
-  provoked at the top, `irq` is compared with the status registers only at quiet moments,
-  and correlator changes on an active channel are not compared with the model.
+  the pass budget, so they are checked only at unit level.
 - Two-state simulation starts flops from random values, and a flop whose reset input
   starts low is cleared only by the first clock edge. The top-level testbench therefore
   switches assertions on after two sample-clock edges in reset.
