@@ -1,3 +1,5 @@
+`ifndef ML_LOOP_MODEL_SVH
+`define ML_LOOP_MODEL_SVH
 // Readiness of the receivers during one routine
 class ml_loop_ready;
   bit cmd = 1'b1;
@@ -501,3 +503,5 @@ class ml_loop_model;
     return out;
   endfunction
 endclass
+
+`endif
