@@ -2,16 +2,14 @@ Acquisition unit
 ================
 
 ``ml_acq`` runs one acquisition job at a time around the shared transform unit
-``ml_fft``. A job captures a snapshot into SRAM, makes and transforms the code replica
-once, and then runs every Doppler bin over its 1 ms segments: wipe-off, forward
-transform, product with the stored conjugate code spectrum, inverse transform and power
-accumulation. The final powers of each bin stream through a top-four search and a noise
-sum, and a 64-byte record leaves for the acquisition ring. The arithmetic is specified
-in the *Acquisition* section of the interface specification. This note covers how the
-RTL does it.
-
-In this release only C/A jobs are built. Aided CM and aided L5 jobs are rejected with
-status NOT_BUILT.
+``ml_fft``. A job captures a snapshot into SRAM, transforms a code replica, and then
+runs wipe-off, forward transform and the product with the stored conjugate code
+spectrum for every Doppler bin and 1 ms segment. C/A jobs take one inverse transform
+per bin and segment and sum powers. Aided CM and aided L5 jobs sum the products of all
+segments of a bin in the frequency domain and take one inverse transform per bin. The
+final powers of each bin stream through a top-four search and a noise sum, and a 64-byte
+record leaves for the acquisition ring. The arithmetic is specified in the *Acquisition*
+section of the interface specification. This note covers how the RTL does it.
 
 Structure
 ---------
@@ -22,15 +20,19 @@ Structure
    * - Module
      - Function
    * - ``ml_acq``
-     - register page, job slot, validation, sequencer, transform port, record
+     - register page, staged job register file, job slot, validation, sequencer,
+       transform port, record
    * - ``ml_acq_snap``
-     - band select, start match, capture into SRAM, window reads four samples a cycle
+     - stream and band select, start match, capture into SRAM, window reads four samples
+       a cycle
    * - ``ml_acq_wipe``
-     - carrier NCO and 32-step wipe-off of four samples a cycle
+     - carrier NCO with its start phase, 32-step wipe-off of four samples a cycle
    * - ``ml_acq_code``
-     - replica from ``ml_cgen_step``, one chip a cycle
+     - replica from ``ml_cgen_step``, one chip a cycle, continued across segments
    * - ``ml_acq_spectrum``
      - code spectrum scaling and store, product with the conjugate spectrum
+   * - ``ml_acq_sum``
+     - frequency-domain sums of the aided searches, scan and scaled reads into the inverse
    * - ``ml_acq_power``
      - lag powers, exponent alignment, accumulation in SRAM
    * - ``ml_acq_peak``
@@ -42,28 +44,51 @@ elaborates alone.
 Job flow
 --------
 
-The sequencer walks these states for every job.
+The sequencer walks these states for a C/A job.
 
 1. Check. The job in the slot is validated in one cycle. A failing job goes straight to
    the record.
 2. Capture. The snapshot unit waits for the start index (or takes the next sample) and
-   writes S = 2,046 (N - 1) + 4,096 samples. This is the only step that depends on the
-   stream, so it is the only one a CANCEL write can end.
+   writes S samples. This is the only step that depends on the stream, so it is the only
+   one a CANCEL write can end.
 3. Replica. 1,023 chips are generated after the code phase and loaded as 2,046 points
    and 2,050 zeros, then transformed forward.
 4. Scan and store. The replica spectrum is read twice. The first pass finds the highest
    magnitude bit and the second stores 8-bit parts.
 5. Segments. For each bin and segment: load the wiped window, forward transform, read
    it back through the product into the input buffer, inverse transform.
-6. Accumulate. The inverse result of a segment is read at one word every two cycles while
-   the next window loads. Powers are aligned and added into the accumulation SRAM. In a
-   bin's last segment the sums also go to the peak search.
+6. Accumulate. The inverse result of a segment is read while the next window loads.
+   Powers are aligned and added into the accumulation SRAM. In a bin's last segment the
+   sums also go to the peak search.
 7. Finish. After the last accumulation the noise sum is divided by 2,048 B and the record
    is sent in four consecutive beats.
 
+An aided job runs the segments in the outer loop and the bins inside.
+
+1. Check and capture as above. An aided L5 job captures the band's tracking stream.
+2. Replica, scan and store for segment m. The generator stops after its 1,023rd chip and
+   starts from there for the next segment. The code scale (replica exponent plus
+   quantizer shift) is kept for the segment.
+3. For each bin: the start phase 2,046 m r_k is formed, the window is loaded and
+   transformed forward, and the result is read through the product into the sum unit,
+   which adds it into the bin's sum.
+4. After the last segment, for each bin: the sum is scanned for its highest magnitude
+   bit, read again scaled into the input buffer, transformed inverse, and its powers go
+   through the power pipeline with N = 1 and on to the peak search.
+5. Finish as above.
+
 The transform's read data is a register output of ``ml_fft``, so we use it in the cycle
 it arrives and do not register it again. Code spectrum words are fetched two cycles
-ahead of it to line up with the product stage.
+ahead of it to line up with the product stage. The lag power pass reads every word twice
+on consecutive cycles, and the power pipeline takes the low pair of points from the
+first copy and the high pair from the second.
+
+The staged job registers live in a 1R1W register file with two entries per word. A POST
+marks the slot full at once and copies the six words into the slot over the next 12
+cycles (longer if host reads of the job registers intervene, which take the read port
+first). A job register write to a word the copy has not reached goes to the word's other
+entry, so the job in the slot is always the one seen at the POST. The job starts only
+after the copy.
 
 Memories
 --------
@@ -80,13 +105,27 @@ Memories
    * - code spectrum
      - 4 x fakeram_256x64
      - four points of 8-bit parts a word, 1,024 words
+   * - frequency-domain sums
+     - 12 x fakeram7_2048x39
+     - three rows of four lanes, one 2 x 19-bit point a lane, bin k at row words
+       1,024 k to 1,024 k + 1,023
    * - accumulation
      - 2 x fakeram_256x128
      - four 32-bit lag powers a word, 512 words
+   * - staged job
+     - 1 x fakeregfile_32x46
+     - two entries for each of the six job words, 12 of 32 used
 
 Accumulation is a read-modify-write at one word every two cycles. The write of word w
 comes four cycles after its read, in the same cycle as the read of word w+2, so word w is
 placed in bank w[1] and the two accesses always hit different macros.
+
+The sum memory is single-port as well. During a product pass the transform is read at
+one word every two cycles. The sum word is read in the cycle the transform word arrives
+and written back three cycles later, so reads and writes fall on alternate cycles. The
+aligned product and the add and clamp run in the write cycle straight into the macro,
+because the product register holds its value for two cycles. That path (a shift of up to
+19 places, a 20-bit add and the clamp) is the longest in the unit.
 
 Windows start at multiples of 2,046 samples, which is two samples off a word boundary
 for odd segments. The snapshot unit then reads 1,025 words and splices the upper half of
@@ -95,10 +134,17 @@ each word with the lower half of the next.
 Schedule
 --------
 
-One segment costs the window load (1,024 cycles, with the previous accumulation running
-alongside), two transforms of 6,204 cycles each and the product pass (1,024 cycles plus
-the pipeline), about 14,480 cycles in all. The job adds the replica, the two spectrum
-passes and the final accumulation, about 10,000 cycles.
+A C/A segment costs the window load (1,024 cycles, with the previous accumulation
+running alongside), two transforms of 6,204 cycles each and the product pass (1,024
+cycles plus the pipeline), about 14,480 cycles in all.
+
+An aided bin within a segment costs the start phase (17 cycles), the window load, one
+forward transform and the product pass at half rate (2,048 cycles), about 9,310 cycles.
+Each segment adds its replica, replica transform and the two spectrum passes, about
+9,800 cycles. The final pass costs about 9,300 cycles a bin for the scan, the scaled
+load, the inverse transform and the power pass. Bin-outer order would need a replica
+transform per segment and bin and does not meet the aided CM figure, so we use
+segment-outer order with one sum per bin in SRAM.
 
 .. list-table::
    :header-rows: 1
@@ -111,38 +157,72 @@ passes and the final accumulation, about 10,000 cycles.
      - 5,946,862 cycles, 11.18 ms
    * - aided CM, 5 bins, 20 ms coherent
      - 3 ms
-     - not built
+     - 1,175,739 cycles, 2.21 ms
    * - aided L5, 5 bins, 1 ms at 20.46 Msps
      - 2 ms
-     - not built
+     - 612,134 cycles, 1.15 ms
 
 The time is counted from the last snapshot sample to beat 0 of the record. The capture
-itself follows the sample stream and takes S samples at 2.046 Msps (11 ms for N = 10).
-The C/A margin is 6%. The two transforms take 86% of every segment, so the margin holds
-only while a transform takes 6,204 cycles.
+itself follows the sample stream and takes S samples (11 ms for a C/A job with N = 10,
+21 ms for aided CM and 1.1 ms for aided L5). The margins are 6% for C/A, 26% for aided
+CM and 42% for aided L5. The two transforms
+take 86% of every C/A segment, so the margin holds only while a transform takes 6,204
+cycles.
 
 Flip-flops
 ----------
 
-Yosys counts 2,495 flop bits in ``ml_acq`` with ``ml_fft`` as a black box, against a
-budget of 2,500. The largest groups are the accumulation pipeline (about 580, mostly
-the SRAM read register and the two 64-bit write halves), the job registers and slot
-(about 360), the product pipeline (about 360) and the peak entries with the divider
-(about 340). The load data register (128 bits) is shared by the replica, the wipe-off and
-the product.
+Yosys counts 2,440 flop bits in ``ml_acq`` with ``ml_fft`` as a black box, against a
+budget of 2,500.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Flop bits
+   * - ``ml_acq`` (register page, staged job control, slot, sequencer, load register)
+     - 559
+   * - ``ml_acq_power``
+     - 513
+   * - ``ml_acq_peak``
+     - 373
+   * - ``ml_acq_spectrum``
+     - 357
+   * - ``ml_acq_sum``
+     - 196
+   * - ``ml_acq_snap``
+     - 184
+   * - ``ml_acq_code``
+     - 167
+   * - ``ml_acq_wipe``
+     - 91
+
+The largest groups are the accumulation pipeline (mostly the SRAM read register and the
+two 64-bit write halves), the product pipeline, the peak entries with the divider, the
+job slot (179 bits) and the load data register (128 bits), which is shared by the
+replica, the wipe-off, the product and the scaled sums. In an aided product pass the
+load register holds the product for the sum unit and the transform load is held off.
+Moving the staged job into the register file, reading lag words twice instead of holding
+the high pair, and deriving the segment start and snapshot length from the segment count
+gave back the flops that the sum unit needs.
 
 Multipliers are split into two stages. The product splits each 16-bit transform part
 into bytes, so stage one sums 8 x 8 products and stage two adds the halves and rounds.
 The power stage squares the byte halves of both parts and adds them in the next stage.
+The start phase of an aided window is formed by shift and add, one offset bit a cycle.
 
 Verification
 ------------
 
-The bring-up bench ``dv/unit/acq_smoke`` drives C/A snapshots of known code phase and
-Doppler at high C/N0 into band 0, runs jobs from the host and from the loop, and checks
-the peak against the stimulus. It also carries a model of the job written from the
-specification, including the transform arithmetic, and compares every record with it bit
-for bit. The checker ``dv/sva/ml_acq_checker.sv`` is bound into the unit.
+The bring-up bench ``dv/unit/acq_smoke`` drives snapshots of known code phase and
+Doppler at high C/N0, runs jobs from the host and from the loop, and checks the peak
+against the stimulus. C/A snapshots go to band 0. Aided CM snapshots carry both L2C arms
+on band 1's acquisition stream, and aided L5 snapshots carry I5 and Q5 in quadrature on
+band 2's tracking stream. The bench carries a model of the job written from the
+specification, including the transform arithmetic and the frequency-domain sums, and
+compares every record with it bit for bit. The checkers ``ml_acq_checker`` and
+``ml_acq_sum_checker`` in ``dv/sva/ml_acq_checker.sv`` are bound into the unit and its
+sum unit.
 
 .. list-table::
    :header-rows: 1
@@ -157,10 +237,18 @@ for bit. The checker ``dv/sva/ml_acq_checker.sv`` is bound into the unit.
    * - ``acq_smoke_short``
      - two loop jobs and one host job of 5 bins and 3 ms, one with a code phase of 100
        chips, POST refused while busy
+   * - ``acq_smoke_cm``
+     - two aided CM searches of 5 bins, peak lag and bin, record, time against 3 ms
+   * - ``acq_smoke_l5``
+     - two aided L5 searches of 5 bins, peak lag and bin, record, time against 2 ms
    * - ``acq_smoke_rejects``
-     - every rejection status, LATE, CANCELLED, register access and reserved bits
+     - every rejection status including the aided band, bin, length and profile rules,
+       LATE, CANCELLED, register access and reserved bits
    * - ``acq_smoke_reset``
      - core reset during a search, register access in the first cycle after it, next job
+   * - ``acq_smoke_stage``
+     - job register writes and reads on consecutive cycles right after a POST, posted job
+       kept in the slot, new values read back and used by the next POST
 
 A longer run of the weak-signal test (16 trials, seed 21) found all 16 within half a chip
 and one bin, with every record equal to the model. The 200-trial acceptance run is not
@@ -169,7 +257,9 @@ part of this bench.
 Known limits
 ------------
 
-- Aided CM and aided L5 searches are not built and are rejected.
-- The tracking stream inputs (``track_*``) are unused.
-- Powers are aligned to the exponent of the first segment. A bin whose exponent exceeds it
-  by five or more can saturate at its peak, which sets the saturated flag.
+- Powers are aligned to the exponent of the first segment (of bin 0 in the aided
+  modes). A bin whose exponent exceeds it by five or more can saturate at its peak,
+  which sets the saturated flag.
+- Frequency-domain sums are aligned to the product exponent of segment 0, bin 0, and
+  clamped to 19 bits. A strong signal with a product exponent well above that reference
+  can clamp and sets the saturated flag.

@@ -13,8 +13,8 @@ transaction-level model. Constants named here are defined once in the include fi
 ``ml_sizes.vh``, ``ml_ctx.vh``, ``ml_cmd.vh``, ``ml_record.vh``, ``ml_profile.vh`` and
 ``ml_regs.vh``, and the software header ``ml_baseband_regs.h`` repeats the register map.
 
-Aided CM and aided L5 acquisition jobs are specified so that the interface stays fixed,
-and in this release they are rejected with a status (see *Acquisition*).
+Acquisition searches C/A on any band, aided CM on L2 and aided L5 on L5 (see
+*Acquisition*).
 
 Ports
 -----
@@ -1661,13 +1661,23 @@ Acquisition
 -----------
 
 The acquisition unit ``ml_acq`` runs one job at a time. A job captures a snapshot of one
-band from the 2.046 Msps acquisition stream into SRAM, transforms the code replica once,
-and then searches every Doppler bin of the job over its 1 ms segments with the FFT unit
-``ml_fft``. A result record goes to the acquisition ring and, for jobs of the loop
+band into SRAM and searches it with the FFT unit ``ml_fft`` over a set of Doppler bins
+and 2,048 lags. A result record goes to the acquisition ring and, for jobs of the loop
 processor, to the loop. Constants are in ``ml_acq.vh``.
 
-In this release only C/A jobs (mode 0) are built. Aided CM and aided L5 jobs are
-accepted at the interface and rejected with status NOT_BUILT.
+Every search correlates segments of the snapshot with a replica of 1,023 consecutive
+composite chips at two samples a chip (2,046 points), zero-padded to 4,096 points. Three
+modes are built:
+
+- C/A (mode 0) uses the same 1,023 chips for every 1 ms segment. Each segment of a bin
+  gets its own inverse transform, and the powers of N segments are summed.
+- Aided CM (mode 1) covers one 20 ms CM period of L2C on band 1 with 20 segments.
+- Aided L5 (mode 2) covers one 1 ms L5 code period on band 2 with 10 segments, taken from
+  the 20.46 Msps tracking stream so that a lag step is half an L5 chip.
+
+In the aided modes the replica of each segment continues the chip stream of the previous
+one. The segment products of a bin are summed coherently in the frequency domain, and the
+bin gets one inverse transform.
 
 Job words
 ~~~~~~~~~
@@ -1742,24 +1752,77 @@ posts them, and the loop processor presents them on ``loop_job_data`` with JOB0 
    * - JOB4
      - 19:0
      - first bin
-     - carrier rate of bin 0, signed, in 2^-24 cycles a sample
+     - carrier rate of bin 0, signed, in 2^-24 cycles a snapshot sample
    * - JOB4
      - 31:20
      - spacing
-     - rate step between bins, signed, in 2^-20 cycles a sample
+     - rate step between bins, signed, in 2^-20 cycles a snapshot sample
    * - JOB5
      - 23:0
      - start
-     - low 24 bits of the acquisition index of the first snapshot sample
+     - low 24 bits of the stream index of the first snapshot sample
    * - JOB5
      - 30:24
      - bins
      - number of Doppler bins, B
 
-The carrier rate of bin k, in 2^-32 cycles a sample, is
-r_k = (2^8 first + 2^12 k spacing) mod 2^32 with both fields sign-extended. One unit of
-the first bin field is 0.122 Hz at 2.046 Msps, so 250 Hz spacing is written as 128
-(249.8 Hz). A signal at +f Hz is matched by a rate of +f / 2.046e6 x 2^32.
+The carrier rate of bin k, in 2^-32 cycles a snapshot sample, is
+r_k = (2^8 first + 2^12 k spacing) mod 2^32 with both fields sign-extended. A signal at
++f Hz is matched by a rate of +f / fs x 2^32, with fs the sample rate of the snapshot's
+stream. One unit of the first bin field is 0.122 Hz at 2.046 Msps and 1.22 Hz at
+20.46 Msps, so 250 Hz spacing on the acquisition stream is written as 128 (249.8 Hz).
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - C/A (0)
+     - aided CM (1)
+     - aided L5 (2)
+   * - band
+     - 0, 1 or 2
+     - 1
+     - 2
+   * - snapshot stream
+     - acquisition, 2.046 Msps
+     - acquisition, 2.046 Msps
+     - tracking, 20.46 Msps
+   * - coherent, N
+     - 1, 1 to 20
+     - 20, 1
+     - 1, 1
+   * - bins B
+     - 1 to ``ACQ_BINS_MAX`` (64)
+     - 1 to ``ACQ_AIDED_BINS_MAX`` (5)
+     - 1 to ``ACQ_AIDED_BINS_MAX`` (5)
+   * - profile ``ms_chips``
+     - 1,023
+     - 1,023
+     - 10,230
+   * - segments G
+     - N
+     - ``ACQ_CM_SEGMENTS`` (20)
+     - ``ACQ_L5_SEGMENTS`` (10)
+   * - snapshot length S
+     - 2,046 (N - 1) + 4,096
+     - 42,970
+     - 22,510
+   * - replica of segment s
+     - chips 0 to 1,022
+     - chips 1,023 s to 1,023 s + 1,022
+     - chips 1,023 s to 1,023 s + 1,022
+   * - lag step
+     - half a C/A chip
+     - half a composite chip (a quarter CM chip)
+     - half an L5 chip
+
+In every mode S = 2,046 (G - 1) + 4,096. Chips are counted in the composite stream after
+the discarded ``code phase`` chips. An aided CM job therefore spans 20,460 composite
+chips, the CM and CL slots of one CM period, and with the data arm selected the CL slots
+give reference 0. An aided L5 job spans the 10,230 chips of one L5 period.
 
 Intake and order
 ~~~~~~~~~~~~~~~~
@@ -1806,19 +1869,21 @@ ended during its capture. Both are ended the same way.
      - band 3
    * - 2
      - BAD_MODE
-     - mode 3
+     - mode 3, mode 1 with a band other than 1, or mode 2 with a band other than 2
    * - 3
      - NOT_BUILT
-     - mode 1 or 2
+     - reserved, never sent
    * - 4
      - BAD_BINS
-     - B is 0 or above ``ACQ_BINS_MAX`` (64)
+     - B is 0, above 64 in mode 0, or above 5 in modes 1 and 2
    * - 5
      - BAD_LENGTH
-     - coherent not 1, or N is 0 or above ``ACQ_NONCOHERENT_MAX`` (20)
+     - mode 0 with coherent not 1 or N outside 1 to ``ACQ_NONCOHERENT_MAX`` (20), mode 1
+       with coherent not 20 or N not 1, mode 2 with coherent not 1 or N not 1
    * - 6
      - BAD_PROFILE
-     - the profile's ``ms_chips`` is not 1,023, or the selected arm's slot mask is 0
+     - the profile's ``ms_chips`` differs from the mode's value, or the selected arm's
+       slot mask is 0
    * - 7
      - LATE
      - the start index had passed when the job began waiting for it
@@ -1827,63 +1892,82 @@ ended during its capture. Both are ended the same way.
      - a write to CANCEL while the snapshot was capturing or waiting for its start
 
 The profile is read from ``profile_bus`` (profile p in bits ``PBUS_BITS`` p upwards) when
-the job is checked and again while the replica is made. Software must not commit a
+the job is checked and again while the replicas are made. Software must not commit a
 change to the job's profile while the job is in the slot.
 
 Snapshot
 ~~~~~~~~
 
-The snapshot holds S = 2,046 (N - 1) + 4,096 consecutive samples of the job's band,
-taken on ``acq_valid[b]`` from ``acq_sample[8b+7:8b]`` with index
-``acq_index[32b+31:32b]``. The snapshot memory holds up to ``ACQ_SNAPSHOT_SAMPLES``
-(43,008). A marked sample (I code -8) is stored and counts as one sample, and its value
-in the search is zero.
+The snapshot holds S consecutive samples of the job's band b. Modes 0 and 1 take them from
+the acquisition stream, on ``acq_valid[b]`` from ``acq_sample[8b+7:8b]`` with index
+``acq_index[32b+31:32b]``. Mode 2 takes them from the tracking stream, on
+``track_valid[b]`` from ``track_sample[8b+7:8b]`` with index ``track_index[32b+31:32b]``
+(the tracking sample count m). The snapshot memory holds up to ``ACQ_SNAPSHOT_SAMPLES``
+(43,008). A marked sample (I code -8, gap or blank) is stored and counts as one sample,
+and its value in the search is zero.
 
-With now set, snapshot sample 0 is the first sample of the band presented after the job
-was checked. Otherwise it is the first sample whose index has its low 24 bits equal to
+With now set, snapshot sample 0 is the first sample of the stream presented after the
+job was checked. Otherwise it is the first sample whose index has its low 24 bits equal to
 start. While the unit waits, a sample with (index - start) mod 2^24 from 1 to 2^23 - 1
 ends the job with status LATE. The low 24 bits of the index of snapshot sample 0 are
-reported in the record.
+reported in the record. For an aided L5 job, start and the reported field are therefore
+tracking sample indices.
 
 Code spectrum
 ~~~~~~~~~~~~~
 
-After the snapshot the replica is made once for the job. The generator follows the
-*Code generator* rules of the engine with the job's profile and the three initial states,
-with every short-cycle counter, the millisecond count M and the slot parity P starting at
-0. Secondary codes are not applied. The first ``code phase`` composite chips are
-generated and discarded. Each of the next 1,023 composite chips i gives the reference
-R_i of the job's arm (+1, -1 or 0, zero where the arm's slot bit is clear), and replica
-point j of the 4,096 is
+The replicas of a job come from one run of the code generator. It follows the *Code
+generator* rules of the engine with the job's profile and the three initial states, with
+every short-cycle counter, the millisecond count M and the slot parity P starting at 0.
+Secondary codes are not applied. The first ``code phase`` composite chips are generated
+and discarded. Each following composite chip i (i from 0) gives the reference R_i of the
+job's arm (+1, -1 or 0, zero where the arm's slot bit is clear).
 
-- re = ``ACQ_REPLICA_LEVEL`` (16,384) x R_(j >> 1) and im = 0 for j below 2,046,
+Mode 0 makes one replica, from chips 0 to 1,022. Modes 1 and 2 make one replica for each
+segment s from 0 to G - 1, from chips 1,023 s to 1,023 s + 1,022, so the generator runs on
+without restarting between segments. Replica point j of segment s is
+
+- re = ``ACQ_REPLICA_LEVEL`` (16,384) x R_(1,023 s + (j >> 1)) and im = 0 for j below
+  2,046,
 - 0 for j from 2,046 to 4,095.
 
-The replica is loaded into ``ml_fft`` and transformed forward, giving Xc with exponent
-Ec. From the 8,192 components v of Xc (both parts of every point) the unit forms the OR of
+Each replica is loaded into ``ml_fft`` and transformed forward, giving Xc with exponent Ec.
+From the 8,192 components v of Xc (both parts of every point) the unit forms the OR of
 v XOR (v >>> 15), whose highest set bit is at position L (L = -1 if the OR is 0). With
-s = max(0, L - 6), the stored code spectrum is, for each component,
+s_c = max(0, L - 6), the stored code spectrum is, for each component,
 
-- c = clamp((v + h) >>> s, -127, 127), with h = 2^(s-1) for s above 0 and h = 0 for s = 0.
+- c = clamp((v + h) >>> s_c, -127, 127), with h = 2^(s_c - 1) for s_c above 0 and h = 0
+  for s_c = 0.
 
-Search
-~~~~~~
+The code scale of the replica is x = Ec + s_c. Mode 0 does not use it.
 
-The bins are searched in order k = 0 to B - 1, and within a bin the segments m = 0 to
-N - 1. Segment m uses snapshot samples 2,046 m to 2,046 m + 4,095.
+Window wipe-off and product
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every mode forms the products below for each bin k and segment m. Window (m, k) uses
+snapshot samples 2,046 m to 2,046 m + 4,095.
 
 Wipe-off
-   For window point j the phase is phi_j = (j r_k) mod 2^32, so the phase restarts at
-   every window. With q = phi_j[31:27], a = q mod 8 and the quadrant n = q >> 3, let
-   T = (64, 61, 56, 49, 41, 30, 19, 6), c = T[a] and s = T[7 - a]. (C, S) is (c, s),
-   (-s, c), (-c, -s) or (s, -c) for n = 0, 1, 2, 3. With I and Q the sample levels (0 for
-   a marked sample), the loaded point is re = 16 (I C + Q S) and im = 16 (Q C - I S).
+   For window point j the phase is phi_j = (j r_k) mod 2^32 in mode 0, so the phase
+   restarts at every window. In modes 1 and 2 it is phi_j = ((2,046 m + j) r_k) mod 2^32,
+   so the phase runs on across the snapshot. With q = phi_j[31:27], a = q mod 8 and the
+   quadrant n = q >> 3, let T = (64, 61, 56, 49, 41, 30, 19, 6), c = T[a] and s = T[7 - a].
+   (C, S) is (c, s), (-s, c), (-c, -s) or (s, -c) for n = 0, 1, 2, 3. With I and Q the
+   sample levels (0 for a marked sample), the loaded point is re = 16 (I C + Q S) and
+   im = 16 (Q C - I S).
 
 Forward transform and product
    The window is transformed forward, giving Xf with exponent Ef. For each point, with
-   code spectrum (cr, ci), the product loaded for the inverse transform is
-   re = (Xf.re cr + Xf.im ci + 128) >>> 8 and im = (Xf.im cr - Xf.re ci + 128) >>> 8,
-   which always fits 16 bits. This is Xf times the conjugate code spectrum.
+   the code spectrum (cr, ci) of segment m's replica (of the job's one replica in mode 0),
+   the product is re = (Xf.re cr + Xf.im ci + 128) >>> 8 and
+   im = (Xf.im cr - Xf.re ci + 128) >>> 8, which always fits 16 bits. This is Xf times
+   the conjugate code spectrum.
+
+C/A search
+~~~~~~~~~~
+
+In mode 0 the bins are searched in order k = 0 to B - 1, and within a bin the segments
+m = 0 to N - 1.
 
 Inverse transform and power
    The product is transformed inverse, giving Y with exponent Ei. Lag t, from 0 to
@@ -1901,7 +1985,41 @@ Accumulation
    Segment 0 of a bin sets A_t = w, and each later segment sets
    A_t = min(A_t + w, 2^32 - 1). After segment N - 1, A_t is the bin's power at lag t.
 
-The saturated flag of the record is set if any min() above limited its value.
+Aided search
+~~~~~~~~~~~~
+
+Modes 1 and 2 sum the products of the G segments of each bin before any inverse
+transform. Every result below depends only on the segment order m = 0 to G - 1 within a
+bin, and the bins are reported as if searched in order k = 0 to B - 1.
+
+Sum alignment
+   The product exponent of window (m, k) is f = Ef + x, with x the code scale of
+   segment m. The reference F is f of segment 0, bin 0. With d = f - F, each product
+   component p gives w = p 2^d for d of 0 or above and w = floor(p / 2^-d) for d below 0.
+
+Frequency-domain sum
+   Segment 0 sets Z_k = clamp(w) for every component, and each later segment sets
+   Z_k = clamp(Z_k + w), where clamp limits to -2^18 to 2^18 - 1 (``ACQ_SUM_BITS``, 19).
+   Both parts of all 4,096 points of a bin are summed this way.
+
+Inverse transform
+   After the last segment, the 8,192 components v of Z_k give the OR of v XOR (v >>> 18),
+   whose highest set bit is at position L (L = -1 if the OR is 0). With
+   g = max(0, L - 14), point j is loaded as (Z.re >>> g, Z.im >>> g), which fits 16 bits,
+   and transformed inverse, giving Y with exponent Ei. The bin exponent is
+   e = F + g + Ei.
+
+Power and alignment
+   Lag t, from 0 to 2,047, is output point t with p_t = Y_t.re^2 + Y_t.im^2. The reference
+   e0 is the bin exponent of bin 0. Each power is shifted by d = 2 (e - e0) - 10 exactly
+   as in mode 0, and A_t = w is the bin's power at lag t.
+
+A peak at lag t means that replica chip 0 (the first chip after ``code phase``) begins at
+snapshot sample t. Because every window starts 2,046 samples after the previous one and
+its replica 1,023 chips later in the stream, the same lag lines up in all segments.
+
+The saturated flag of the record is set if a min() of the power alignment or
+accumulation, or a clamp of the frequency-domain sum, limited its value.
 
 Peaks and noise
 ~~~~~~~~~~~~~~~
@@ -1943,7 +2061,7 @@ Result record (type 6)
    * - 34
      - saturated
    * - 63:40
-     - low 24 bits of the index of snapshot sample 0
+     - low 24 bits of the stream index of snapshot sample 0
    * - 95:64
      - noise mean
    * - 96 + 64 i + 15 : 96 + 64 i
@@ -1953,9 +2071,10 @@ Result record (type 6)
    * - 96 + 64 i + 63 : 96 + 64 i + 32
      - power of peak i
 
-Bits 39:35 and 511:352 are 0. The lag and power of a peak are in the units of A above, and
-the true power scales as A x 2^(2 e0 + 10), with the code spectrum scale common to the
-job.
+Bits 39:35 and 511:352 are 0. The lag and power of a peak are in the units of A above,
+and the true power scales as A x 2^(2 e0 + 10). In mode 0 the code spectrum scale is
+common to the job and left out of e0. In modes 1 and 2 e0 includes the code scale of
+segment 0.
 
 The record leaves as four beats on four consecutive cycles. It is sent whatever the
 level of ``acq_record_ready``, and the ring drops and counts a record whose beat 0 finds
@@ -2022,8 +2141,8 @@ Reset
 ~~~~~
 
 A core reset empties the slot, clears the job registers, STATUS and the counters, and
-ends any capture or search without a record. Snapshot, code spectrum and accumulation
-memories are not cleared and are always written before they are read.
+ends any capture or search without a record. Snapshot, code spectrum, sum and
+accumulation memories are not cleared and are always written before they are read.
 
 Acquisition transform
 ~~~~~~~~~~~~~~~~~~~~~

@@ -521,7 +521,8 @@ ml_acq and ml_fft
 
 ``ml_acq`` takes the unit register bus (``acq_reg_*``), ``profile_bus``, the three bands'
 tracking streams (``track_valid``, ``track_sample``, ``track_index``) and CIC streams
-(``acq_valid``, ``acq_sample``, ``acq_index``), and the loop's job port. It drives
+(``acq_valid``, ``acq_sample``, ``acq_index``), and the loop's job port. Aided L5 jobs
+capture the tracking stream and every other job the CIC stream. It drives
 ``acq_loop_valid`` and ``acq_loop_data``, is the ``acq_record`` source of the acquisition
 ring and drives ``acq_irq_event`` (2 bits). ``ml_fft`` sits inside it with the ports listed
 in *Acquisition transform* of the interface specification.

@@ -52,6 +52,7 @@ rtl/acq/ml_acq_wipe.v
 rtl/acq/ml_acq_code.v
 rtl/acq/ml_acq_spectrum.v
 rtl/acq/ml_acq_power.v
+rtl/acq/ml_acq_sum.v
 rtl/acq/ml_acq_peak.v
 rtl/acq/ml_acq.v
 rtl/sym/ml_sym_regs.v

@@ -22,14 +22,26 @@ module ml_acq_checker (
     input logic         fft_done,
     input logic         load_valid_q,
     input logic         read_issue,
-    input logic [  3:0] state,
-    input logic         power_pair_valid
+    input logic [  4:0] state,
+    input logic         power_pair_valid,
+    input logic         job_aided,
+    input logic         copy_active,
+    input logic         copy_read,
+    input logic [  2:0] copy_word,
+    input logic [  5:0] copy_bank,
+    input logic         stage_write,
+    input logic         stage_read,
+    input logic [  2:0] request_word,
+    input logic         write_bank
 );
 
   // Sequencer states that never see a lag power: idle, check and capture.
-  localparam logic [3:0] StateIdle = 4'd0;
-  localparam logic [3:0] StateCheck = 4'd1;
-  localparam logic [3:0] StateCapture = 4'd2;
+  localparam logic [4:0] StateIdle = 5'd0;
+  localparam logic [4:0] StateCheck = 5'd1;
+  localparam logic [4:0] StateCapture = 5'd2;
+  localparam logic [4:0] StateMultiply = 5'd9;
+  localparam logic [4:0] StateLast = 5'd17;
+  localparam logic [4:0] StatePhase = 5'd14;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -52,6 +64,21 @@ module ml_acq_checker (
 
   a_slot_taken_by_loop :
   assert property (loop_job_valid && loop_job_ready |=> slot_full);
+
+  // STAGED JOB COPY
+  a_copy_holds_slot :
+  assert property (copy_active |-> slot_full);
+
+  a_copy_not_in_search :
+  assert property (copy_active |-> state == StateIdle);
+
+  // A write never lands on the entry the copy has still to read.
+  a_write_misses_copy :
+  assert property (copy_active && stage_write && request_word >= copy_word |->
+                   write_bank != copy_bank[request_word]);
+
+  a_host_read_first :
+  assert property (stage_read |-> !copy_read);
 
   // RECORD BEATS
   a_record_starts_at_beat0 :
@@ -100,7 +127,14 @@ module ml_acq_checker (
   assert property (fft_done |-> fft_busy);
 
   a_state_legal :
-  assert property (state <= 4'd13);
+  assert property (state <= StateLast);
+
+  // Products go to the inverse only in C/A jobs and to the sums only in aided ones.
+  a_multiply_ca :
+  assert property (state == StateMultiply |-> !job_aided);
+
+  a_sum_states_aided :
+  assert property (state >= StatePhase |-> job_aided);
 
   // The power pipeline runs only inside a search, never before a job starts.
   a_power_in_search :
@@ -112,3 +146,44 @@ module ml_acq_checker (
 endmodule
 
 bind ml_acq ml_acq_checker u_acq_checker (.*);
+
+// Assertions on the frequency-domain sum memory.
+module ml_acq_sum_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic sum_mac,
+    input logic sum_scan,
+    input logic sum_load,
+    input logic sum_read,
+    input logic sum_write,
+    input logic sum_first,
+    input logic [9:0] read_word,
+    input logic [9:0] write_word
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_one_mode :
+  assert property ($onehot0({sum_mac, sum_scan, sum_load}));
+
+  a_one_access :
+  assert property (!(sum_read && sum_write));
+
+  a_write_only_in_mac :
+  assert property (sum_write |-> sum_mac || $past(sum_mac));
+
+  // A product pass reads a word, then writes the previous word back three
+  // cycles after its read, so reads and writes alternate.
+  a_mac_write_after_read :
+  assert property (sum_mac && !sum_first && sum_read |-> ##3 sum_write);
+
+  a_mac_read_before_write :
+  assert property (sum_mac && !sum_first && sum_write |-> $past(sum_read, 3) &&
+                   write_word == read_word - 10'd1 - 10'($past(sum_read, 1)));
+
+endmodule
+
+bind ml_acq_sum ml_acq_sum_checker u_acq_sum_checker (.*);

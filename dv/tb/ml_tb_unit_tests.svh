@@ -833,6 +833,7 @@ task automatic test_acq_job(int seed);
   ml_satellite target;
   ml_acq_ref_pkg::ml_acq_job job, aided;
   ml_acq_ref_pkg::ml_acq_model acq;
+  int aided_status;
   bit [511:0] dumps[$], others[$], results[$];
   bit [511:0] expected;
   byte unsigned snapshot[];
@@ -885,7 +886,7 @@ task automatic test_acq_job(int seed);
   firmware.expect_read(acq_register(ml_acq_ref_pkg::ACQ_REG_DONE), 1, "acquisition DONE");
   expect_irq_bit(IRQ_ACQ_LSB + ml_acq_ref_pkg::ACQ_IRQ_DONE_BIT, 1, "acquisition done");
 
-  // AIDED JOB, NOT BUILT
+  // AIDED JOB WITH C/A LENGTHS, REJECTED
   aided = make_ca_job(prn, 0, first_bin, spacing, bin_total, noncoherent, random);
   aided.set(0, ml_acq_ref_pkg::ACQ_MODE_LSB, 2, ml_acq_ref_pkg::ACQ_MODE_CM);
   aided.set(0, ml_acq_ref_pkg::ACQ_BAND_LSB, 2, ML_BAND_L2);
@@ -894,8 +895,12 @@ task automatic test_acq_job(int seed);
   wait_acq_idle(100000);
   firmware.expect_read(acq_register(ml_acq_ref_pkg::ACQ_REG_REJECTS), 1, "acquisition REJECTS");
   firmware.read(acq_register(ml_acq_ref_pkg::ACQ_REG_STATUS), value);
+  acq = new();
+  acq.profile_bus = model_band[ML_BAND_L2].engine.profile_bus();
+  aided_status = acq.check(aided);
+  if (aided_status == ml_acq_ref_pkg::ACQ_STATUS_OK) fail("model accepts the malformed aided job");
   check_equal("STATUS of the aided job", value[ml_acq_ref_pkg::ACQ_STAT_LAST_STATUS_LSB+:4],
-              ml_acq_ref_pkg::ACQ_STATUS_NOT_BUILT);
+              aided_status);
 
   readers.push_back(dump_reader);
   readers.push_back(acq_reader);
@@ -925,7 +930,7 @@ task automatic test_acq_job(int seed);
   end
   if (results.size() > 1) begin
     acq.profile_bus = model_band[ML_BAND_L2].engine.profile_bus();
-    expected = acq.rejected(aided, ml_acq_ref_pkg::ACQ_STATUS_NOT_BUILT);
+    expected = acq.rejected(aided, aided_status);
     if (results[1] != expected) begin
       fail("record of the aided job differs");
       $display("  expected %0128h", expected);

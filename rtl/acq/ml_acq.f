@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/lib/ml_ram_sp.v
+rtl/lib/ml_ram_1r1w.v
 rtl/cgen/ml_cgen_step.v
 rtl/fft/ml_fft_address.v
 rtl/fft/ml_fft_memory.v
@@ -13,5 +14,6 @@ rtl/acq/ml_acq_wipe.v
 rtl/acq/ml_acq_code.v
 rtl/acq/ml_acq_spectrum.v
 rtl/acq/ml_acq_power.v
+rtl/acq/ml_acq_sum.v
 rtl/acq/ml_acq_peak.v
 rtl/acq/ml_acq.v

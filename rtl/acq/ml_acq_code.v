@@ -1,21 +1,34 @@
-// Code replica of one job, loaded into the transform two chips every two cycles.
+// Code replica of one segment, loaded into the transform two chips every two cycles.
 module ml_acq_code (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [215:0] code_profile,
-    input  wire [ 80:0] code_init,
-    input  wire         code_arm,
-    input  wire [ 13:0] code_phase,
-    input  wire         code_start,
-    output reg          code_load_valid,
-    output wire [127:0] code_load_data,
-    output reg          code_done
+    clk,
+    rst_n,
+    code_profile,
+    code_init,
+    code_arm,
+    code_phase,
+    code_start,
+    code_continue,
+    code_load_valid,
+    code_load_data,
+    code_done
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_profile.vh"
   `include "ml_acq.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PBUS_BITS-1:0] code_profile;
+  input wire [ML_LFSRS*ML_LFSR_BITS-1:0] code_init;
+  input wire code_arm;
+  input wire [ACQ_PHASE_BITS-1:0] code_phase;
+  input wire code_start;
+  input wire code_continue;  // runs on from the previous segment's last chip
+  output reg code_load_valid;
+  output wire [ACQ_FFT_WORD_BITS-1:0] code_load_data;
+  output reg code_done;
 
   localparam integer SLOT_BITS = ACQ_FFT_ADDR_BITS + 1;  // 1,024 chip slots
   localparam integer CHIP_SLOTS = ACQ_FFT_POINTS / 4;
@@ -128,7 +141,10 @@ module ml_acq_code (
       code_done       <= 1'b0;
       case (gen_state)
         GEN_IDLE: begin
-          if (code_start) begin
+          if (code_start && code_continue) begin
+            gen_count <= {ACQ_PHASE_BITS{1'b0}};
+            gen_state <= GEN_CHIPS;
+          end else if (code_start) begin
             gen_lfsr    <= code_init;
             gen_count0  <= {CTX_COUNT0_BITS{1'b0}};
             gen_count1  <= {CTX_COUNT1_BITS{1'b0}};
@@ -152,13 +168,17 @@ module ml_acq_code (
           end
         end
         GEN_CHIPS: begin
-          gen_lfsr    <= step_lfsr;
-          gen_count0  <= step_count0;
-          gen_count1  <= step_count1;
-          gen_count2  <= step_count2;
-          gen_ms_chip <= step_ms_chip;
-          gen_parity  <= step_parity;
-          gen_count   <= gen_count + 1'b1;
+          // The last slot is a zero pair, so the generator holds there and the
+          // next segment starts with the chip after this one's 1,023.
+          if (!last_slot) begin
+            gen_lfsr    <= step_lfsr;
+            gen_count0  <= step_count0;
+            gen_count1  <= step_count1;
+            gen_count2  <= step_count2;
+            gen_ms_chip <= step_ms_chip;
+            gen_parity  <= step_parity;
+          end
+          gen_count <= gen_count + 1'b1;
           if (!gen_slot[0]) begin
             gen_ref_even <= slot_ref;
           end else begin

@@ -1,23 +1,36 @@
 // Streaming top-four search and noise mean over the final lag powers.
 module ml_acq_peak (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         peak_clear,
-    input  wire         peak_pair_valid,
-    input  wire [ 63:0] peak_pair_data,
-    input  wire [ 10:0] peak_pair_lag,
-    input  wire [  6:0] peak_bin,
-    input  wire         peak_finish,
-    input  wire [  6:0] peak_bins,
-    output wire [199:0] peak_entries,
-    output wire [ 31:0] peak_noise,
-    output reg          peak_done
+    clk,
+    rst_n,
+    peak_clear,
+    peak_pair_valid,
+    peak_pair_data,
+    peak_pair_lag,
+    peak_bin,
+    peak_finish,
+    peak_bins,
+    peak_entries,
+    peak_noise,
+    peak_done
 );
 
   `include "ml_acq.vh"
 
   localparam integer BIN_BITS = ACQ_BINS_BITS;
   localparam integer ENTRY_BITS = ACQ_POWER_BITS + ACQ_LAG_BITS + BIN_BITS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire peak_clear;
+  input wire peak_pair_valid;
+  input wire [2*ACQ_POWER_BITS-1:0] peak_pair_data;
+  input wire [ACQ_LAG_BITS-1:0] peak_pair_lag;
+  input wire [BIN_BITS-1:0] peak_bin;
+  input wire peak_finish;
+  input wire [BIN_BITS-1:0] peak_bins;
+  output wire [ACQ_PEAKS*ENTRY_BITS-1:0] peak_entries;
+  output wire [ACQ_POWER_BITS-1:0] peak_noise;
+  output reg peak_done;
   localparam integer CANDIDATES = ACQ_PEAKS + 2;
   localparam integer RANK_BITS = 3;
   localparam integer SUM_LOW_BITS = ACQ_POWER_BITS;

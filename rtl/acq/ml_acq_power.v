@@ -1,20 +1,35 @@
 // Lag powers of one segment, aligned to the job exponent and accumulated in SRAM.
 module ml_acq_power (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         power_start,
-    input  wire         power_data_valid,
-    input  wire [127:0] power_data,
-    input  wire         power_first,
-    input  wire [  7:0] power_shift,
-    output wire         power_pair_valid,
-    output wire [ 63:0] power_pair_data,
-    output wire [ 10:0] power_pair_lag,
-    output reg          power_saturated,
-    output wire         power_busy
+    clk,
+    rst_n,
+    power_start,
+    power_data_valid,
+    power_data,
+    power_first,
+    power_shift,
+    power_pair_valid,
+    power_pair_data,
+    power_pair_lag,
+    power_saturated,
+    power_busy
 );
 
   `include "ml_acq.vh"
+
+  localparam integer SHIFT_BITS = 8;
+
+  input wire clk;
+  input wire rst_n;
+  input wire power_start;
+  input wire power_data_valid;
+  input wire [ACQ_FFT_WORD_BITS-1:0] power_data;
+  input wire power_first;
+  input wire [SHIFT_BITS-1:0] power_shift;
+  output wire power_pair_valid;
+  output wire [2*ACQ_POWER_BITS-1:0] power_pair_data;
+  output wire [ACQ_LAG_BITS-1:0] power_pair_lag;
+  output reg power_saturated;
+  output wire power_busy;
 
   localparam integer PAIR_POINTS = 2;
   localparam integer HALF_BITS = ACQ_POINT_BITS / 2;
@@ -23,7 +38,6 @@ module ml_acq_power (
   localparam integer LOW_BITS = 17;  // up to 2 x 255^2
   localparam integer PARTIAL_BITS = HIGH_BITS + CROSS_BITS + LOW_BITS;
   localparam integer SUM_BITS = ACQ_POWER_BITS + 3;
-  localparam integer SHIFT_BITS = 8;
   localparam integer WIDE_BITS = 2 * ACQ_POWER_BITS;
   localparam integer PAIR_BITS = PAIR_POINTS * ACQ_POWER_BITS;
   localparam integer BANK_ADDR_BITS = ACQ_ACC_ADDR_BITS - 1;
@@ -32,12 +46,13 @@ module ml_acq_power (
   localparam [SHIFT_BITS-1:0] SHIFT_LIMIT = ACQ_POWER_BITS[SHIFT_BITS-1:0];
 
   // PAIR SELECT
-  // The low pair is taken in the cycle the word arrives and the high pair
-  // from a holding register in the next.
+  // Every word is read twice on consecutive cycles, so the low pair is taken
+  // from the first copy and the high pair from the second without a holding
+  // register.
   reg high_pair_s1;
-  reg [PAIR_BITS-1:0] high_points_s1;
-  wire valid_s1 = power_data_valid || high_pair_s1;
-  wire [PAIR_BITS-1:0] pair_points = high_pair_s1 ? high_points_s1 : power_data[PAIR_BITS-1:0];
+  wire valid_s1 = power_data_valid;
+  wire [PAIR_BITS-1:0] pair_points = high_pair_s1 ? power_data[2*PAIR_BITS-1:PAIR_BITS] :
+      power_data[PAIR_BITS-1:0];
 
   // SQUARE PARTIALS
   reg [PAIR_POINTS*PARTIAL_BITS-1:0] partial_next;
@@ -174,7 +189,6 @@ module ml_acq_power (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       high_pair_s1    <= 1'b0;
-      high_points_s1  <= {PAIR_BITS{1'b0}};
       valid_s2        <= 1'b0;
       high_pair_s2    <= 1'b0;
       partial_s2      <= {PAIR_POINTS * PARTIAL_BITS{1'b0}};
@@ -194,9 +208,10 @@ module ml_acq_power (
       low_pair_s5     <= {PAIR_BITS{1'b0}};
       power_saturated <= 1'b0;
     end else begin
-      high_pair_s1 <= power_data_valid;
-      if (power_data_valid) begin
-        high_points_s1 <= power_data[2*PAIR_BITS-1:PAIR_BITS];
+      if (power_start) begin
+        high_pair_s1 <= 1'b0;
+      end else if (power_data_valid) begin
+        high_pair_s1 <= !high_pair_s1;
       end
 
       valid_s2     <= valid_s1;

@@ -1,28 +1,56 @@
-// Snapshot capture from one band's acquisition stream and window reads.
+// Snapshot capture from one band's acquisition or tracking stream and window reads.
 module ml_acq_snap (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [ 1:0] snap_band,
-    input  wire        snap_now,
-    input  wire [23:0] snap_start_index,
-    input  wire [15:0] snap_length,
-    input  wire        snap_arm,
-    input  wire        snap_abort,
-    input  wire [ 2:0] acq_valid,
-    input  wire [23:0] acq_sample,
-    input  wire [95:0] acq_index,
-    output wire        snap_capturing,
-    output reg         snap_done,
-    output reg         snap_late,
-    output reg  [23:0] snap_first_index,
-    input  wire        snap_read_start,
-    input  wire [15:0] snap_read_sample,
-    output wire        snap_quad_valid,
-    output wire [31:0] snap_quad_data
+    clk,
+    rst_n,
+    snap_band,
+    snap_track,
+    snap_now,
+    snap_start_index,
+    snap_length,
+    snap_arm,
+    snap_abort,
+    track_valid,
+    track_sample,
+    track_index,
+    acq_valid,
+    acq_sample,
+    acq_index,
+    snap_capturing,
+    snap_done,
+    snap_late,
+    snap_first_index,
+    snap_read_start,
+    snap_read_sample,
+    snap_quad_valid,
+    snap_quad_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_acq.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ML_BAND_BITS-1:0] snap_band;
+  input wire snap_track;  // capture the tracking stream instead of the acquisition stream
+  input wire snap_now;
+  input wire [ACQ_START_BITS-1:0] snap_start_index;
+  input wire [ACQ_SNAP_INDEX_BITS-1:0] snap_length;
+  input wire snap_arm;
+  input wire snap_abort;
+  input wire [ML_BANDS-1:0] track_valid;
+  input wire [ML_BANDS*ML_SAMPLE_BITS-1:0] track_sample;
+  input wire [ML_BANDS*ML_INDEX_BITS-1:0] track_index;
+  input wire [ML_BANDS-1:0] acq_valid;
+  input wire [ML_BANDS*ML_SAMPLE_BITS-1:0] acq_sample;
+  input wire [ML_BANDS*ML_INDEX_BITS-1:0] acq_index;
+  output wire snap_capturing;
+  output reg snap_done;
+  output reg snap_late;
+  output reg [ACQ_START_BITS-1:0] snap_first_index;
+  input wire snap_read_start;
+  input wire [ACQ_SNAP_INDEX_BITS-1:0] snap_read_sample;
+  output wire snap_quad_valid;
+  output wire [ACQ_SNAP_WORD_SAMPLES*ML_SAMPLE_BITS-1:0] snap_quad_data;
 
   localparam integer WORD_INDEX_BITS = ACQ_SNAP_INDEX_BITS - 2;
   localparam integer BANK_SELECT_BITS = 3;
@@ -37,12 +65,14 @@ module ml_acq_snap (
   localparam [1:0] CAP_RUN = 2'd2;
 
   // BAND INPUT STAGE
-  reg                               in_valid_s1;
-  reg  [        ML_SAMPLE_BITS-1:0] in_sample_s1;
-  reg  [        ACQ_START_BITS-1:0] in_index_s1;
+  reg                                in_valid_s1;
+  reg  [         ML_SAMPLE_BITS-1:0] in_sample_s1;
+  reg  [         ACQ_START_BITS-1:0] in_index_s1;
 
-  wire [ML_BANDS*ML_INDEX_BITS-1:0] index_all = acq_index;
-  wire [         ML_INDEX_BITS-1:0] band_index = index_all[snap_band*ML_INDEX_BITS+:ML_INDEX_BITS];
+  wire [               ML_BANDS-1:0] valid_all = snap_track ? track_valid : acq_valid;
+  wire [ML_BANDS*ML_SAMPLE_BITS-1:0] sample_all = snap_track ? track_sample : acq_sample;
+  wire [ ML_BANDS*ML_INDEX_BITS-1:0] index_all = snap_track ? track_index : acq_index;
+  wire [          ML_INDEX_BITS-1:0] band_index = index_all[snap_band*ML_INDEX_BITS+:ML_INDEX_BITS];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,8 +80,8 @@ module ml_acq_snap (
       in_sample_s1 <= {ML_SAMPLE_BITS{1'b0}};
       in_index_s1  <= {ACQ_START_BITS{1'b0}};
     end else begin
-      in_valid_s1  <= (snap_band != 2'd3) && acq_valid[snap_band];
-      in_sample_s1 <= acq_sample[snap_band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS];
+      in_valid_s1  <= (snap_band != 2'd3) && valid_all[snap_band];
+      in_sample_s1 <= sample_all[snap_band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS];
       in_index_s1  <= band_index[ACQ_START_BITS-1:0];
     end
   end

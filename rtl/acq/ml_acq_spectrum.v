@@ -1,26 +1,42 @@
 // Code spectrum scaling and store, and the product with the conjugate code spectrum.
 module ml_acq_spectrum (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         spec_scan,
-    input  wire         spec_store,
-    input  wire         spec_multiply,
-    input  wire         spec_clear,
-    input  wire         spec_read_fetch,
-    input  wire         spec_read_soon,
-    input  wire         spec_data_valid,
-    input  wire [127:0] spec_data,
-    output reg          spec_load_valid,
-    output wire [127:0] spec_load_data,
-    output wire         spec_busy
+    clk,
+    rst_n,
+    spec_scan,
+    spec_store,
+    spec_multiply,
+    spec_clear,
+    spec_read_fetch,
+    spec_read_soon,
+    spec_data_valid,
+    spec_data,
+    spec_load_valid,
+    spec_load_data,
+    spec_code_shift,
+    spec_busy
 );
 
   `include "ml_acq.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire spec_scan;
+  input wire spec_store;
+  input wire spec_multiply;
+  input wire spec_clear;
+  input wire spec_read_fetch;
+  input wire spec_read_soon;
+  input wire spec_data_valid;
+  input wire [ACQ_FFT_WORD_BITS-1:0] spec_data;
+  output reg spec_load_valid;
+  output wire [ACQ_FFT_WORD_BITS-1:0] spec_load_data;
+  output wire [ACQ_CODE_SHIFT_BITS-1:0] spec_code_shift;
+  output wire spec_busy;
+
   localparam integer POINTS = 4;
   localparam integer PARTS = 2 * POINTS;
   localparam integer MAGNITUDE_BITS = ACQ_POINT_BITS - 1;
-  localparam integer SHIFT_BITS = 4;
+  localparam integer SHIFT_BITS = ACQ_CODE_SHIFT_BITS;
   localparam integer BANK_BITS = 2;
   localparam integer BANK_ADDR_BITS = ACQ_FFT_ADDR_BITS - BANK_BITS;
   localparam integer BANK_DEPTH = 1 << BANK_ADDR_BITS;
@@ -212,5 +228,6 @@ module ml_acq_spectrum (
   endgenerate
 
   assign spec_busy = store_pending || spec_load_valid;
+  assign spec_code_shift = code_shift;
 
 endmodule

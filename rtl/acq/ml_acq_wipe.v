@@ -1,19 +1,37 @@
 // Carrier wipe-off of four snapshot samples a cycle for the forward transform.
 module ml_acq_wipe (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 31:0] wipe_rate,
-    input  wire         wipe_start,
-    input  wire         wipe_quad_valid,
-    input  wire [ 31:0] wipe_quad_data,
-    output reg          wipe_load_valid,
-    output wire [127:0] wipe_load_data
+    clk,
+    rst_n,
+    wipe_rate,
+    wipe_offset,
+    wipe_prepare,
+    wipe_ready,
+    wipe_start,
+    wipe_keep,
+    wipe_quad_valid,
+    wipe_quad_data,
+    wipe_load_valid,
+    wipe_load_data
 );
 
   `include "ml_sizes.vh"
   `include "ml_acq.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire [ACQ_RATE_BITS-1:0] wipe_rate;
+  input wire [ACQ_SNAP_INDEX_BITS-1:0] wipe_offset;  // first window sample in the snapshot
+  input wire wipe_prepare;
+  output wire wipe_ready;
+  input wire wipe_start;
+  input wire wipe_keep;  // start from the prepared phase instead of zero
+  input wire wipe_quad_valid;
+  input wire [ACQ_SNAP_WORD_SAMPLES*ML_SAMPLE_BITS-1:0] wipe_quad_data;
+  output reg wipe_load_valid;
+  output wire [ACQ_FFT_WORD_BITS-1:0] wipe_load_data;
+
   localparam integer PHASE_INDEX_BITS = 5;
+  localparam integer STEP_BITS = 5;
   localparam integer POINTS = ACQ_SNAP_WORD_SAMPLES;
   localparam integer WIPED_BITS = 12;  // |I C + Q S| is at most 630
 
@@ -33,17 +51,42 @@ module ml_acq_wipe (
     phase3[ACQ_RATE_BITS-PHASE_INDEX_BITS-1:0]
   };
 
+  // START PHASE
+  // The offset times the rate is formed one offset bit a cycle, most
+  // significant first, in the phase register itself.
+  reg prepare_active;
+  reg [STEP_BITS-1:0] prepare_step;
+
+  wire [STEP_BITS-1:0] offset_bit = ACQ_SNAP_INDEX_BITS[STEP_BITS-1:0] - 1'b1 - prepare_step;
+  wire [ACQ_RATE_BITS-1:0] prepare_term = wipe_offset[offset_bit[3:0]] ? wipe_rate :
+      {ACQ_RATE_BITS{1'b0}};
+  wire unused_offset_bit = &{1'b0, offset_bit[STEP_BITS-1]};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_quad <= {ACQ_RATE_BITS{1'b0}};
+      phase_quad     <= {ACQ_RATE_BITS{1'b0}};
+      prepare_active <= 1'b0;
+      prepare_step   <= {STEP_BITS{1'b0}};
     end else begin
-      if (wipe_start) begin
+      if (wipe_prepare) begin
+        phase_quad     <= {ACQ_RATE_BITS{1'b0}};
+        prepare_active <= 1'b1;
+        prepare_step   <= {STEP_BITS{1'b0}};
+      end else if (prepare_active) begin
+        phase_quad   <= {phase_quad[ACQ_RATE_BITS-2:0], 1'b0} + prepare_term;
+        prepare_step <= prepare_step + 1'b1;
+        if (prepare_step == ACQ_SNAP_INDEX_BITS[STEP_BITS-1:0] - 1'b1) begin
+          prepare_active <= 1'b0;
+        end
+      end else if (wipe_start && !wipe_keep) begin
         phase_quad <= {ACQ_RATE_BITS{1'b0}};
       end else if (wipe_quad_valid) begin
         phase_quad <= phase_quad + rate_quad;
       end
     end
   end
+
+  assign wipe_ready = !prepare_active && !wipe_prepare;
 
   // PHASE AND SAMPLE STAGE
   reg [POINTS*PHASE_INDEX_BITS-1:0] phase_s1;

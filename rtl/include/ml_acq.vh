@@ -48,7 +48,7 @@ localparam integer ACQ_STATUS_BITS = 4;
 localparam [3:0] ACQ_STATUS_OK = 4'd0;
 localparam [3:0] ACQ_STATUS_BAD_BAND = 4'd1;
 localparam [3:0] ACQ_STATUS_BAD_MODE = 4'd2;
-localparam [3:0] ACQ_STATUS_NOT_BUILT = 4'd3;
+localparam [3:0] ACQ_STATUS_NOT_BUILT = 4'd3;  // reserved, never sent
 localparam [3:0] ACQ_STATUS_BAD_BINS = 4'd4;
 localparam [3:0] ACQ_STATUS_BAD_LENGTH = 4'd5;
 localparam [3:0] ACQ_STATUS_BAD_PROFILE = 4'd6;
@@ -79,7 +79,12 @@ localparam integer ACQ_IRQ_BITS = 2;
 // LIMITS
 localparam integer ACQ_BINS_MAX = 64;
 localparam integer ACQ_NONCOHERENT_MAX = 20;
+localparam integer ACQ_AIDED_BINS_MAX = 5;
 localparam integer ACQ_CA_MS_CHIPS = 1023;
+localparam integer ACQ_L5_MS_CHIPS = 10230;
+localparam integer ACQ_CM_COHERENT = 20;  // milliseconds
+localparam integer ACQ_CM_SEGMENTS = 20;
+localparam integer ACQ_L5_SEGMENTS = 10;
 
 // SNAPSHOT
 localparam integer ACQ_SNAPSHOT_SAMPLES = 43008;
@@ -89,7 +94,7 @@ localparam integer ACQ_SNAP_WORD_SAMPLES = 4;
 localparam integer ACQ_SNAP_BANK_DEPTH = 2048;
 localparam integer ACQ_SNAP_BANK_ADDR_BITS = 11;
 localparam integer ACQ_SNAP_BANKS = 6;
-localparam integer ACQ_SEGMENT_SAMPLES = 2046;  // one C/A millisecond
+localparam integer ACQ_SEGMENT_SAMPLES = 2046;  // 1,023 chips at two samples a chip
 
 // TRANSFORM
 localparam integer ACQ_FFT_POINTS = 4096;
@@ -108,6 +113,7 @@ localparam integer ACQ_REPLICA_LEVEL = 16384;
 localparam integer ACQ_CODE_BITS = 8;  // each part of a stored code spectrum point
 localparam integer ACQ_CODE_LIMIT = 127;
 localparam integer ACQ_CODE_TOP = 6;  // highest magnitude bit kept in the code spectrum
+localparam integer ACQ_CODE_SHIFT_BITS = 4;
 localparam integer ACQ_PRODUCT_SHIFT = 8;
 localparam integer ACQ_POWER_BITS = 32;
 localparam integer ACQ_POWER_GUARD = 10;
@@ -121,6 +127,20 @@ localparam integer ACQ_CODE_WORD_BITS = 64;
 localparam integer ACQ_ACC_WORDS = 512;  // four lags a word
 localparam integer ACQ_ACC_ADDR_BITS = 9;
 localparam integer ACQ_ACC_WORD_BITS = 128;
+
+// FREQUENCY-DOMAIN SUM MEMORY
+localparam integer ACQ_SUM_BITS = 19;  // each part of a summed point
+localparam integer ACQ_SUM_ALIGN_BITS = 20;  // aligned product part before the sum
+localparam integer ACQ_SUM_SHIFT_BITS = 7;  // signed product alignment
+localparam integer ACQ_SUM_SCALE_BITS = 2;  // right shift of a sum into the inverse
+localparam integer ACQ_SUM_TOP = 14;  // highest magnitude bit loaded into the inverse
+localparam integer ACQ_SUM_BIN_BITS = 3;
+localparam integer ACQ_SUM_ADDR_BITS = ACQ_SUM_BIN_BITS + ACQ_FFT_ADDR_BITS;
+localparam integer ACQ_SUM_ROWS = 3;  // of 2,048 words, bins 0 and 1, 2 and 3, 4
+localparam integer ACQ_SUM_ROW_BITS = 2;
+localparam integer ACQ_SUM_ROW_DEPTH = 2048;
+localparam integer ACQ_SUM_ROW_ADDR_BITS = 11;
+localparam integer ACQ_SUM_LANE_BITS = 39;  // one point, top bit unused
 
 // RECORD FIELDS BEYOND ml_record.vh
 localparam integer ACQ_REC_SOURCE_BIT = 15;

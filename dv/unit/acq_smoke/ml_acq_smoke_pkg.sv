@@ -1,4 +1,4 @@
-// Reference model of an acquisition job and C/A stimulus for the bring-up bench.
+// Reference model of an acquisition job and stimulus for the bring-up bench.
 package ml_acq_smoke_pkg;
 
   localparam int POINTS = 4096;
@@ -64,7 +64,7 @@ package ml_acq_smoke_pkg;
     bits[115+:13] = 13'(profile.short_cycle[2]);
     for (int k = 0; k < 3; k++) begin
       bits[128+2*k+:2] = 2'(profile.lfsr_slots[k]);
-      bits[136+k] = 1'(profile.restart[k]);
+      bits[134+k] = 1'(profile.restart[k]);
     end
     bits[137+:3] = 3'(profile.select[0]);
     bits[140+:2] = 2'(profile.arm_slots[0]);
@@ -75,16 +75,23 @@ package ml_acq_smoke_pkg;
     return bits;
   endfunction
 
+  function automatic void make_chips(profile_t profile, job_t job, output int chips[CHIPS]);
+    int stream[];
+    make_stream(profile, job, CHIPS, stream);
+    for (int chip = 0; chip < CHIPS; chip++) chips[chip] = stream[chip];
+  endfunction
+
   // Composite chips of one arm from the profile, as +1, -1 or 0, after
   // skipping the first chips of the code phase.
-  function automatic void make_chips(profile_t profile, job_t job, output int chips[CHIPS]);
+  function automatic void make_stream(profile_t profile, job_t job, int length, output int chips[]);
+    /* verilator no_inline_task */
     int state[3];
     int init[3];
     int count[3];
     int ms_chip;
     int parity;
     int total;
-    int reference;
+    int reference_value;
     init[0] = job.init0;
     init[1] = job.init1;
     init[2] = job.init2;
@@ -92,15 +99,16 @@ package ml_acq_smoke_pkg;
     count = '{0, 0, 0};
     ms_chip = 0;
     parity = 0;
-    total = job.phase + CHIPS;
+    chips = new[length];
+    total = job.phase + length;
     for (int chip = 0; chip < total; chip++) begin
       int arm_bit = 0;
       bit ms_end;
       for (int k = 0; k < 3; k++) begin
         if (((profile.select[job.arm] >> k) & 1) != 0) arm_bit ^= state[k] & 1;
       end
-      reference = (((profile.arm_slots[job.arm] >> parity) & 1) != 0) ? (arm_bit != 0 ? -1 : 1) : 0;
-      if (chip >= job.phase) chips[chip-job.phase] = reference;
+      reference_value = (((profile.arm_slots[job.arm] >> parity) & 1) != 0) ? (arm_bit != 0 ? -1 : 1) : 0;
+      if (chip >= job.phase) chips[chip-job.phase] = reference_value;
       ms_end = ms_chip == profile.ms_chips - 1;
       for (int k = 0; k < 3; k++) begin
         bit clocked = ((profile.lfsr_slots[k] >> parity) & 1) != 0;
@@ -122,19 +130,9 @@ package ml_acq_smoke_pkg;
 
   // TRANSFORM
   // Radix-4 decimation in frequency with a block exponent, bit exact to the
-  // transform specification, returned in natural bin order.
-  int twiddle_cos[POINTS];
-  int twiddle_sin[POINTS];
-  bit twiddles_ready = 0;
-
-  function automatic void make_twiddles();
-    for (int e = 0; e < POINTS; e++) begin
-      twiddle_cos[e] = int'($floor(16384.0 * $cos(2.0 * 3.14159265358979323846 * e / POINTS) + 0.5));
-      twiddle_sin[e] = int'($floor(16384.0 * $sin(2.0 * 3.14159265358979323846 * e / POINTS) + 0.5));
-    end
-    twiddles_ready = 1;
-  endfunction
-
+  // transform specification, returned in natural bin order. The model
+  // functions are kept out of line, because inlining them at every call
+  // makes the bench take many times longer to compile.
   function automatic int peak_shift(longint peak);
     if (peak < 4096) return 0;
     if (peak < 8192) return 1;
@@ -144,11 +142,17 @@ package ml_acq_smoke_pkg;
 
   function automatic void transform(ref longint re[POINTS], ref longint im[POINTS], input bit inverse,
                                     output int exponent);
+    /* verilator no_inline_task */
     longint x_re[POINTS];
     longint x_im[POINTS];
     longint peak;
+    int twiddle_cos[POINTS];
+    int twiddle_sin[POINTS];
     exponent = 0;
-    if (!twiddles_ready) make_twiddles();
+    for (int e = 0; e < POINTS; e++) begin
+      twiddle_cos[e] = int'($floor(16384.0 * $cos(2.0 * 3.14159265358979323846 * e / POINTS) + 0.5));
+      twiddle_sin[e] = int'($floor(16384.0 * $sin(2.0 * 3.14159265358979323846 * e / POINTS) + 0.5));
+    end
     peak = 0;
     for (int n = 0; n < POINTS; n++) begin
       if ((re[n] < 0 ? -re[n] : re[n]) > peak) peak = re[n] < 0 ? -re[n] : re[n];
@@ -241,6 +245,7 @@ package ml_acq_smoke_pkg;
 
   function automatic void search(profile_t profile, job_t job, ref logic [7:0] snapshot[],
                                  output result_t result);
+    /* verilator no_inline_task */
     int chips[CHIPS];
     longint re[POINTS];
     longint im[POINTS];
@@ -253,7 +258,7 @@ package ml_acq_smoke_pkg;
     int shift;
     int exponent;
     int forward_exponent;
-    int reference;
+    int reference_value;
     bit first = 1;
 
     result.status = 0;
@@ -293,7 +298,7 @@ package ml_acq_smoke_pkg;
 
     // Bins and segments
     sum = 0;
-    reference = 0;
+    reference_value = 0;
     for (int bin = 0; bin < job.bin_count; bin++) begin
       logic [31:0] rate = 32'(job.first_bin) * 256 + 32'(bin) * 32'(job.spacing) * 4096;
       for (int segment = 0; segment < job.noncoherent; segment++) begin
@@ -333,10 +338,10 @@ package ml_acq_smoke_pkg;
         transform(inv_re, inv_im, 1, inverse_exponent);
         exponent = forward_exponent + inverse_exponent;
         if (first) begin
-          reference = exponent;
+          reference_value = exponent;
           first = 0;
         end
-        d = 2 * (exponent - reference) - 10;
+        d = 2 * (exponent - reference_value) - 10;
         for (int t = 0; t < LAGS; t++) begin
           longint p = inv_re[t] * inv_re[t] + inv_im[t] * inv_im[t];
           longint w;
@@ -374,8 +379,177 @@ package ml_acq_smoke_pkg;
         end
       end
     end
-    result.exponent = reference > 63 ? 63 : reference;
+    result.exponent = reference_value > 63 ? 63 : reference_value;
     result.noise = sum / (longint'(LAGS) * job.bin_count);
+  endfunction
+
+  // AIDED SEARCH
+  // Segment-outer order: each segment's code spectrum is made once and every
+  // bin's product is added into that bin's frequency-domain sum.
+  function automatic void search_aided(profile_t profile, job_t job, ref logic [7:0] snapshot[],
+                                       output result_t result);
+    /* verilator no_inline_task */
+    int segments = job.mode == 1 ? 20 : 10;
+    int stream[];
+    longint sum_re[];
+    longint sum_im[];
+    longint re[POINTS];
+    longint im[POINTS];
+    longint code_re[POINTS];
+    longint code_im[POINTS];
+    longint total;
+    int sum_reference;
+    int power_reference;
+
+    result.status = 0;
+    result.exponent = 0;
+    result.saturated = 0;
+    result.noise = 0;
+    for (int i = 0; i < 4; i++) begin
+      result.lag[i] = 0;
+      result.bin[i] = 0;
+      result.power[i] = 0;
+    end
+    make_stream(profile, job, CHIPS * segments, stream);
+    sum_re = new[job.bin_count * POINTS];
+    sum_im = new[job.bin_count * POINTS];
+    sum_reference = 0;
+
+    for (int segment = 0; segment < segments; segment++) begin
+      int code_exponent;
+      int code_scale;
+      longint magnitude_or = 0;
+      int top = -1;
+      int shift;
+      for (int j = 0; j < POINTS; j++) begin
+        re[j] = j < 2 * CHIPS ? 16384 * stream[CHIPS*segment+(j>>1)] : 0;
+        im[j] = 0;
+      end
+      transform(re, im, 0, code_exponent);
+      for (int j = 0; j < POINTS; j++) begin
+        magnitude_or |= (re[j] ^ (re[j] >>> 15)) & 64'h7FFF;
+        magnitude_or |= (im[j] ^ (im[j] >>> 15)) & 64'h7FFF;
+      end
+      for (int b = 0; b < 15; b++) if (((magnitude_or >> b) & 1) != 0) top = b;
+      shift = top > 6 ? top - 6 : 0;
+      for (int j = 0; j < POINTS; j++) begin
+        longint half = shift > 0 ? 1 << (shift - 1) : 0;
+        code_re[j] = (re[j] + half) >>> shift;
+        code_im[j] = (im[j] + half) >>> shift;
+        if (code_re[j] > 127) code_re[j] = 127;
+        if (code_re[j] < -127) code_re[j] = -127;
+        if (code_im[j] > 127) code_im[j] = 127;
+        if (code_im[j] < -127) code_im[j] = -127;
+      end
+      code_scale = code_exponent + shift;
+
+      for (int bin = 0; bin < job.bin_count; bin++) begin
+        logic [31:0] rate = 32'(job.first_bin) * 256 + 32'(bin) * 32'(job.spacing) * 4096;
+        int forward_exponent;
+        int d;
+        for (int j = 0; j < POINTS; j++) begin
+          logic [7:0] code = snapshot[SEGMENT*segment+j];
+          int i_level = level(code[7:4]);
+          int q_level = level(code[3:0]);
+          logic [31:0] phase = 32'(SEGMENT * segment + j) * rate;
+          int q = int'(phase[31:27]);
+          int a = q % 8;
+          int c = wipe_table(a);
+          int s = wipe_table(7 - a);
+          int cosine;
+          int sine;
+          if (i_level == -8) begin
+            i_level = 0;
+            q_level = 0;
+          end
+          case (q >> 3)
+            0: begin cosine = c; sine = s; end
+            1: begin cosine = -s; sine = c; end
+            2: begin cosine = -c; sine = -s; end
+            default: begin cosine = s; sine = -c; end
+          endcase
+          re[j] = 16 * (i_level * cosine + q_level * sine);
+          im[j] = 16 * (q_level * cosine - i_level * sine);
+        end
+        transform(re, im, 0, forward_exponent);
+        if (segment == 0 && bin == 0) sum_reference = forward_exponent + code_scale;
+        d = forward_exponent + code_scale - sum_reference;
+        for (int j = 0; j < POINTS; j++) begin
+          longint product[2];
+          product[0] = (re[j] * code_re[j] + im[j] * code_im[j] + 128) >>> 8;
+          product[1] = (im[j] * code_re[j] - re[j] * code_im[j] + 128) >>> 8;
+          for (int part = 0; part < 2; part++) begin
+            longint w = d >= 0 ? product[part] <<< d : product[part] >>> -d;
+            longint previous = part == 0 ? sum_re[bin*POINTS+j] : sum_im[bin*POINTS+j];
+            longint value = segment == 0 ? w : previous + w;
+            if (value > 262143) begin
+              value = 262143;
+              result.saturated = 1;
+            end
+            if (value < -262144) begin
+              value = -262144;
+              result.saturated = 1;
+            end
+            if (part == 0) sum_re[bin*POINTS+j] = value;
+            else sum_im[bin*POINTS+j] = value;
+          end
+        end
+      end
+    end
+
+    total = 0;
+    power_reference = 0;
+    for (int bin = 0; bin < job.bin_count; bin++) begin
+      longint magnitude_or = 0;
+      int top = -1;
+      int scale;
+      int inverse_exponent;
+      int exponent;
+      int d;
+      for (int j = 0; j < POINTS; j++) begin
+        magnitude_or |= (sum_re[bin*POINTS+j] ^ (sum_re[bin*POINTS+j] >>> 18)) & 64'h3_FFFF;
+        magnitude_or |= (sum_im[bin*POINTS+j] ^ (sum_im[bin*POINTS+j] >>> 18)) & 64'h3_FFFF;
+      end
+      for (int b = 0; b < 18; b++) if (((magnitude_or >> b) & 1) != 0) top = b;
+      scale = top > 14 ? top - 14 : 0;
+      for (int j = 0; j < POINTS; j++) begin
+        re[j] = sum_re[bin*POINTS+j] >>> scale;
+        im[j] = sum_im[bin*POINTS+j] >>> scale;
+      end
+      transform(re, im, 1, inverse_exponent);
+      exponent = sum_reference + scale + inverse_exponent;
+      if (bin == 0) power_reference = exponent;
+      d = 2 * (exponent - power_reference) - 10;
+      for (int t = 0; t < LAGS; t++) begin
+        longint p = re[t] * re[t] + im[t] * im[t];
+        longint w;
+        int place;
+        if (d >= 0) begin
+          w = d >= 32 ? (p != 0 ? 64'h1_0000_0000 : 0) : p << d;
+          if (w > 64'hFFFF_FFFF) begin
+            w = 64'hFFFF_FFFF;
+            result.saturated = 1;
+          end
+        end else begin
+          w = -d >= 32 ? 0 : p >> -d;
+        end
+        total += w;
+        if (w > result.power[3]) begin
+          place = 0;
+          while (result.power[place] >= w) place++;
+          for (int i = 3; i > place; i--) begin
+            result.power[i] = result.power[i-1];
+            result.lag[i] = result.lag[i-1];
+            result.bin[i] = result.bin[i-1];
+          end
+          result.power[place] = w;
+          result.lag[place] = t;
+          result.bin[place] = bin;
+        end
+      end
+    end
+    result.exponent = power_reference > 63 ? 63 : power_reference;
+    result.noise = total / (longint'(LAGS) * job.bin_count);
   endfunction
 
   function automatic logic [511:0] record_bits(job_t job, bit source, result_t result, int start_index);

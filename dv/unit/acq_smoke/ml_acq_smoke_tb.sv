@@ -1,4 +1,4 @@
-// Bring-up bench of the acquisition unit with C/A snapshots of known code phase and Doppler.
+// Bring-up bench of the acquisition unit with snapshots of known code phase and Doppler.
 module ml_acq_smoke_tb;
 
   import ml_acq_smoke_pkg::*;
@@ -24,6 +24,9 @@ module ml_acq_smoke_tb;
   logic [  2:0] acq_valid = 0;
   logic [ 23:0] acq_sample = 0;
   logic [ 95:0] acq_index = 0;
+  logic [  2:0] track_valid = 0;
+  logic [ 23:0] track_sample = 0;
+  logic [ 95:0] track_index = 0;
   logic         loop_job_valid = 0;
   wire          loop_job_ready;
   logic [191:0] loop_job_data = 0;
@@ -46,9 +49,9 @@ module ml_acq_smoke_tb;
       .acq_reg_error    (acq_reg_error),
       .acq_reg_read_data(acq_reg_read_data),
       .profile_bus      (profile_bus),
-      .track_valid      (3'b000),
-      .track_sample     (24'd0),
-      .track_index      (96'd0),
+      .track_valid      (track_valid),
+      .track_sample     (track_sample),
+      .track_index      (track_index),
       .acq_valid        (acq_valid),
       .acq_sample       (acq_sample),
       .acq_index        (acq_index),
@@ -151,10 +154,14 @@ module ml_acq_smoke_tb;
 
   // STIMULUS
   profile_t ca_profile;
+  profile_t l2c_profile;
+  profile_t l5_profile;
   logic [7:0] snapshot[];
   int sample_index = 1000;
   bit stream_on = 0;
   int stream_base;
+  int stream_band = 0;
+  bit stream_track = 0;
 
   function automatic void make_profile();
     ca_profile.taps = '{'h204, 'h26B, 0};
@@ -165,6 +172,26 @@ module ml_acq_smoke_tb;
     ca_profile.arm_slots = '{3, 0};
     ca_profile.ms_chips = 1023;
     ca_profile.period_ms = 1;
+
+    // CL on odd chips in LFSR 0, CM on even chips in LFSR 1
+    l2c_profile.taps = '{'h4C1_B2A5, 'h2A5_3C69, 0};
+    l2c_profile.short_cycle = '{767250, 10230, 0};
+    l2c_profile.lfsr_slots = '{2, 1, 0};
+    l2c_profile.restart = '{0, 0, 0};
+    l2c_profile.select = '{2, 1};
+    l2c_profile.arm_slots = '{1, 2};
+    l2c_profile.ms_chips = 1023;
+    l2c_profile.period_ms = 20;
+
+    // XA short-cycled, XB of I5 and Q5, all restarted every millisecond
+    l5_profile.taps = '{'h1B00, 'h1D8E, 'h1D8E};
+    l5_profile.short_cycle = '{8190, 0, 0};
+    l5_profile.lfsr_slots = '{3, 3, 3};
+    l5_profile.restart = '{1, 1, 1};
+    l5_profile.select = '{3, 5};
+    l5_profile.arm_slots = '{3, 3};
+    l5_profile.ms_chips = 10230;
+    l5_profile.period_ms = 1;
   endfunction
 
   // Gaussian noise from a sum of twelve uniforms.
@@ -202,13 +229,23 @@ module ml_acq_smoke_tb;
 
   // Samples are streamed continuously on band 0; index i carries snapshot
   // sample i - stream_base and gap codes outside the snapshot.
+  // Aided searches take band 1 or 2, and L5 the tracking stream; the other
+  // interface of that band stays idle.
   always @(posedge clk) begin
-    acq_valid <= 3'b000;
+    acq_valid   <= 3'b000;
+    track_valid <= 3'b000;
     if (stream_on && cycle % longint'(SAMPLE_GAP) == 0) begin
       automatic int n = sample_index - stream_base;
-      acq_valid[0] <= 1'b1;
-      acq_index[31:0] <= 32'(sample_index);
-      acq_sample[7:0] <= (n >= 0 && n < snapshot.size()) ? snapshot[n] : 8'h81;
+      automatic logic [7:0] value = (n >= 0 && n < snapshot.size()) ? snapshot[n] : 8'h81;
+      if (stream_track) begin
+        track_valid[stream_band] <= 1'b1;
+        track_index[32*stream_band+:32] <= 32'(sample_index);
+        track_sample[8*stream_band+:8] <= value;
+      end else begin
+        acq_valid[stream_band] <= 1'b1;
+        acq_index[32*stream_band+:32] <= 32'(sample_index);
+        acq_sample[8*stream_band+:8] <= value;
+      end
       sample_index <= sample_index + 1;
     end
   end
@@ -330,30 +367,82 @@ module ml_acq_smoke_tb;
     logic [31:0] value;
     int rejects_before = reject_events;
 
+    // One call site for every rejected job keeps the bench quick to build.
+    job_t jobs[$];
+    int statuses[$];
+
     job = ca_job(5, 2, 1);
     job.band = 3;
-    expect_reject(job, 1);
+    jobs.push_back(job);
+    statuses.push_back(1);
     job = ca_job(5, 2, 2);
     job.mode = 3;
-    expect_reject(job, 2);
+    jobs.push_back(job);
+    statuses.push_back(2);
     job = ca_job(5, 2, 3);
     job.mode = 2;
-    expect_reject(job, 3);
+    jobs.push_back(job);
+    statuses.push_back(2);
     job = ca_job(5, 2, 4);
     job.bin_count = 0;
-    expect_reject(job, 4);
+    jobs.push_back(job);
+    statuses.push_back(4);
     job = ca_job(5, 2, 5);
     job.bin_count = 65;
-    expect_reject(job, 4);
+    jobs.push_back(job);
+    statuses.push_back(4);
     job = ca_job(5, 21, 6);
-    expect_reject(job, 5);
+    jobs.push_back(job);
+    statuses.push_back(5);
     job = ca_job(5, 2, 7);
     job.coherent = 2;
-    expect_reject(job, 5);
+    jobs.push_back(job);
+    statuses.push_back(5);
     job = ca_job(5, 2, 8);
     job.profile = 1;
-    expect_reject(job, 6);
-    check(reject_events == rejects_before + 8, "reject interrupts");
+    jobs.push_back(job);
+    statuses.push_back(6);
+    job = ca_job(5, 2, 11);
+    job.mode = 1;
+    jobs.push_back(job);
+    statuses.push_back(2);
+    job = aided_job(1, 5, 12);
+    job.band = 2;
+    jobs.push_back(job);
+    statuses.push_back(2);
+    job = aided_job(1, 6, 13);
+    jobs.push_back(job);
+    statuses.push_back(4);
+    job = aided_job(2, 6, 14);
+    jobs.push_back(job);
+    statuses.push_back(4);
+    job = aided_job(1, 5, 15);
+    job.coherent = 1;
+    jobs.push_back(job);
+    statuses.push_back(5);
+    job = aided_job(1, 5, 16);
+    job.noncoherent = 2;
+    jobs.push_back(job);
+    statuses.push_back(5);
+    job = aided_job(2, 5, 17);
+    job.coherent = 2;
+    jobs.push_back(job);
+    statuses.push_back(5);
+    job = aided_job(2, 5, 18);
+    job.profile = 2;
+    jobs.push_back(job);
+    statuses.push_back(6);
+    job = aided_job(1, 5, 19);
+    job.profile = 3;
+    jobs.push_back(job);
+    statuses.push_back(6);
+    job = aided_job(1, 5, 20);
+    job.arm = 1;
+    job.profile = 0;
+    jobs.push_back(job);
+    statuses.push_back(6);
+    for (int index = 0; index < jobs.size(); index++) expect_reject(jobs[index], statuses[index]);
+    check(reject_events == rejects_before + 18, "reject interrupts");
 
     // Start index already passed
     job = ca_job(5, 2, 9);
@@ -383,7 +472,7 @@ module ml_acq_smoke_tb;
     reg_read(8'h0C, value);
     check(value == 32'h07FF_FFFF, "JOB3 reserved bits");
     reg_read(8'h24, value);
-    check(value == 10, $sformatf("REJECTS %0d", value));
+    check(value == 20, $sformatf("REJECTS %0d", value));
     reg_read(8'h1C, value);
     check(value[7:4] == 8 && value[15:8] == 10 && value[0] == 0, $sformatf("STATUS %h", value));
     reg_read(8'h2C, value, 1);
@@ -393,6 +482,146 @@ module ml_acq_smoke_tb;
     reg_write(8'h20, 5);
     reg_read(8'h18, value);
     check(value == 0, "POST reads 0");
+  endtask
+
+  // AIDED SEARCHES
+  function automatic job_t aided_job(int mode, int bin_count, int tag);
+    job_t job = ca_job(bin_count, 1, tag);
+    job.band = mode;
+    job.mode = mode;
+    job.profile = mode + 1;
+    job.coherent = mode == 1 ? 20 : 1;
+    job.init0 = mode == 1 ? 'h12_3456 : 'h1FFF;
+    job.init1 = mode == 1 ? 'h6_5A3C + tag : 'h0AB5 + tag;
+    job.init2 = 'h1357;
+    job.phase = 2000;
+    job.spacing = mode == 1 ? 24 : 26;  // 46.8 Hz and 507.4 Hz
+    job.first_bin = -(bin_count / 2) * job.spacing * 16;
+    return job;
+  endfunction
+
+  // The signal carries both arms. Snapshot sample n holds composite chip
+  // floor((n - lag) / 2) of the replica stream, so the peak is at lag.
+  task automatic run_aided(int mode, int lag, int true_bin, real offset_hz, real amplitude, real sigma);
+    job_t job = aided_job(mode, 5, 90 + mode);
+    profile_t profile = mode == 1 ? l2c_profile : l5_profile;
+    int segments = mode == 1 ? 20 : 10;
+    int length = 2046 * (segments - 1) + 4096;
+    real rate_hz = mode == 1 ? 2.046e6 : 20.46e6;
+    real hz = bin_hz(job, true_bin) * rate_hz / 2.046e6 + offset_hz;
+    real phase0 = $urandom_range(0, 999) / 1000.0;
+    real figure = mode == 1 ? 3.0 : 2.0;
+    int data_chips[];
+    int pilot_chips[];
+    job_t signal_job = job;
+    result_t expected;
+    logic [511:0] expected_bits;
+    longint last_sample_cycle;
+    int records_before = records;
+
+    signal_job.phase = job.phase - 1024;
+    make_stream(profile, signal_job, length / 2 + 1100, data_chips);
+    signal_job.arm = 1;
+    make_stream(profile, signal_job, length / 2 + 1100, pilot_chips);
+    snapshot = new[length];
+    for (int n = 0; n < length; n++) begin
+      int chip = int'($floor((n - lag) / 2.0)) + 1024;
+      real angle = 2.0 * 3.14159265358979 * (hz * n / rate_hz + phase0);
+      real data_value = data_chips[chip] + (mode == 1 ? pilot_chips[chip] : 0);
+      real quadrature = mode == 2 ? pilot_chips[chip] : 0;
+      real i_value = amplitude * (data_value * $cos(angle) - quadrature * $sin(angle)) + sigma * noise();
+      real q_value = amplitude * (data_value * $sin(angle) + quadrature * $cos(angle)) + sigma * noise();
+      snapshot[n] = {quantize(i_value), quantize(q_value)};
+    end
+
+    stream_band = mode;
+    stream_track = mode == 2;
+    stream_base = sample_index + 200;
+    job.start = stream_base & 32'hFF_FFFF;
+    post_job(job);
+    search_aided(profile, job, snapshot, expected);
+    expected_bits = record_bits(job, 0, expected, stream_base);
+
+    while (sample_index < stream_base + length) @(posedge clk);
+    last_sample_cycle = cycle;
+    wait_record(records_before + 1);
+
+    check(record[27:24] == 0, $sformatf("status %0d", record[27:24]));
+    check(record[111:96] == 16'(lag), $sformatf("peak lag %0d, stimulus %0d", record[111:96], lag));
+    check(record[127:112] == 16'(true_bin), $sformatf("peak bin %0d, stimulus %0d", record[127:112], true_bin));
+    check(record == expected_bits, "record differs from the model");
+    if (record != expected_bits) begin
+      $display("record   %h", record);
+      $display("expected %h", expected_bits);
+    end
+    $display("aided %s: peak lag %0d bin %0d power %0d, second %0d, noise %0d, exponent %0d, saturated %0d",
+             mode == 1 ? "CM" : "L5", record[111:96], record[127:112], record[159:128], record[223:192],
+             record[95:64], record[33:28], record[34]);
+    begin
+      automatic real ms = (record_cycle - last_sample_cycle) / 531.96e3;
+      $display("search time: %0d cycles after the last snapshot sample, %0.2f ms at 531.96 MHz, figure %0.0f ms",
+               record_cycle - last_sample_cycle, ms, figure);
+      check(ms <= figure, $sformatf("aided search takes %0.2f ms, figure %0.0f ms", ms, figure));
+    end
+    stream_band = 0;
+    stream_track = 0;
+  endtask
+
+  typedef struct {
+    bit write;
+    logic [7:0] offset;
+    logic [31:0] data;
+  } request_t;
+
+  // JOB REGISTERS DURING THE SLOT COPY
+  // Requests on consecutive cycles right after a POST: the slot must keep the
+  // posted job, and the registers must return the new values.
+  task automatic test_stage();
+    job_t old_job = ca_job(1, 1, 'h21);
+    job_t new_job = ca_job(1, 1, 'h22);
+    logic [191:0] old_words;
+    logic [191:0] new_words;
+    logic [31:0] read_back[2];
+    int records_before;
+    request_t requests[6];
+
+    old_job.now = 1;
+    new_job.now = 1;
+    new_job.bin_count = 0;
+    old_words = job_words(old_job);
+    new_words = job_words(new_job);
+    for (int w = 0; w < 6; w++) reg_write(8'(4 * w), old_words[32*w+:32]);
+    records_before = records;
+    requests[0] = '{1, 8'h18, 0};
+    requests[1] = '{1, 8'h00, new_words[31:0]};
+    requests[2] = '{0, 8'h00, 0};
+    requests[3] = '{1, 8'h14, new_words[191:160]};
+    requests[4] = '{1, 8'h04, new_words[63:32]};
+    requests[5] = '{0, 8'h14, 0};
+    for (int index = 0; index <= 6; index++) begin
+      @(posedge clk);
+      if (index < 6) begin
+        acq_reg_request <= 1;
+        ureg_write <= requests[index].write;
+        ureg_address <= PAGE | 16'(requests[index].offset);
+        ureg_write_data <= requests[index].data;
+      end else begin
+        acq_reg_request <= 0;
+      end
+      @(negedge clk);
+      if (index == 3) read_back[0] = acq_reg_read_data;
+      if (index == 6) read_back[1] = acq_reg_read_data;
+      if (index > 0) check(acq_reg_done && !acq_reg_error, $sformatf("request %0d answered", index - 1));
+    end
+    check(read_back[0] == new_words[31:0], $sformatf("JOB0 read during the copy %h", read_back[0]));
+    check(read_back[1] == new_words[191:160], $sformatf("JOB5 read during the copy %h", read_back[1]));
+    wait_record(records_before + 1);
+    check(record[27:24] == 0 && record[23:16] == 8'h21, $sformatf("posted job: status %0d tag %h", record[27:24],
+                                                                 record[23:16]));
+    reg_write(8'h18, 0);
+    wait_record(records_before + 2);
+    check(record[27:24] == 4 && record[23:16] == 8'h22, $sformatf("staged job: status %0d tag %h", record[27:24],
+                                                                 record[23:16]));
   endtask
 
   // RESET IN MID-SEARCH
@@ -443,6 +672,8 @@ module ml_acq_smoke_tb;
       other.ms_chips = 10230;
       profile_bus[216+:216] = profile_bits(other);
     end
+    profile_bus[432+:216] = profile_bits(l2c_profile);
+    profile_bus[648+:216] = profile_bits(l5_profile);
 
     repeat (5) @(posedge clk);
     rst_n <= 1;
@@ -487,7 +718,16 @@ module ml_acq_smoke_tb;
           run_search(job, 0, lag, bin, offset, amplitude, sigma, 0, 1);
         end
       end
+      "cm", "l5": begin
+        // A strong and a weaker signal, each off the bin centre
+        for (int trial = 0; trial < 2; trial++) begin
+          automatic int lag = $urandom_range(2, 2040);
+          automatic int bin = $urandom_range(0, 4);
+          run_aided(test == "cm" ? 1 : 2, lag, bin, trial == 0 ? 11.0 : -17.0, trial == 0 ? 1.0 : 0.7, 2.5);
+        end
+      end
       "rejects": test_rejects();
+      "stage": test_stage();
       "reset": test_reset();
       default: $fatal(1, "unknown test %s", test);
     endcase
