@@ -86,8 +86,9 @@ Tests are named as in ``dv/tests/tests.list``.
      - medium
      - Aided L5 snapshots come from the 20.46 Msps stream with ten segments summed over
        1 ms.
-     - not yet written (aided L5 jobs are rejected as not built, ``acq_jobs`` checks the
-       rejection)
+     - ``acq_smoke_l5`` (aided L5 search on the tracking stream, peak lag and bin against
+       the stimulus, record against the bench model, 1.15 ms against 2 ms),
+       ``loop_handover_l5`` (the aided result applied by the loop, Q5 tracking)
    * - R10
      - 200 acquisition trials at about five million RTL cycles each do not fit the CI
        time.

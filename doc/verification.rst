@@ -130,7 +130,6 @@ Not covered at unit level:
 - The band model is checked only by the self-test and the top-level tests.
 - Dumps closer than 512 samples apart, which the specification excludes, and a dump
   millisecond count above the dump period are never generated.
-- The CL phase request is not built and not tested.
 
 Top-level environment and tests
 -------------------------------
@@ -397,13 +396,13 @@ Not covered
 - The exact slot of the FIFO flush after a sample-domain reset is taken from the gap
   count of the dumps, because the specification does not fix it. ``FE_GAPS`` after such
   a reset is reported but not checked.
-- Only one band is blanked in ``top_fe_blank``, and the notch and histograms are
-  checked at unit level only.
-- The project's loop program closes no loop at the top level. ``top_loop_monitor`` runs
-  a routine that only reports, so that every dump stays comparable with the model, and
-  the stale path of loop commands is checked only in the loop testbench.
-- Aided CM and aided L5 acquisition jobs are rejected as not built, so only their
-  rejection is checked.
+- Only one band is blanked in ``top_fe_blank`` and ``top_uc5_pulses``, one band is
+  notched in ``top_uc5_tone``, and the histograms are checked at unit level only.
+- The loop program runs at the top level for 12 ms in ``top_loop_track`` and 6 ms in the
+  use case 5 tests, one channel a band, so pull-in from large errors is left to the long
+  run ``top_loop_track_long`` (``make loop-top-long``), which has not been run.
+- The handover routines have run only on the loop testbench, with acquisition results
+  computed there from the truth.
 - The channels' initial code phases are random, so they do not line up with their
   satellites and no correlation peak is checked. The dumps are checked bit for bit only.
 - Gaps and slips after the start (``FE_GAPS``, ``FE_SLIPS``, interrupt 17) and block
@@ -740,8 +739,7 @@ disagree.
 
 Not covered:
 
-- Aided CM and aided L5 jobs, which this release rejects with NOT_BUILT. Their search
-  times (3 ms and 2 ms) are therefore not measured.
+- A reset in the middle of an aided search, and aided searches at low C/N0.
 - A profile commit while a job is in the slot, which software must not do.
 - Saturation of ``DONE`` and ``REJECTS``.
 

@@ -97,6 +97,8 @@ loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (
 | Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz | `make acq-trials` |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
+| Aided CM search, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample | `make test TESTS=acq_smoke_cm` |
+| Aided L5 search, 5 bins, 2,048 lags, 1 ms at 20.46 Msps | within 2 ms | 1.15 ms after the last snapshot sample | `make test TESTS=acq_smoke_l5` |
 | Loop routine, longest of the program | at most 1,200 cycles | 952 cycles | `make test TESTS=loop_xcorr` |
 | 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,700 cycles after its dump (2.76 blocks), no mailbox drop | `make test TESTS=loop_burst` |
 | Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
@@ -113,9 +115,6 @@ loop closed in the testbench.
 
 Features not built yet:
 
-- Aided CM and aided L5 acquisition jobs are rejected with NOT_BUILT, so their 3 ms and 2
-  ms search figures are not measured, and the aided L2C and L5 handovers of use case 4 are
-  not run.
 - The CM-to-CL and L1-to-L2/L5 handovers of the loop program have run only on the loop
   bench, with aided acquisition results computed from the truth.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
