@@ -236,6 +236,7 @@ pll_filter:
 fll:    ori  r25, r25, F_FLL
         ldc  r28, W_PREV_I
         ldc  r29, W_PREV_Q
+        beq  r27, r0, fll_first
         mul  r28, r4
         mac  r29, r5
         mfp  r30, 5
@@ -260,6 +261,9 @@ fll_vec:
         srai r30, r22, 14
         add  r21, r21, r30
         add  r21, r21, r29
+
+; The first dump has no previous prompt, so the FLL leaves the frequency alone
+fll_first:
         srai r23, r21, 8
 
 carrier_done:
