@@ -118,7 +118,8 @@ Reset of the core alone
    are not cleared, so context and buffer contents are unknown. The sample side of the
    input FIFO is held in reset through a bridge for as long as the core reset lasts and
    two ``clk_sample`` edges longer, so no sample is accepted while the core is in reset.
-   The slot counter and the sample and block numbers restart from zero.
+   The slot counter and the sample and block numbers restart from zero. Channel commands
+   written just after the reset wait in their queues (see *Commands*).
 
 Reset of the sample domain alone
    Both sides of the input FIFO are flushed. The core keeps running on gap samples, so
@@ -428,8 +429,10 @@ Commands
 Writes to a channel window become commands. The host's commands and the loop
 processor's enter one queue a band, ``CMD_QUEUE_HOST`` entries for the host and
 ``CMD_QUEUE_LOOP`` reserved for the loop. When the host part is full a write waits. A
-band's commands are executed one after the other in queue order. A host command and a
-loop command presented in the same cycle are queued loop first. Commands are written
+band's commands are executed one after the other in queue order. After a core reset the
+scheduler takes its first command 32 cycles after the core has left reset, so commands
+queued earlier return their results correspondingly later. A host command and a loop
+command presented in the same cycle are queued loop first. Commands are written
 into the context SRAM only in cycles the engine does not use, and a command never delays
 the engine.
 
@@ -2646,7 +2649,8 @@ Reset
 ~~~~~
 
 After reset every channel is off with generation 0. ``soft_ready`` stays low while the
-channel state is cleared, for at most ``SYM_CLEAR_CYCLES`` (136) cycles.
+channel state is cleared, for at most ``SYM_CLEAR_CYCLES`` (136) cycles. No generation
+event arrives in the first 32 cycles, because the schedulers take no command then.
 
 Time base and measurements
 --------------------------

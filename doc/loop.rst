@@ -3,9 +3,10 @@ Loop processor
 
 ``ml_loop`` is a small in-order processor with a dump mailbox in front of it. The engines
 write every dump into the mailbox, a queue hands the dumps to a dispatcher one at a time,
-and the dispatcher starts the routine that the channel's MODE word selects. Everything
-per channel lives in SRAM, and the flops hold only the pipeline, the arithmetic units, a
-few flags a channel and the register page.
+and the dispatcher starts the routine that the channel's MODE word selects. The dumps, the
+queue, the present generations and the loop state live in SRAM and register files. The
+flops hold the pipeline, the arithmetic units, the register page and two flags a channel
+(full and queued, see *Known limits*).
 
 .. list-table::
    :header-rows: 1
@@ -16,13 +17,20 @@ few flags a channel and the register page.
      - wiring, command result counting, interrupt events
    * - ``ml_loop_mailbox``
      - three entry RAMs (256 x 128, one a band), full and queued flags, present
-       generations, dispatch queue (128 x 64 register file), drop and stale events
+       generations (three 32 x 46 register files, one a band), dispatch queue
+       (128 x 64 register file), drop and stale events
    * - ``ml_loop_dispatch``
      - queue pop, header and MODE reads, generation check, cycle count and limit, abort
        flag write
    * - ``ml_loop_core``
-     - control store (2048 x 39), register file (two 32 x 46 register files), decode,
-       forwarding, interlocks, unit ports
+     - operand forwarding, S3 operands, interlocks, execute, special registers, S4 and S5
+   * - ``ml_loop_fetch``
+     - fetch, control store (2048 x 39), S2 word, register file (two 32 x 46 register
+       files)
+   * - ``ml_loop_decode``
+     - instruction decode and the S3 control register
+   * - ``ml_loop_ports``
+     - command word, job and soft value, status record beats
    * - ``ml_loop_alu``
      - add, compare, logic, shifts and field extract of the execute stage
    * - ``ml_loop_mul``
@@ -92,11 +100,27 @@ because the header no longer matches. Stale drops can come from three events and
 dispatcher in one cycle, so they wait in a backlog and leave as one ``loop_stale_event``
 pulse a cycle.
 
+Present generations
+~~~~~~~~~~~~~~~~~~~
+
+Each band keeps its 24 generations in its own 32 x 46 register file, one channel a word.
+The band's events are the only writers, so three events in one cycle never compete for a
+port. The only reader is the dispatcher. It reads in the header-data cycle, and the check
+in the next cycle compares the registered output with the header. An event in the read
+cycle for the served channel is not in the RAM output yet, so its generation is kept in
+a register and used instead. An event in the check cycle itself is not seen.
+
+After reset a clear writes generation 0 to channel k of every band in cycle k, so the
+words are valid 24 cycles after reset. The clear has the write port to itself. No event
+can arrive meanwhile, because the schedulers take no command in the first 32 cycles after
+reset (``ML_GEN_CLEAR_CYCLES``) and every generation change comes from a command. A read
+of a channel the clear has not reached yet returns 0.
+
 Timing of a routine
 -------------------
 
-A dispatch takes 8 cycles: queue read, flag lookup, header read, generation check, MODE
-read, and the first fetch. The first instruction executes in routine cycle 3, and a
+A dispatch takes 8 cycles: queue read, flag lookup, header read, generation read and check,
+MODE read, and the first fetch. The first instruction executes in routine cycle 3, and a
 routine of E instructions with B taken branches and no stalls reports 3 + E + 2B cycles.
 Back-to-back routines therefore start ``LOOP_LAST_CYCLES`` + 8 cycles apart.
 
@@ -106,20 +130,20 @@ them take 86,976 cycles, inside the 106,496 cycles of eight blocks.
 Flip-flops
 ----------
 
-Yosys elaboration (``scripts/elab.sh rtl/loop/ml_loop.f ml_loop``) counts 2,126 flop
-bits against the budget of 3,500, with no flop arrays and eight SRAM macros.
+Yosys elaboration (``scripts/elab.sh rtl/loop/ml_loop.f ml_loop``) counts 1,858 flop bits
+against the budget of 3,500, with no flop arrays and eleven SRAM macros.
 
 .. list-table::
    :header-rows: 1
 
    * - Module
      - Flop bits
-   * - ``ml_loop_core``
-     - 561
-   * - ``ml_loop_mailbox``
-     - 513
+   * - ``ml_loop_core`` with fetch, decode and ports
+     - 570
    * - ``ml_loop_regs``
      - 382
+   * - ``ml_loop_mailbox``
+     - 236
    * - ``ml_loop_mul``
      - 211
    * - ``ml_loop_dram``
@@ -129,8 +153,8 @@ bits against the budget of 3,500, with no flop arrays and eight SRAM macros.
    * - ``ml_loop_dispatch``
      - 129
 
-The largest single items are the present generations (288 bits), the job words (192),
-the held acquisition result (160) and the six 32-bit counters of the page (192).
+The largest single items are the job words (192), the six 32-bit counters of the page
+(192), the held acquisition result (160) and the full and queued flags (144).
 
 Verification
 ------------
@@ -174,6 +198,9 @@ the CORDIC steps with an angle table computed in the bench.
 
 The burst is served 83,395 cycles (6.3 blocks) after its first beat.
 
+The bound checker ``ml_loop_checker`` asserts that no generation event arrives while the
+clear runs and that the clear has ended 24 cycles after reset.
+
 Timing
 ------
 
@@ -204,3 +231,7 @@ Known limits
 - The loop program and the instruction set model are written separately from this RTL,
   and the figures of this note come from the smoke routines.
 - Placement, routing and the fast corner have not been run for the unit.
+- The full and queued flags (144 bits) are still flops. In one cycle a band can need the
+  full flag for a beat 0, an event and the dispatcher's pop, and can change it by a
+  completion, an event and a release. A register-file version needs two copies of two
+  files a band and forwarding between them, and it is not built yet.

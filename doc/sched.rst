@@ -159,6 +159,13 @@ arriving together are therefore queued loop first. The port sets the source bit 
 entry. The data written to a channel window travels in the argument 2 field, which INIT
 uses for its third argument.
 
+After a core reset the command processor starts no command for ``ML_GEN_CLEAR_CYCLES``
+(32) cycles. The loop processor and the symbol path clear their register-file copies of
+the generations in the first 24 cycles and cannot take a generation event meanwhile.
+Every generation change comes from a command (ENABLE, DISABLE, or the end of a store or
+slew with disable pending), so holding the command start is enough. Entries are queued
+as usual in that time, and the ports wait only when their part of the queue is full.
+
 A command is checked in the following order, and the first failing check gives the
 status.
 
@@ -252,7 +259,8 @@ The bound checker ``ml_sched_checker`` asserts the handshakes under back-pressur
 queue limits, one requester on the context port, the writer of every context word, the
 buffer write in a cycle without a read and never into a held half, samples 0 to 511 in
 order in every slot, one slot per channel in each pass and at most 40 overhead cycles a
-slot.
+slot. It also asserts that no command executes and no generation event leaves in the
+first 32 cycles after reset.
 
 The unit testbench ``ml_sched_tb`` drives the front end with a known sample sequence and
 holds a behavioural engine and slew engine. It keeps its own model of the run states from
@@ -310,8 +318,8 @@ Yosys counts 1,278 flops in one ``ml_sched``, of which 512 have a reset. The SRA
      - 128
    * - sequencer and its slot registers
      - about 95
-   * - command processor, slew control, queue pointers
-     - about 75
+   * - command processor, slew control, queue pointers, reset hold count
+     - about 81
    * - CL entry, phase chips, delivery and status
      - 102
 
@@ -320,3 +328,7 @@ that activates the pass.
 
 The CL entry adds 102 flops a band. Counted with yosys after ``opt_dff``, one ``ml_sched``
 goes from 1,335 to 1,437 flops.
+
+The reset hold adds a 6-bit counter to ``ml_sched_cmd``. Elaboration with
+``scripts/elab.sh`` (no ``opt_dff``) counts 1,498 flop bits in one ``ml_sched``, 6 more
+than without the hold.

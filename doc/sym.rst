@@ -9,14 +9,16 @@ written back at the end. Values arrive at most a few hundred thousand times a se
 a value takes between 9 and 65 cycles, so one value in flight is enough and the design
 stays small. The decoder step itself is pipelined and never waits on a search.
 
-The unit has three parts:
+The unit has these parts:
 
-* ``ml_sym_job``, the sequencer, with the channel state RAMs and the record output,
+* ``ml_sym_job``, the sequencer and its work words,
+* ``ml_sym_calc``, the arithmetic of the sequencer: checks, placement, bit sync and
+  secondary alignment, decoder statistics, decisions and the record payload,
+* ``ml_sym_state``, the two channel state RAMs,
 * ``ml_sym_viterbi``, the decoder step with its metric and decision RAMs,
-* ``ml_sym_regs``, the register page, the counters and the per-channel configuration and
-  status arrays.
-
-``ml_sym`` itself holds the copy of the schedulers' generations.
+* ``ml_sym_regs``, the register page, the settings sampled for a value, the counters and
+  the per-channel configuration and status arrays,
+* ``ml_sym_generations``, the copy of the schedulers' generations.
 
 Sequencer
 ---------
@@ -63,7 +65,8 @@ A value goes through the following states. The numbers are cycles.
 A C/A value with 1 ms dumps raises ``soft_ready`` again 9 cycles after it was taken. The
 longest value measured in ``sym_throughput`` took 65 cycles, one that completes a decoder
 step with traceback. The settings (polynomials, thresholds, windows and the secondary code) are
-sampled in CHECK, so a register write never changes them halfway through a value.
+sampled in ``ml_sym_regs`` in the CHECK cycle, so a register write never changes them
+halfway through a value.
 
 Decoder step
 ------------
@@ -121,6 +124,10 @@ Memories
      - 3 x 32x46 1R1W
      - channel, one macro a band
      - status bits and the generation they belong to
+   * - generations
+     - 3 x 32x46 1R1W
+     - channel, one macro a band
+     - present generation of the channel
 
 The decoder slot is the L5 flag and the channel, so L2 channels use slots 0 to 23 and L5
 channels 32 to 55. The configuration and status arrays are split by band so that their
@@ -128,9 +135,26 @@ clear after reset takes 32 cycles and a register access never waits longer than 
 state RAM clear writes word 0 of all 128 channel indices and holds ``soft_ready`` low for
 128 cycles.
 
-The generation copy (72 x 4 bits) is kept in flops with an asynchronous reset. All three
-bands can change a generation in the same cycle and every channel must read generation 0
-from the first cycle after reset, which a RAM could not give.
+Generations
+-----------
+
+The copy of the generations lives in three 32x46 register files, one a band, so the
+three bands' events each have their own write port. A value reads its channel's word in
+the cycle it is taken (``soft_valid`` and ``soft_ready``), addressed straight from
+``soft_data``, and CHECK compares the registered output. An event in that same cycle is
+not in the output yet, so its generation is carried in a register and used instead. This
+keeps the rule that a value taken with an event for its channel is checked against the
+new generation.
+
+``SYM_STATUS`` reads the same port in its decode cycle. A value taken in that cycle has
+the port, and the register read waits one cycle.
+
+After reset a clear writes generation 0 to channel k of every band in cycle k, and it has
+the write ports to itself for those 24 cycles. No event can arrive meanwhile, because the
+schedulers take no command in the first 32 cycles after reset (``ML_GEN_CLEAR_CYCLES``)
+and every generation change comes from a command. Nothing reads the copy that early
+either, since ``soft_ready`` waits for the 128 cycles of the state clear and
+``SYM_STATUS`` for the 32 cycles of the array clear.
 
 Throughput
 ----------
@@ -144,7 +168,7 @@ symbol and 63 cycles a decoder step with its two symbols. At 531.96 MHz that is
 Flip-flops
 ----------
 
-Yosys elaboration of ``ml_sym`` gives 1,579 flop bits and 28 bits in flop arrays, 1,607
+Yosys elaboration of ``ml_sym`` gives 1,272 flop bits and 28 bits in flop arrays, 1,300
 in all against the budget of 2,000.
 
 .. list-table::
@@ -152,14 +176,14 @@ in all against the budget of 2,000.
 
    * - Part
      - Flop bits
-   * - generation copy and top level
-     - 320
-   * - sequencer (input, four work words, settings, symbol, records)
-     - 463
+   * - generation clear and read override
+     - 13
+   * - sequencer (input, four work words, symbol, records)
+     - 414
    * - decoder (read register, results, holds, decisions, minimum)
      - 485 + 28
-   * - registers and counters
-     - 311
+   * - registers, sampled settings and counters
+     - 360
 
 Verification
 ------------
@@ -206,7 +230,8 @@ test.
 
 The bound checker ``ml_sym_checker`` covers the register bus (one done a request within
 64 cycles), the soft value handshake, record beats in order with zero tails, and the
-decoder's metric bound of 112 and its bank separation.
+decoder's metric bound of 112 and its bank separation. It also asserts that the
+generation clear ends 24 cycles after reset and sees neither an event nor a read.
 
 Limits
 ------

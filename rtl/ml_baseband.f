@@ -34,6 +34,9 @@ rtl/sched/ml_sched.v
 rtl/loop/ml_loop_alu.v
 rtl/loop/ml_loop_mul.v
 rtl/loop/ml_loop_cordic.v
+rtl/loop/ml_loop_decode.v
+rtl/loop/ml_loop_fetch.v
+rtl/loop/ml_loop_ports.v
 rtl/loop/ml_loop_core.v
 rtl/loop/ml_loop_mailbox.v
 rtl/loop/ml_loop_dram.v
@@ -57,6 +60,9 @@ rtl/acq/ml_acq_peak.v
 rtl/acq/ml_acq.v
 rtl/sym/ml_sym_regs.v
 rtl/sym/ml_sym_viterbi.v
+rtl/sym/ml_sym_generations.v
+rtl/sym/ml_sym_calc.v
+rtl/sym/ml_sym_state.v
 rtl/sym/ml_sym_job.v
 rtl/sym/ml_sym.v
 rtl/time/ml_time_base.v

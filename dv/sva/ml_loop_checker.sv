@@ -35,7 +35,9 @@ module ml_loop_checker (
     input logic         dram_request,
     input logic         dram_grant,
     input logic         mailbox_read,
-    input logic         mailbox_grant
+    input logic         mailbox_grant,
+    input logic [  2:0] chan_event_valid,
+    input logic         generation_clearing
 );
 
   `include "ml_sizes.vh"
@@ -148,6 +150,24 @@ module ml_loop_checker (
     end
   endgenerate
 
+  // GENERATION CLEAR
+  // The clear owns the generation write ports, and the schedulers hold their
+  // commands long enough that no event meets it.
+  int since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < ML_GEN_CLEAR_CYCLES) since_reset <= since_reset + 1;
+  end
+
+  no_event_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    generation_clearing |-> chan_event_valid == 3'b000);
+
+  clear_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset >= ML_CHANNELS |-> !generation_clearing);
+
   // PIPELINE
   exec_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) !(exec && hold));
@@ -207,11 +227,13 @@ bind ml_loop ml_loop_checker u_loop_checker (
       u_mailbox.loop_mb_write_channel[0]
     }),
     .mailbox_full(u_mailbox.loop_mb_full),
-    .fetch_active(u_core.loop_fetch_active),
+    .fetch_active(u_core.u_fetch.loop_fetch_active),
     .hold(u_core.loop_hold),
     .exec(u_core.loop_exec),
     .dram_request(u_core.loop_dram_request),
     .dram_grant(loop_user_grant),
     .mailbox_read(u_core.loop_mb_read),
-    .mailbox_grant(loop_mb_grant)
+    .mailbox_grant(loop_mb_grant),
+    .chan_event_valid(chan_event_valid),
+    .generation_clearing(u_mailbox.loop_gen_clearing)
 );

@@ -36,11 +36,31 @@ module ml_sched_checker (
     input logic         buffer_write,
     input logic [  7:0] buffer_write_address,
     input logic [  1:0] buffer_full,
-    input logic         buffer_store_last_lane
+    input logic         buffer_store_last_lane,
+    input logic         cmd_commit,
+    input logic         chan_event_valid
 );
 
   `include "ml_sizes.vh"
   `include "ml_cmd.vh"
+
+  // RESET HOLD
+  // No command executes and no generation event leaves while ml_loop and
+  // ml_sym clear their generations after reset.
+  int since_reset;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_reset <= 0;
+    else if (since_reset < ML_GEN_CLEAR_CYCLES) since_reset <= since_reset + 1;
+  end
+
+  no_command_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset < ML_GEN_CLEAR_CYCLES |-> !cmd_commit);
+
+  no_event_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset < ML_GEN_CLEAR_CYCLES |-> !chan_event_valid);
 
   // HANDSHAKES
   host_held :
@@ -223,5 +243,7 @@ bind ml_sched ml_sched_checker u_ml_sched_checker (
     .buffer_write          (u_buffer.sched_buf_write),
     .buffer_write_address  (u_buffer.sched_buf_write_address),
     .buffer_full           (u_buffer.sched_buf_full),
-    .buffer_store_last_lane(u_buffer.sched_buf_store && u_buffer.sched_buf_lane == 2'd3)
+    .buffer_store_last_lane(u_buffer.sched_buf_store && u_buffer.sched_buf_lane == 2'd3),
+    .cmd_commit            (sched_cmd_commit),
+    .chan_event_valid      (chan_event_valid)
 );

@@ -14,7 +14,10 @@ module ml_sym_checker (
     input logic [  1:0] sym_record_beat,
     input logic [127:0] sym_record_data,
     input logic [  1:0] sym_irq_event,
-    input logic         sym_stale_event
+    input logic         sym_stale_event,
+    input logic [  2:0] chan_event_valid,
+    input logic         gen_clearing,
+    input logic         gen_read
 );
 
   `include "ml_sizes.vh"
@@ -87,6 +90,18 @@ module ml_sym_checker (
       sym_record_data
   ));
 
+  // GENERATION CLEAR
+  // The clear owns the generation write ports. The schedulers send no event
+  // in that time, and every read waits for a longer clear.
+  no_event_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_clearing |-> chan_event_valid == 3'b000);
+
+  no_read_while_clearing :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_clearing |-> !gen_read);
+
+  clear_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= ML_CHANNELS |-> !gen_clearing);
+
   // EVENTS
   events_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -132,6 +147,10 @@ module ml_sym_viterbi_checker (
 
 endmodule
 
-bind ml_sym ml_sym_checker u_ml_sym_checker (.*);
+bind ml_sym ml_sym_checker u_ml_sym_checker (
+    .*,
+    .gen_clearing(u_generations.gen_clearing),
+    .gen_read(u_generations.gen_read)
+);
 
 bind ml_sym_viterbi ml_sym_viterbi_checker u_ml_sym_viterbi_checker (.*);

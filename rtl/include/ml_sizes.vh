@@ -22,6 +22,12 @@ localparam integer ML_INDEX_BITS = 32;  // input and tracking sample indices, bl
 localparam integer ML_BLOCK_TAG_BITS = 16;  // start and effective blocks, modular compare
 localparam integer ML_EPOCH_BITS = 16;  // epoch count of a channel, as in the dump
 
+// RESET
+// The schedulers take no channel command in these cycles after a core reset.
+// The generation copies in ml_loop and ml_sym are cleared meanwhile, and a
+// generation event then would be lost.
+localparam integer ML_GEN_CLEAR_CYCLES = 32;
+
 // SAMPLES
 localparam integer ML_RF_BITS = 4;  // per component, two's complement
 localparam integer ML_SAMPLE_BITS = 8;  // tracking sample, I in [7:4], Q in [3:0]

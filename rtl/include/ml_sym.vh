@@ -82,6 +82,8 @@ localparam integer SYM_MAGNITUDE_MAX = 7;
 localparam integer SYM_SHIFT_BITS = 4;
 localparam integer SYM_POWER_BITS = 24;
 localparam integer SYM_STAT_BITS = 12;  // growth and magnitude sums
+localparam integer GAP_BITS = 4;  // zero values placed before a value, up to SYM_GAP_MAX
+localparam integer SPAN_BITS = 10;  // epochs spanned by an appended bit
 
 // VITERBI
 localparam integer VIT_STATES = 64;

@@ -4,6 +4,9 @@ rtl/lib/ml_ram_1r1w.v
 rtl/loop/ml_loop_alu.v
 rtl/loop/ml_loop_mul.v
 rtl/loop/ml_loop_cordic.v
+rtl/loop/ml_loop_decode.v
+rtl/loop/ml_loop_fetch.v
+rtl/loop/ml_loop_ports.v
 rtl/loop/ml_loop_core.v
 rtl/loop/ml_loop_mailbox.v
 rtl/loop/ml_loop_dram.v

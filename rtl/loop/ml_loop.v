@@ -173,6 +173,7 @@ module ml_loop (
   wire [  1:0] loop_pop_band;
   wire [  4:0] loop_pop_channel;
   wire         loop_pop_full;
+  wire         loop_generation_read;
   wire [  3:0] loop_present_generation;
   wire         loop_header_read;
   wire [  6:0] loop_header_row;
@@ -204,6 +205,7 @@ module ml_loop (
       .loop_pop_band        (loop_pop_band),
       .loop_pop_channel     (loop_pop_channel),
       .loop_pop_full        (loop_pop_full),
+      .loop_generation_read (loop_generation_read),
       .loop_serve_generation(loop_present_generation),
       .loop_read            (loop_header_read || loop_core_mb_read),
       .loop_read_band       (loop_serve_band),
@@ -245,6 +247,7 @@ module ml_loop (
       .loop_pop_band          (loop_pop_band),
       .loop_pop_channel       (loop_pop_channel),
       .loop_pop_full          (loop_pop_full),
+      .loop_generation_read   (loop_generation_read),
       .loop_present_generation(loop_present_generation),
       .loop_header_read       (loop_header_read),
       .loop_header_row        (loop_header_row),

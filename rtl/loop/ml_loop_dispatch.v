@@ -10,6 +10,7 @@ module ml_loop_dispatch (
     loop_pop_band,
     loop_pop_channel,
     loop_pop_full,
+    loop_generation_read,
     loop_present_generation,
     loop_header_read,
     loop_header_row,
@@ -57,6 +58,7 @@ module ml_loop_dispatch (
   input wire [ML_BAND_BITS-1:0] loop_pop_band;
   input wire [ML_CHANNEL_BITS-1:0] loop_pop_channel;
   input wire loop_pop_full;
+  output wire loop_generation_read;
   input wire [ML_GENERATION_BITS-1:0] loop_present_generation;
   output wire loop_header_read;
   output wire [ML_CHANNEL_BITS+ML_RECORD_BEAT_BITS-1:0] loop_header_row;
@@ -121,6 +123,7 @@ module ml_loop_dispatch (
   assign loop_queue_pop = loop_state == ST_IDLE && loop_run && loop_queue_ready;
   assign loop_header_read = loop_state == ST_HEADER;
   assign loop_header_row = {loop_serve_channel, 2'd0};
+  assign loop_generation_read = loop_state == ST_HEADER_DATA;
   assign loop_mode_request = loop_state == ST_MODE || loop_state == ST_FLAG_READ ||
       loop_state == ST_FLAG_WRITE;
   assign loop_mode_write = loop_state == ST_FLAG_WRITE;

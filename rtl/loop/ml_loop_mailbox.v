@@ -19,6 +19,7 @@ module ml_loop_mailbox (
     loop_pop_band,
     loop_pop_channel,
     loop_pop_full,
+    loop_generation_read,
     loop_serve_generation,
     loop_read,
     loop_read_band,
@@ -56,6 +57,7 @@ module ml_loop_mailbox (
   output reg [ML_BAND_BITS-1:0] loop_pop_band;
   output reg [ML_CHANNEL_BITS-1:0] loop_pop_channel;
   output wire loop_pop_full;
+  input wire loop_generation_read;
   output wire [ML_GENERATION_BITS-1:0] loop_serve_generation;
   input wire loop_read;
   input wire [ML_BAND_BITS-1:0] loop_read_band;
@@ -79,24 +81,34 @@ module ml_loop_mailbox (
   localparam integer REF_BITS = ML_BAND_BITS + CH_BITS;
 
   localparam integer ENTRIES = ML_BANDS * CHANNELS;
+  localparam integer GEN_WORD_BITS = LOOP_REGFILE_WIDTH;
+  localparam integer GEN_DEPTH = 32;
+  localparam [CH_BITS-1:0] CHANNEL_LAST = CHANNELS[CH_BITS-1:0] - 1'b1;
 
   // PER-CHANNEL FLAGS
   reg  [         ENTRIES-1:0] loop_mb_full;
   reg  [         ENTRIES-1:0] loop_mb_queued;
-  reg  [ENTRIES*GEN_BITS-1:0] loop_mb_generation;
 
   wire [         ENTRIES-1:0] loop_mb_set_full;
   wire [         ENTRIES-1:0] loop_mb_clear_full;
   wire [         ENTRIES-1:0] loop_mb_set_queued;
   wire [         ENTRIES-1:0] loop_mb_clear_queued;
-  wire [ENTRIES*GEN_BITS-1:0] loop_mb_generation_mask;
-  wire [ENTRIES*GEN_BITS-1:0] loop_mb_generation_value;
+
+  // PRESENT GENERATIONS
+  reg                         loop_gen_clearing;
+  reg  [         CH_BITS-1:0] loop_gen_clear_channel;
+  reg                         loop_gen_override_s1;
+  reg  [        GEN_BITS-1:0] loop_gen_override_value_s1;
+
+  wire [   GEN_WORD_BITS-1:0] loop_gen_read_data         [0:ML_BANDS-1];
+  wire [        ML_BANDS-1:0] loop_gen_serve_event;
+  wire [        GEN_BITS-1:0] loop_gen_event_value       [0:ML_BANDS-1];
 
   // WRITE SIDE OF EACH BAND
   reg  [        ML_BANDS-1:0] loop_mb_writing;
-  reg  [         CH_BITS-1:0] loop_mb_write_channel    [0:ML_BANDS-1];
+  reg  [         CH_BITS-1:0] loop_mb_write_channel      [0:ML_BANDS-1];
   reg  [        ML_BANDS-1:0] loop_mb_push_pending;
-  reg  [         CH_BITS-1:0] loop_mb_push_channel     [0:ML_BANDS-1];
+  reg  [         CH_BITS-1:0] loop_mb_push_channel       [0:ML_BANDS-1];
 
   wire [        ML_BANDS-1:0] loop_mb_accept;
   wire [        ML_BANDS-1:0] loop_mb_drop;
@@ -104,7 +116,7 @@ module ml_loop_mailbox (
   wire [        ML_BANDS-1:0] loop_mb_last;
   wire [        ML_BANDS-1:0] loop_mb_push;
   wire [        ML_BANDS-1:0] loop_mb_ram_enable;
-  wire [       BEAT_BITS-1:0] loop_mb_ram_data         [0:ML_BANDS-1];
+  wire [       BEAT_BITS-1:0] loop_mb_ram_data           [0:ML_BANDS-1];
   wire [        ML_BANDS-1:0] loop_mb_event_stale;
 
   // QUEUE
@@ -196,8 +208,6 @@ module ml_loop_mailbox (
             loop_mb_write_channel[band] == channel;
         assign loop_mb_clear_queued[ENTRY] = loop_pop_valid && loop_pop_band == band &&
             loop_pop_channel == channel;
-        assign loop_mb_generation_mask[GEN_BITS*ENTRY+:GEN_BITS] = {GEN_BITS{event_here}};
-        assign loop_mb_generation_value[GEN_BITS*ENTRY+:GEN_BITS] = event_generation;
       end
 
       // ENTRY RAM
@@ -219,21 +229,85 @@ module ml_loop_mailbox (
           .ram_write_data(data),
           .ram_read_data (loop_mb_ram_data[band])
       );
+
+      // GENERATION RAM
+      // The clear after reset owns the write port. The schedulers send no
+      // event in that time, which the bound checker asserts.
+      wire gen_event = chan_event_valid[band] && event_channel < CHANNELS[CH_BITS-1:0];
+
+      ml_ram_1r1w #(
+          .WIDTH(GEN_WORD_BITS),
+          .DEPTH(GEN_DEPTH)
+      ) u_generations (
+          .clk(clk),
+          .ram_write_enable(loop_gen_clearing || gen_event),
+          .ram_write_address(loop_gen_clearing ? loop_gen_clear_channel : event_channel),
+          .ram_write_data({
+            {(GEN_WORD_BITS - GEN_BITS) {1'b0}},
+            loop_gen_clearing ? {GEN_BITS{1'b0}} : event_generation
+          }),
+          .ram_read_enable(loop_generation_read),
+          .ram_read_address(loop_serve_channel),
+          .ram_read_data(loop_gen_read_data[band])
+      );
+
+      assign loop_gen_serve_event[band] = gen_event && event_channel == loop_serve_channel;
+      assign loop_gen_event_value[band] = event_generation;
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_mb_full <= {ENTRIES{1'b0}};
+      loop_mb_full   <= {ENTRIES{1'b0}};
       loop_mb_queued <= {ENTRIES{1'b0}};
-      loop_mb_generation <= {(ENTRIES * GEN_BITS) {1'b0}};
     end else begin
-      loop_mb_full <= (loop_mb_full & ~loop_mb_clear_full) | loop_mb_set_full;
+      loop_mb_full   <= (loop_mb_full & ~loop_mb_clear_full) | loop_mb_set_full;
       loop_mb_queued <= (loop_mb_queued & ~loop_mb_clear_queued) | loop_mb_set_queued;
-      loop_mb_generation <= (loop_mb_generation & ~loop_mb_generation_mask) |
-          (loop_mb_generation_value & loop_mb_generation_mask);
     end
   end
+
+  // GENERATION CLEAR
+  // Every band writes generation 0 to channel k in cycle k after reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_gen_clearing <= 1'b1;
+      loop_gen_clear_channel <= {CH_BITS{1'b0}};
+    end else if (loop_gen_clearing) begin
+      loop_gen_clear_channel <= loop_gen_clear_channel + 1'b1;
+      if (loop_gen_clear_channel == CHANNEL_LAST) begin
+        loop_gen_clearing <= 1'b0;
+      end
+    end
+  end
+
+  // GENERATION READ
+  // The dispatcher reads in the cycle before its check. An event in that
+  // cycle is not in the RAM output yet, so its value is carried in a
+  // register, and a channel not yet cleared reads 0.
+  wire loop_gen_serve_event_band = loop_serve_band == 2'd0 ? loop_gen_serve_event[0] :
+      loop_serve_band == 2'd1 ? loop_gen_serve_event[1] : loop_gen_serve_event[2];
+  wire [GEN_BITS-1:0] loop_gen_event_value_band = loop_serve_band == 2'd0 ?
+      loop_gen_event_value[0] : loop_serve_band == 2'd1 ? loop_gen_event_value[1] :
+      loop_gen_event_value[2];
+  wire loop_gen_uncleared = loop_gen_clearing && loop_serve_channel >= loop_gen_clear_channel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_gen_override_s1 <= 1'b0;
+      loop_gen_override_value_s1 <= {GEN_BITS{1'b0}};
+    end else if (loop_generation_read) begin
+      loop_gen_override_s1 <= loop_gen_serve_event_band || loop_gen_uncleared;
+      loop_gen_override_value_s1 <= loop_gen_serve_event_band ? loop_gen_event_value_band :
+          {GEN_BITS{1'b0}};
+    end
+  end
+
+  wire [GEN_WORD_BITS-1:0] loop_gen_word = loop_serve_band == 2'd0 ? loop_gen_read_data[0] :
+      loop_serve_band == 2'd1 ? loop_gen_read_data[1] : loop_gen_read_data[2];
+  wire unused_gen_bits = ^loop_gen_word[GEN_WORD_BITS-1:GEN_BITS];
+
+  assign loop_serve_generation = loop_gen_override_s1 ? loop_gen_override_value_s1 :
+      loop_gen_word[GEN_BITS-1:0];
 
   // READ DATA
   always @(posedge clk or negedge rst_n) begin
@@ -305,11 +379,8 @@ module ml_loop_mailbox (
   assign loop_queue_ready = loop_queue_count != {LEVEL_BITS{1'b0}};
   assign loop_queue_level = loop_queue_count;
   wire [CHANNELS-1:0] loop_pop_full_band = loop_mb_full[CHANNELS*loop_pop_band+:CHANNELS];
-  wire [CHANNELS*GEN_BITS-1:0] loop_serve_generation_band =
-      loop_mb_generation[CHANNELS*GEN_BITS*loop_serve_band+:CHANNELS*GEN_BITS];
 
   assign loop_pop_full = loop_pop_full_band[loop_pop_channel];
-  assign loop_serve_generation = loop_serve_generation_band[GEN_BITS*loop_serve_channel+:GEN_BITS];
 
   // DROPS AND STALE ENTRIES
   // Up to four stale entries can appear in one cycle, so they wait in a

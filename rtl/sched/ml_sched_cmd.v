@@ -296,6 +296,23 @@ module ml_sched_cmd (
     end
   end
 
+  // RESET HOLD
+  // No command starts in the first ML_GEN_CLEAR_CYCLES cycles after reset,
+  // so ml_loop and ml_sym see no generation event while they clear theirs.
+  localparam integer HOLD_BITS = 6;
+  localparam [HOLD_BITS-1:0] HOLD_LAST = ML_GEN_CLEAR_CYCLES[HOLD_BITS-1:0];
+
+  reg [HOLD_BITS-1:0] sched_cmd_hold_count;
+  wire sched_cmd_open = sched_cmd_hold_count == HOLD_LAST;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_cmd_hold_count <= {HOLD_BITS{1'b0}};
+    end else if (!sched_cmd_open) begin
+      sched_cmd_hold_count <= sched_cmd_hold_count + 1'b1;
+    end
+  end
+
   // SEQUENCE
   // Every context access starts in the sequencer window, which keeps the
   // port free for the two cycles a read-merge-write needs.
@@ -335,7 +352,7 @@ module ml_sched_cmd (
       sched_cmd_load_s2 <= sched_cmd_load_s1;
       case (sched_cmd_state)
         CMDP_IDLE: begin
-          if (sched_queue_valid) begin
+          if (sched_queue_valid && sched_cmd_open) begin
             sched_cmd_state <= CMDP_CHECK;
           end
         end

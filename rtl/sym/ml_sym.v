@@ -1,4 +1,4 @@
-// Symbol path with its copy of the channel generations.
+// Symbol path: soft values to decoded bits and detection records.
 module ml_sym (
     clk,
     rst_n,
@@ -48,67 +48,36 @@ module ml_sym (
   output wire [SYM_IRQ_BITS-1:0] sym_irq_event;
   output wire sym_stale_event;
 
-  localparam integer GENERATION_VECTOR_BITS = ML_CHANNELS * ML_GENERATION_BITS;
-  localparam [ML_CHANNEL_BITS-1:0] CHANNEL_LIMIT = ML_CHANNELS[ML_CHANNEL_BITS-1:0];
-
   // GENERATIONS
-  // A copy of each scheduler's generations, kept in flops because all three
-  // bands can change one in the same cycle and every channel reads 0 after reset.
-  reg [GENERATION_VECTOR_BITS-1:0] sym_generations[0:ML_BANDS-1];
-  wire [ML_CHANNEL_BITS-1:0] event_channel[0:ML_BANDS-1];
-  integer band;
-
-  genvar event_band;
-  generate
-    for (event_band = 0; event_band < ML_BANDS; event_band = event_band + 1) begin : g_event
-      assign event_channel[event_band] =
-          chan_event_channel[ML_CHANNEL_BITS*event_band+:ML_CHANNEL_BITS];
-    end
-  endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (band = 0; band < ML_BANDS; band = band + 1) begin
-        sym_generations[band] <= {GENERATION_VECTOR_BITS{1'b0}};
-      end
-    end else begin
-      for (band = 0; band < ML_BANDS; band = band + 1) begin
-        if (chan_event_valid[band] && event_channel[band] < CHANNEL_LIMIT) begin
-          sym_generations[band][ML_GENERATION_BITS*event_channel[band]+:ML_GENERATION_BITS] <=
-              chan_event_generation[ML_GENERATION_BITS*band+:ML_GENERATION_BITS];
-        end
-      end
-    end
-  end
-
-  function [ML_GENERATION_BITS-1:0] generation_of;
-    input [GENERATION_VECTOR_BITS-1:0] vector;
-    input [ML_CHANNEL_BITS-1:0] channel;
-    begin
-      generation_of = {ML_GENERATION_BITS{1'b0}};
-      if (channel < CHANNEL_LIMIT) begin
-        generation_of = vector[ML_GENERATION_BITS*channel+:ML_GENERATION_BITS];
-      end
-    end
-  endfunction
-
-  wire [6:0] job_lookup_channel;
+  // A value is looked up in the cycle it is taken, so its check sees an event
+  // of that cycle. A status read waits while the value has the port.
   wire [6:0] reg_select;
-  wire [3:0] job_lookup_generation = job_lookup_channel[6:5] == 2'd3 ? 4'd0 : generation_of(
-      sym_generations[job_lookup_channel[6:5]], job_lookup_channel[4:0]
-  );
-  wire [3:0] reg_select_generation = reg_select[6:5] == 2'd3 ? 4'd0 : generation_of(
-      sym_generations[reg_select[6:5]], reg_select[4:0]
+  wire [3:0] gen_read_generation;
+  wire reg_generation_read;
+  wire job_generation_read = soft_valid && soft_ready;
+  wire [6:0] soft_index = {
+    soft_data[SOFT_BAND_LSB+:ML_BAND_BITS], soft_data[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS]
+  };
+
+  ml_sym_generations u_generations (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .chan_event_valid     (chan_event_valid),
+      .chan_event_channel   (chan_event_channel),
+      .chan_event_generation(chan_event_generation),
+      .gen_read             (job_generation_read || reg_generation_read),
+      .gen_read_channel     (job_generation_read ? soft_index : reg_select),
+      .gen_read_generation  (gen_read_generation)
   );
 
   // REGISTERS
-  wire [6:0] reg_g1;
-  wire [6:0] reg_g2;
-  wire [5:0] reg_sync_threshold;
-  wire [9:0] reg_secondary;
-  wire [7:0] reg_power_dumps;
-  wire [7:0] reg_message_steps;
-  wire [2:0] reg_coded_shift;
+  wire [6:0] set_g1;
+  wire [6:0] set_g2;
+  wire [5:0] set_threshold;
+  wire [9:0] set_secondary;
+  wire [7:0] set_power_dumps;
+  wire [7:0] set_message_steps;
+  wire [2:0] set_coded_shift;
   wire [7:0] job_count;
   wire job_config_read;
   wire [6:0] job_config_channel;
@@ -127,15 +96,17 @@ module ml_sym (
       .sym_reg_done         (sym_reg_done),
       .sym_reg_error        (sym_reg_error),
       .sym_reg_read_data    (sym_reg_read_data),
-      .reg_g1               (reg_g1),
-      .reg_g2               (reg_g2),
-      .reg_sync_threshold   (reg_sync_threshold),
-      .reg_secondary        (reg_secondary),
-      .reg_power_dumps      (reg_power_dumps),
-      .reg_message_steps    (reg_message_steps),
-      .reg_coded_shift      (reg_coded_shift),
+      .set_g1               (set_g1),
+      .set_g2               (set_g2),
+      .set_threshold        (set_threshold),
+      .set_secondary        (set_secondary),
+      .set_power_dumps      (set_power_dumps),
+      .set_message_steps    (set_message_steps),
+      .set_coded_shift      (set_coded_shift),
       .reg_select           (reg_select),
-      .reg_select_generation(reg_select_generation),
+      .reg_select_generation(gen_read_generation),
+      .reg_generation_busy  (job_generation_read),
+      .reg_generation_read  (reg_generation_read),
       .job_count            (job_count),
       .job_config_read      (job_config_read),
       .job_config_channel   (job_config_channel),
@@ -169,21 +140,20 @@ module ml_sym (
       .soft_valid           (soft_valid),
       .soft_ready           (soft_ready),
       .soft_data            (soft_data),
-      .job_lookup_channel   (job_lookup_channel),
-      .job_lookup_generation(job_lookup_generation),
+      .job_lookup_generation(gen_read_generation),
       .job_config_read      (job_config_read),
       .job_config_channel   (job_config_channel),
       .job_config_data      (job_config_data),
       .job_status_write     (job_status_write),
       .job_status_channel   (job_status_channel),
       .job_status_data      (job_status_data),
-      .reg_g1               (reg_g1),
-      .reg_g2               (reg_g2),
-      .reg_sync_threshold   (reg_sync_threshold),
-      .reg_secondary        (reg_secondary),
-      .reg_power_dumps      (reg_power_dumps),
-      .reg_message_steps    (reg_message_steps),
-      .reg_coded_shift      (reg_coded_shift),
+      .set_g1               (set_g1),
+      .set_g2               (set_g2),
+      .set_threshold        (set_threshold),
+      .set_secondary        (set_secondary),
+      .set_power_dumps      (set_power_dumps),
+      .set_message_steps    (set_message_steps),
+      .set_coded_shift      (set_coded_shift),
       .job_count            (job_count),
       .vit_start            (vit_start),
       .vit_slot             (vit_slot),

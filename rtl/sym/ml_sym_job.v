@@ -5,7 +5,6 @@ module ml_sym_job (
     soft_valid,
     soft_ready,
     soft_data,
-    job_lookup_channel,
     job_lookup_generation,
     job_config_read,
     job_config_channel,
@@ -13,13 +12,13 @@ module ml_sym_job (
     job_status_write,
     job_status_channel,
     job_status_data,
-    reg_g1,
-    reg_g2,
-    reg_sync_threshold,
-    reg_secondary,
-    reg_power_dumps,
-    reg_message_steps,
-    reg_coded_shift,
+    set_g1,
+    set_g2,
+    set_threshold,
+    set_secondary,
+    set_power_dumps,
+    set_message_steps,
+    set_coded_shift,
     job_count,
     vit_start,
     vit_slot,
@@ -53,7 +52,6 @@ module ml_sym_job (
   input wire soft_valid;
   output wire soft_ready;
   input wire [SOFT_BITS-1:0] soft_data;
-  output wire [SYM_CHANNEL_INDEX_BITS-1:0] job_lookup_channel;
   input wire [ML_GENERATION_BITS-1:0] job_lookup_generation;
   output wire job_config_read;
   output wire [SYM_CHANNEL_INDEX_BITS-1:0] job_config_channel;
@@ -61,13 +59,13 @@ module ml_sym_job (
   output reg job_status_write;
   output wire [SYM_CHANNEL_INDEX_BITS-1:0] job_status_channel;
   output wire [STATUS_BITS+ML_GENERATION_BITS-1:0] job_status_data;
-  input wire [SYM_POLY_BITS-1:0] reg_g1;
-  input wire [SYM_POLY_BITS-1:0] reg_g2;
-  input wire [SYNC_THRESHOLD_BITS-1:0] reg_sync_threshold;
-  input wire [SYM_SECONDARY_CHIPS-1:0] reg_secondary;
-  input wire [DETECT_WINDOW_BITS-1:0] reg_power_dumps;
-  input wire [DETECT_WINDOW_BITS-1:0] reg_message_steps;
-  input wire [DETECT_SHIFT_BITS-1:0] reg_coded_shift;
+  input wire [SYM_POLY_BITS-1:0] set_g1;
+  input wire [SYM_POLY_BITS-1:0] set_g2;
+  input wire [SYNC_THRESHOLD_BITS-1:0] set_threshold;
+  input wire [SYM_SECONDARY_CHIPS-1:0] set_secondary;
+  input wire [DETECT_WINDOW_BITS-1:0] set_power_dumps;
+  input wire [DETECT_WINDOW_BITS-1:0] set_message_steps;
+  input wire [DETECT_SHIFT_BITS-1:0] set_coded_shift;
   output reg [SYM_COUNTERS-1:0] job_count;
   output reg vit_start;
   output wire [SYM_SLOT_BITS-1:0] vit_slot;
@@ -91,19 +89,7 @@ module ml_sym_job (
   output reg [SYM_IRQ_BITS-1:0] sym_irq_event;
   output reg sym_stale_event;
 
-  localparam integer STATE_RAM_DEPTH = 256;
-  localparam integer STATE_ADDRESS_BITS = 8;
-  localparam integer SPAN_BITS = 10;
-  localparam integer GAP_BITS = 4;
   localparam integer CLEAR_BITS = SYM_CHANNEL_INDEX_BITS + 1;
-  localparam integer BIN_ALL_BITS = HISTOGRAM_WORD_BINS * SYM_BIN_BITS;
-  localparam [4:0] CHANNEL_LIMIT = ML_CHANNELS[4:0];
-  localparam [15:0] GAP_LIMIT = SYM_GAP_MAX[15:0];
-  localparam [SYM_BIN_BITS-1:0] BIN_FULL = SYM_BIN_MAX[SYM_BIN_BITS-1:0];
-  localparam [4:0] BIT_PHASE_LAST = SYM_BIT_VALUES[4:0] - 1'b1;
-  localparam [4:0] L5_PHASE_LAST = SYM_L5_VALUES[4:0] - 1'b1;
-  localparam [3:0] HISTORY_FULL = SYM_SECONDARY_CHIPS[3:0];
-  localparam [1:0] MATCH_CONFIRM = SYM_SECONDARY_CONFIRM[1:0];
   localparam [4:0] STEPS_FULL = VIT_TRACE_MOVES[4:0];
   localparam [4:0] COUNT_LAST = SYM_RECORD_BITS[4:0] - 1'b1;
 
@@ -139,29 +125,15 @@ module ml_sym_job (
   reg [SOFT_BITS-1:0] job_soft;
   wire [15:0] soft_value = job_soft[SOFT_VALUE_LSB+:16];
   wire [15:0] soft_epoch = job_soft[SOFT_EPOCH_LSB+:16];
-  wire [3:0] soft_generation = job_soft[SOFT_GENERATION_LSB+:ML_GENERATION_BITS];
   wire [4:0] soft_channel = job_soft[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS];
   wire [1:0] soft_band = job_soft[SOFT_BAND_LSB+:ML_BAND_BITS];
   wire [1:0] soft_kind = job_soft[SOFT_KIND_LSB+:2];
   wire [6:0] job_channel = {soft_band, soft_channel};
 
   assign soft_ready = job_state == STATE_IDLE;
-  assign job_lookup_channel = job_channel;
-
-  // SETTINGS, SAMPLED AT THE CHECK
-  reg [6:0] set_g1;
-  reg [6:0] set_g2;
-  reg [5:0] set_threshold;
-  reg [9:0] set_secondary;
-  reg [7:0] set_power_dumps;
-  reg [7:0] set_message_steps;
-  reg [2:0] set_coded_shift;
 
   // CHANNEL CONFIGURATION
   reg [7:0] job_config;
-  wire [2:0] cfg_mode = job_config[CONFIG_MODE_LSB+:SYM_MODE_BITS];
-  wire cfg_short = job_config[CONFIG_SHORT_BIT];
-  wire [3:0] cfg_shift = job_config[CONFIG_SHIFT_LSB+:SYM_SHIFT_BITS];
 
   assign job_config_read = job_state == STATE_CHECK;
   assign job_config_channel = job_channel;
@@ -172,23 +144,9 @@ module ml_sym_job (
   reg [SYM_WORD_BITS-1:0] w2;
   reg [SYM_WORD_BITS-1:0] w3;
 
-  wire [3:0] w0_generation = w0[W0_GENERATION_LSB+:ML_GENERATION_BITS];
-  wire [2:0] w0_mode = w0[W0_MODE_LSB+:SYM_MODE_BITS];
-  wire w0_short = w0[W0_SHORT_BIT];
-  wire w0_started = w0[W0_STARTED_BIT];
   wire [15:0] w0_epoch = w0[W0_EPOCH_LSB+:16];
-  wire [4:0] w0_phase = w0[W0_PHASE_LSB+:5];
-  wire w0_sync = w0[W0_SYNC_BIT];
-  wire [9:0] w0_history = w0[W0_HISTORY_LSB+:SYM_SECONDARY_CHIPS];
-  wire w0_previous_sign = w0[W0_HISTORY_LSB];
-  wire w0_previous_valid = w0[W0_PREVIOUS_VALID_BIT];
-  wire [1:0] w0_match = w0[W0_MATCH_LSB+:2];
-  wire [SYM_SUM_BITS-1:0] w0_sum = w0[W0_SUM_LSB+:SYM_SUM_BITS];
-  wire [3:0] w0_length = w0[W0_SUM_LSB+:4];
 
-  wire [31:0] w1_buffer = w1[W1_BUFFER_LSB+:SYM_RECORD_BITS];
   wire [4:0] w1_count = w1[W1_COUNT_LSB+:5];
-  wire [15:0] w1_epoch = w1[W1_EPOCH_LSB+:16];
   wire w1_slot = w1[W1_SLOT_BIT];
   wire w1_held_sign = w1[W1_HELD_SIGN_BIT];
   wire [2:0] w1_held_magnitude = w1[W1_HELD_MAGNITUDE_LSB+:SYM_MAGNITUDE_BITS];
@@ -197,11 +155,7 @@ module ml_sym_job (
   wire [7:0] w2_norm = w2[W2_NORM_LSB+:VIT_METRIC_BITS];
   wire [4:0] w2_pointer = w2[W2_POINTER_LSB+:VIT_DEPTH_BITS];
   wire [7:0] w2_window = w2[W2_WINDOW_LSB+:DETECT_WINDOW_BITS];
-  wire [11:0] w2_growth = w2[W2_GROWTH_LSB+:SYM_STAT_BITS];
-  wire [11:0] w2_magnitude = w2[W2_MAGNITUDE_LSB+:SYM_STAT_BITS];
   wire [1:0] w2_message = w2[W2_MESSAGE_LSB+:2];
-  wire w2_fail = w2[W2_FAIL_BIT];
-  wire w2_pair = w2[W2_PAIR_BIT];
 
   wire [23:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
   wire [23:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
@@ -209,129 +163,140 @@ module ml_sym_job (
   wire [1:0] w3_result = w3[W3_RESULT_LSB+:2];
 
   // STATE RAMS
-  // RAM A holds words 0 and 1 and RAM B words 2 and 3, at {word, channel}.
-  wire state_read = job_state == STATE_CHECK || job_state == STATE_LOAD0;
-  wire state_write = job_state == STATE_WRITE0 || job_state == STATE_WRITE1;
-  wire job_clearing = job_state == STATE_CLEAR;
-  wire state_word = job_state == STATE_LOAD0 || job_state == STATE_WRITE1;
-  wire [STATE_ADDRESS_BITS-1:0] state_address = job_clearing ?
-      {1'b0, job_clear_count[SYM_CHANNEL_INDEX_BITS-1:0]} : {state_word, job_channel};
   wire [SYM_WORD_BITS-1:0] state_a_read;
   wire [SYM_WORD_BITS-1:0] state_b_read;
 
-  ml_ram_sp #(
-      .WIDTH(SYM_WORD_BITS),
-      .DEPTH(STATE_RAM_DEPTH)
-  ) u_state_a (
-      .clk           (clk),
-      .ram_enable    (state_read || state_write || job_clearing),
-      .ram_write     (state_write || job_clearing),
-      .ram_address   (state_address),
-      .ram_write_data(job_clearing ? {SYM_WORD_BITS{1'b0}} : job_state == STATE_WRITE0 ? w0 : w1),
-      .ram_read_data (state_a_read)
-  );
-
-  ml_ram_sp #(
-      .WIDTH(SYM_WORD_BITS),
-      .DEPTH(STATE_RAM_DEPTH)
-  ) u_state_b (
-      .clk           (clk),
-      .ram_enable    (state_read || state_write),
-      .ram_write     (state_write),
-      .ram_address   (state_address),
-      .ram_write_data(job_state == STATE_WRITE0 ? w2 : w3),
-      .ram_read_data (state_b_read)
+  ml_sym_state u_state (
+      .clk(clk),
+      .state_clear(job_state == STATE_CLEAR),
+      .state_clear_index(job_clear_count[SYM_CHANNEL_INDEX_BITS-1:0]),
+      .state_read(job_state == STATE_CHECK || job_state == STATE_LOAD0),
+      .state_write(job_state == STATE_WRITE0 || job_state == STATE_WRITE1),
+      .state_second(job_state == STATE_LOAD0 || job_state == STATE_WRITE1),
+      .state_channel(job_channel),
+      .w0(w0),
+      .w1(w1),
+      .w2(w2),
+      .w3(w3),
+      .state_a_read(state_a_read),
+      .state_b_read(state_b_read)
   );
 
   // STATUS
-  // Words 2 and 3 hold the C/A histogram, so their fields count only in their own modes.
-  wire status_decoder = w0_mode == SYM_MODE_CM || w0_mode == SYM_MODE_L5;
-  wire status_detect = w0_mode == SYM_MODE_DETECT;
+  wire [STATUS_BITS+ML_GENERATION_BITS-1:0] status_data;
+
   assign job_status_channel = job_channel;
-  assign job_status_data = {
-    w0_generation,
-    status_decoder && w2_fail,
-    status_decoder && w2_pair,
-    status_decoder ? w2_message : SYM_MESSAGE_UNKNOWN,
-    status_detect ? w3_result : SYM_L2_NONE,
-    w0_sync,
-    w0_started
-  };
+  assign job_status_data = status_data;
 
-  // PREPARATION
-  wire channel_invalid = soft_band == 2'd3 || soft_channel >= CHANNEL_LIMIT;
-  wire value_stale = soft_generation != job_lookup_generation;
-  wire mode_detect = cfg_mode == SYM_MODE_DETECT;
-  wire kind_used = mode_detect ?
-      soft_kind == SOFT_KIND_DATA_POWER || soft_kind == SOFT_KIND_PILOT_POWER :
-      soft_kind == SOFT_KIND_PROMPT;
-  wire value_ignored = cfg_mode == SYM_MODE_OFF || !kind_used;
-  wire state_fresh = !w0_started || w0_generation != soft_generation || w0_mode != cfg_mode ||
-      w0_short != cfg_short;
-  wire state_stale = w0_started && w0_generation != soft_generation;
-  wire [15:0] epoch_distance = soft_epoch - w0_epoch;
-  wire distance_late = epoch_distance[15];
-  wire distance_far = !distance_late && epoch_distance > GAP_LIMIT;
-  wire [SYM_WORD_BITS-1:0] w0_reset = {
-    {(SYM_WORD_BITS - W0_STARTED_BIT) {1'b0}}, cfg_short, cfg_mode, soft_generation
-  };
-
-  // PLACEMENT
+  // ARITHMETIC
   reg [GAP_BITS-1:0] job_gap;
-  wire place_zero = job_gap != {GAP_BITS{1'b0}};
-  wire [15:0] place_value = place_zero ? 16'd0 : soft_value;
-  wire [SYM_SUM_BITS-1:0] place_wide = {{(SYM_SUM_BITS - 16) {place_value[15]}}, place_value};
-  wire place_sign = place_value[15];
-  wire [5:0] threshold = set_threshold == 6'd0 ? 6'd1 : set_threshold;
-
-  // C/A histogram bin of the current phase
-  wire [2*BIN_ALL_BITS-1:0] histogram = {w3[BIN_ALL_BITS-1:0], w2[BIN_ALL_BITS-1:0]};
-  wire [SYM_BIN_BITS-1:0] bin_old = histogram[SYM_BIN_BITS*w0_phase+:SYM_BIN_BITS];
-  wire [SYM_BIN_BITS-1:0] bin_new = bin_old == BIN_FULL ? bin_old : bin_old + 1'b1;
-  wire sign_change = w0_previous_valid && place_sign != w0_previous_sign;
-  wire bit_sync_found = !w0_sync && !place_zero && sign_change && bin_new >= threshold;
-  reg [2*BIN_ALL_BITS-1:0] histogram_next;
-
-  always @(*) begin
-    histogram_next = histogram;
-    histogram_next[SYM_BIN_BITS*w0_phase+:SYM_BIN_BITS] = bin_new;
-  end
-
-  // C/A bit and L5 symbol sums
-  wire [4:0] phase_last = w0_mode == SYM_MODE_CA ? BIT_PHASE_LAST : L5_PHASE_LAST;
-  wire [4:0] phase_next = w0_phase == phase_last ? 5'd0 : w0_phase + 1'b1;
-  wire chip = set_secondary[w0_phase[3:0]];
-  wire [SYM_SUM_BITS-1:0] term = w0_mode == SYM_MODE_L5 && chip ? -place_wide : place_wide;
-  wire [SYM_SUM_BITS-1:0] sum_next = w0_phase == 5'd0 ? term : w0_sum + term;
-
-  // L5 secondary code match
-  wire [9:0] history_next = {w0_history[8:0], place_sign};
-  wire [3:0] length_next = w0_length >= HISTORY_FULL ? HISTORY_FULL : w0_length + 1'b1;
-  reg [9:0] secondary_reversed;
-  integer chip_index;
-
-  always @(*) begin
-    for (chip_index = 0; chip_index < SYM_SECONDARY_CHIPS; chip_index = chip_index + 1) begin
-      secondary_reversed[SYM_SECONDARY_CHIPS-1-chip_index] = set_secondary[chip_index];
-    end
-  end
-
-  wire secondary_matched = !place_zero && length_next == HISTORY_FULL &&
-      (history_next == secondary_reversed || history_next == ~secondary_reversed);
-  wire match_tenth = w0_match != 2'd0 && w0_phase == L5_PHASE_LAST;
-  wire [1:0] match_next = match_tenth ? w0_match + 1'b1 : 2'd1;
-
-  // SYMBOL
   reg [SYM_SUM_BITS-1:0] sym_value;
   reg sym_sign;
   reg [2:0] sym_magnitude;
-  wire [SYM_SUM_BITS-1:0] sym_shifted = sym_value >> cfg_shift;
-  wire values_ten = w0_mode == SYM_MODE_L5 && w0_short;
-  wire uncoded = w2_message == SYM_MESSAGE_UNCODED;
-
-  // DECODER STEP
   reg step_first;
   reg step_trace;
+  reg append_bit;
+  reg [1:0] append_source;
+  reg [SPAN_BITS-1:0] append_span;
+  reg [4:0] append_return;
+  reg [15:0] place_epoch;
+  reg [1:0] record_kind;
+  reg [1:0] record_beat;
+  reg [4:0] record_return;
+  reg [1:0] record_source;
+
+  wire channel_invalid;
+  wire value_stale;
+  wire value_ignored;
+  wire mode_detect;
+  wire state_fresh;
+  wire state_stale;
+  wire [GAP_BITS-1:0] epoch_gap;
+  wire distance_late;
+  wire distance_far;
+  wire [SYM_WORD_BITS-1:0] w0_reset;
+  wire place_zero;
+  wire [SYM_WORD_BITS-1:0] place_w0;
+  wire [SYM_WORD_BITS-1:0] place_w2;
+  wire [SYM_WORD_BITS-1:0] place_w3;
+  wire place_append;
+  wire place_symbol;
+  wire place_sync;
+  wire place_append_bit;
+  wire [SPAN_BITS-1:0] place_append_span;
+  wire [SYM_SUM_BITS-1:0] place_sym_value;
+  wire [SYM_MAGNITUDE_BITS-1:0] quant_magnitude;
+  wire values_ten;
+  wire uncoded;
+  wire [SYM_STAT_BITS-1:0] growth_next;
+  wire [SYM_STAT_BITS-1:0] magnitude_next;
+  wire [DETECT_WINDOW_BITS-1:0] window_next;
+  wire window_pass;
+  wire [1:0] message_after;
+  wire pair_after;
+  wire [1:0] l2_after;
+  wire [15:0] append_epoch;
+  wire [SYM_RECORD_BITS-1:0] buffer_next;
+  wire [ML_BEAT_BITS-1:0] record_payload;
+
+  ml_sym_calc u_calc (
+      .job_soft(job_soft),
+      .job_lookup_generation(job_lookup_generation),
+      .job_config(job_config),
+      .w0(w0),
+      .w1(w1),
+      .w2(w2),
+      .w3(w3),
+      .job_gap(job_gap),
+      .set_threshold(set_threshold),
+      .set_secondary(set_secondary),
+      .set_coded_shift(set_coded_shift),
+      .sym_value(sym_value),
+      .sym_magnitude(sym_magnitude),
+      .step_first(step_first),
+      .append_bit(append_bit),
+      .append_span(append_span),
+      .place_epoch(place_epoch),
+      .record_message(record_kind == RECORD_MESSAGE),
+      .record_power(record_kind == RECORD_POWER),
+      .record_source(record_source),
+      .channel_invalid(channel_invalid),
+      .value_stale(value_stale),
+      .value_ignored(value_ignored),
+      .mode_detect(mode_detect),
+      .state_fresh(state_fresh),
+      .state_stale(state_stale),
+      .epoch_gap(epoch_gap),
+      .distance_late(distance_late),
+      .distance_far(distance_far),
+      .w0_reset(w0_reset),
+      .place_zero(place_zero),
+      .place_w0(place_w0),
+      .place_w2(place_w2),
+      .place_w3(place_w3),
+      .place_append(place_append),
+      .place_symbol(place_symbol),
+      .place_sync(place_sync),
+      .place_append_bit(place_append_bit),
+      .place_append_span(place_append_span),
+      .place_sym_value(place_sym_value),
+      .quant_magnitude(quant_magnitude),
+      .values_ten(values_ten),
+      .uncoded(uncoded),
+      .growth_next(growth_next),
+      .magnitude_next(magnitude_next),
+      .window_next(window_next),
+      .window_pass(window_pass),
+      .message_after(message_after),
+      .pair_after(pair_after),
+      .l2_after(l2_after),
+      .append_epoch(append_epoch),
+      .buffer_next(buffer_next),
+      .record_payload(record_payload),
+      .status_data(status_data)
+  );
+
+  // DECODER STEP
   assign vit_slot = {soft_band[1], soft_channel};
   assign vit_pointer = w2_pointer;
   assign vit_first = step_first;
@@ -344,79 +309,12 @@ module ml_sym_job (
   assign vit_g1 = set_g1;
   assign vit_g2 = set_g2;
 
-  wire [7:0] norm_used = step_first ? 8'd0 : w2_norm;
-  wire [SYM_STAT_BITS-1:0] growth_next = w2_growth + {4'd0, norm_used};
-  wire [SYM_STAT_BITS-1:0] magnitude_next = w2_magnitude +
-      {{(SYM_STAT_BITS - 4) {1'b0}}, {1'b0, w1_held_magnitude} + {1'b0, sym_magnitude}};
-  wire [7:0] window_next = w2_window + 1'b1;
-
-  // MESSAGE WINDOW
-  wire [SYM_STAT_BITS+6:0] growth_scaled = {7'd0, w2_growth} << set_coded_shift;
-  wire window_pass = growth_scaled < {7'd0, w2_magnitude};
-  wire [1:0] message_after = window_pass ? SYM_MESSAGE_CODED :
-      w2_fail ? SYM_MESSAGE_UNCODED : w2_message;
-  wire pair_after = window_pass ? w2_pair : !w2_pair;
-
-  // L2 POWER DECISION
-  wire [SYM_POWER_BITS:0] data_double = {w3_data, 1'b0};
-  wire [SYM_POWER_BITS:0] pilot_double = {w3_pilot, 1'b0};
-  wire [1:0] l2_after = {1'b0, w3_pilot} > data_double ? SYM_L2_CA :
-      {1'b0, w3_data} > pilot_double ? SYM_L2_L2C : SYM_L2_UNDECIDED;
-
-  // BIT APPEND
-  reg append_bit;
-  reg [1:0] append_source;
-  reg [SPAN_BITS-1:0] append_span;
-  reg [4:0] append_return;
-  reg [15:0] place_epoch;
-
   // RECORDS
-  reg [1:0] record_kind;
-  reg [1:0] record_beat;
-  reg [4:0] record_return;
-  reg [1:0] record_source;
-  reg [ML_BEAT_BITS-1:0] record_payload;
-
-  always @(*) begin
-    record_payload = {ML_BEAT_BITS{1'b0}};
-    record_payload[REC_BAND_LSB+:ML_BAND_BITS] = soft_band;
-    record_payload[REC_CHANNEL_LSB+:ML_CHANNEL_BITS] = soft_channel;
-    record_payload[REC_GENERATION_LSB+:ML_GENERATION_BITS] = w0_generation;
-    case (record_kind)
-      RECORD_DECODED: begin
-        record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DECODED;
-        record_payload[DECODED_EPOCH_LSB+:16] = w1_epoch;
-        record_payload[DECODED_COUNT_LSB+:9] = SYM_RECORD_BITS[8:0];
-        record_payload[DECODED_SOURCE_LSB+:2] = record_source;
-        record_payload[DECODED_BITS_LSB+:SYM_RECORD_BITS] = w1_buffer;
-      end
-      RECORD_MESSAGE: begin
-        record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DETECTION;
-        record_payload[DETECTION_KIND_LSB+:2] = SYM_DETECTION_MESSAGE;
-        record_payload[DETECTION_RESULT_LSB+:2] = w2_message;
-        record_payload[DETECTION_PAIR_BIT] = w2_pair;
-        record_payload[DETECTION_EPOCH_LSB+:16] = place_epoch;
-        record_payload[DETECTION_FIRST_LSB+:SYM_STAT_BITS] = w2_growth;
-        record_payload[DETECTION_SECOND_LSB+:SYM_STAT_BITS] = w2_magnitude;
-      end
-      default: begin
-        record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DETECTION;
-        record_payload[DETECTION_KIND_LSB+:2] = SYM_DETECTION_L2;
-        record_payload[DETECTION_RESULT_LSB+:2] = w3_result;
-        record_payload[DETECTION_EPOCH_LSB+:16] = place_epoch;
-        record_payload[DETECTION_FIRST_LSB+:SYM_POWER_BITS] = w3_data;
-        record_payload[DETECTION_SECOND_LSB+:SYM_POWER_BITS] = w3_pilot;
-      end
-    endcase
-  end
-
   assign sym_record_valid = job_state == STATE_RECORD;
-  assign sym_record_beat  = record_beat;
-  assign sym_record_data  = record_beat == 2'd0 ? record_payload : {ML_BEAT_BITS{1'b0}};
+  assign sym_record_beat = record_beat;
+  assign sym_record_data = record_beat == 2'd0 ? record_payload : {ML_BEAT_BITS{1'b0}};
 
   // SEQUENCE
-  wire [15:0] append_epoch = place_epoch + 16'd1 - {{(16 - SPAN_BITS) {1'b0}}, append_span};
-  wire [31:0] buffer_next = w1_buffer | ({31'd0, append_bit} << w1_count);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,13 +327,6 @@ module ml_sym_job (
       w1 <= {SYM_WORD_BITS{1'b0}};
       w2 <= {SYM_WORD_BITS{1'b0}};
       w3 <= {SYM_WORD_BITS{1'b0}};
-      set_g1 <= 7'd0;
-      set_g2 <= 7'd0;
-      set_threshold <= 6'd0;
-      set_secondary <= 10'd0;
-      set_power_dumps <= 8'd0;
-      set_message_steps <= 8'd0;
-      set_coded_shift <= 3'd0;
       sym_value <= {SYM_SUM_BITS{1'b0}};
       sym_sign <= 1'b0;
       sym_magnitude <= 3'd0;
@@ -478,13 +369,6 @@ module ml_sym_job (
         end
 
         STATE_CHECK: begin
-          set_g1 <= reg_g1;
-          set_g2 <= reg_g2;
-          set_threshold <= reg_sync_threshold;
-          set_secondary <= reg_secondary;
-          set_power_dumps <= reg_power_dumps;
-          set_message_steps <= reg_message_steps;
-          set_coded_shift <= reg_coded_shift;
           if (channel_invalid) begin
             job_count[SYM_COUNT_IGNORED] <= 1'b1;
             job_state <= STATE_IDLE;
@@ -544,7 +428,7 @@ module ml_sym_job (
               w3 <= {SYM_WORD_BITS{1'b0}};
               job_state <= STATE_PLACE;
             end else begin
-              job_gap   <= epoch_distance[GAP_BITS-1:0];
+              job_gap   <= epoch_gap;
               job_state <= STATE_PLACE;
             end
           end
@@ -552,86 +436,24 @@ module ml_sym_job (
 
         // One placed value, real or zero, at the expected epoch
         STATE_PLACE: begin
-          w0[W0_STARTED_BIT] <= 1'b1;
-          w0[W0_EPOCH_LSB+:16] <= w0_epoch + 1'b1;
+          w0 <= place_w0;
+          w2 <= place_w2;
+          w3 <= place_w3;
           place_epoch <= w0_epoch;
           job_count[place_zero?SYM_COUNT_ERASED : SYM_COUNT_ACCEPTED] <= 1'b1;
-          job_state <= STATE_NEXT;
           append_return <= STATE_NEXT;
-          case (w0_mode)
-            SYM_MODE_CA: begin
-              if (!w0_short) begin
-                append_bit <= place_sign;
-                append_source <= SYM_SOURCE_CA;
-                append_span <= 10'd1;
-                job_state <= STATE_APPEND;
-              end else if (!w0_sync && !bit_sync_found) begin
-                if (!place_zero) begin
-                  if (sign_change) begin
-                    w2[BIN_ALL_BITS-1:0] <= histogram_next[BIN_ALL_BITS-1:0];
-                    w3[BIN_ALL_BITS-1:0] <= histogram_next[2*BIN_ALL_BITS-1:BIN_ALL_BITS];
-                  end
-                  w0[W0_HISTORY_LSB] <= place_sign;
-                  w0[W0_PREVIOUS_VALID_BIT] <= 1'b1;
-                end
-                w0[W0_PHASE_LSB+:5] <= phase_next;
-              end else begin
-                // The value that completes a bin starts the first bit.
-                if (bit_sync_found) begin
-                  w0[W0_SYNC_BIT] <= 1'b1;
-                  sym_irq_event[SYM_IRQ_SYNC] <= 1'b1;
-                  w0[W0_SUM_LSB+:SYM_SUM_BITS] <= place_wide;
-                  w0[W0_PHASE_LSB+:5] <= 5'd1;
-                end else begin
-                  w0[W0_SUM_LSB+:SYM_SUM_BITS] <= sum_next;
-                  w0[W0_PHASE_LSB+:5] <= phase_next;
-                  if (w0_phase == BIT_PHASE_LAST) begin
-                    append_bit <= sum_next[SYM_SUM_BITS-1];
-                    append_source <= SYM_SOURCE_CA;
-                    append_span <= SYM_BIT_VALUES[SPAN_BITS-1:0];
-                    job_state <= STATE_APPEND;
-                  end
-                end
-              end
-            end
-            SYM_MODE_L5: begin
-              if (!w0_short) begin
-                sym_value <= place_wide;
-                job_state <= STATE_SYMBOL;
-              end else if (!w0_sync) begin
-                if (place_zero) begin
-                  w0[W0_SUM_LSB+:4] <= 4'd0;
-                end else begin
-                  w0[W0_HISTORY_LSB+:SYM_SECONDARY_CHIPS] <= history_next;
-                  w0[W0_SUM_LSB+:4] <= length_next;
-                end
-                if (secondary_matched) begin
-                  w0[W0_MATCH_LSB+:2] <= match_next;
-                  w0[W0_PHASE_LSB+:5] <= 5'd0;
-                  if (match_next == MATCH_CONFIRM) begin
-                    w0[W0_SYNC_BIT] <= 1'b1;
-                    sym_irq_event[SYM_IRQ_SYNC] <= 1'b1;
-                  end
-                end else begin
-                  if (match_tenth) begin
-                    w0[W0_MATCH_LSB+:2] <= 2'd0;
-                  end
-                  w0[W0_PHASE_LSB+:5] <= phase_next;
-                end
-              end else begin
-                w0[W0_SUM_LSB+:SYM_SUM_BITS] <= sum_next;
-                w0[W0_PHASE_LSB+:5] <= phase_next;
-                if (w0_phase == L5_PHASE_LAST) begin
-                  sym_value <= sum_next;
-                  job_state <= STATE_SYMBOL;
-                end
-              end
-            end
-            default: begin
-              sym_value <= place_wide;
-              job_state <= STATE_SYMBOL;
-            end
-          endcase
+          job_state <= place_append ? STATE_APPEND : place_symbol ? STATE_SYMBOL : STATE_NEXT;
+          if (place_append) begin
+            append_bit <= place_append_bit;
+            append_source <= SYM_SOURCE_CA;
+            append_span <= place_append_span;
+          end
+          if (place_symbol) begin
+            sym_value <= place_sym_value;
+          end
+          if (place_sync) begin
+            sym_irq_event[SYM_IRQ_SYNC] <= 1'b1;
+          end
         end
 
         STATE_SYMBOL: begin
@@ -641,8 +463,7 @@ module ml_sym_job (
         end
 
         STATE_QUANT: begin
-          sym_magnitude <= |sym_shifted[SYM_SUM_BITS-1:SYM_MAGNITUDE_BITS] ?
-              SYM_MAGNITUDE_MAX[SYM_MAGNITUDE_BITS-1:0] : sym_shifted[SYM_MAGNITUDE_BITS-1:0];
+          sym_magnitude <= quant_magnitude;
           append_bit <= sym_sign;
           append_source <= SYM_SOURCE_SIGNS;
           append_span <= values_ten ? SYM_L5_VALUES[SPAN_BITS-1:0] : 10'd1;
@@ -796,7 +617,7 @@ module ml_sym_job (
     end
   end
 
-  wire job_unused = |{w0_history[9], w0[W0_STARTED_BIT-1:0], w2[W2_BEST_LSB+:VIT_STATE_BITS],
+  wire job_unused = |{w0[W0_STARTED_BIT-1:0], w2[W2_BEST_LSB+:VIT_STATE_BITS],
       w1[SYM_WORD_BITS-1], w2[SYM_WORD_BITS-1:W2_PAIR_BIT+1], w3[SYM_WORD_BITS-1:W3_RESULT_LSB+2],
       job_soft[SOFT_BITS-1:SOFT_KIND_LSB+2]};
 

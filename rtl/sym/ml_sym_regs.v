@@ -9,15 +9,17 @@ module ml_sym_regs (
     sym_reg_done,
     sym_reg_error,
     sym_reg_read_data,
-    reg_g1,
-    reg_g2,
-    reg_sync_threshold,
-    reg_secondary,
-    reg_power_dumps,
-    reg_message_steps,
-    reg_coded_shift,
+    set_g1,
+    set_g2,
+    set_threshold,
+    set_secondary,
+    set_power_dumps,
+    set_message_steps,
+    set_coded_shift,
     reg_select,
     reg_select_generation,
+    reg_generation_busy,
+    reg_generation_read,
     job_count,
     job_config_read,
     job_config_channel,
@@ -39,15 +41,17 @@ module ml_sym_regs (
   output reg sym_reg_done;
   output reg sym_reg_error;
   output reg [ML_AXIL_DATA_BITS-1:0] sym_reg_read_data;
-  output reg [SYM_POLY_BITS-1:0] reg_g1;
-  output reg [SYM_POLY_BITS-1:0] reg_g2;
-  output reg [SYNC_THRESHOLD_BITS-1:0] reg_sync_threshold;
-  output reg [SYM_SECONDARY_CHIPS-1:0] reg_secondary;
-  output reg [DETECT_WINDOW_BITS-1:0] reg_power_dumps;
-  output reg [DETECT_WINDOW_BITS-1:0] reg_message_steps;
-  output reg [DETECT_SHIFT_BITS-1:0] reg_coded_shift;
+  output reg [SYM_POLY_BITS-1:0] set_g1;
+  output reg [SYM_POLY_BITS-1:0] set_g2;
+  output reg [SYNC_THRESHOLD_BITS-1:0] set_threshold;
+  output reg [SYM_SECONDARY_CHIPS-1:0] set_secondary;
+  output reg [DETECT_WINDOW_BITS-1:0] set_power_dumps;
+  output reg [DETECT_WINDOW_BITS-1:0] set_message_steps;
+  output reg [DETECT_SHIFT_BITS-1:0] set_coded_shift;
   output reg [SELECT_BITS-1:0] reg_select;
   input wire [ML_GENERATION_BITS-1:0] reg_select_generation;
+  input wire reg_generation_busy;
+  output wire reg_generation_read;
   input wire [SYM_COUNTERS-1:0] job_count;
   input wire job_config_read;
   input wire [SYM_CHANNEL_INDEX_BITS-1:0] job_config_channel;
@@ -55,6 +59,14 @@ module ml_sym_regs (
   input wire job_status_write;
   input wire [SYM_CHANNEL_INDEX_BITS-1:0] job_status_channel;
   input wire [STATUS_BITS+ML_GENERATION_BITS-1:0] job_status_data;
+
+  reg [SYM_POLY_BITS-1:0] reg_g1;
+  reg [SYM_POLY_BITS-1:0] reg_g2;
+  reg [SYNC_THRESHOLD_BITS-1:0] reg_sync_threshold;
+  reg [SYM_SECONDARY_CHIPS-1:0] reg_secondary;
+  reg [DETECT_WINDOW_BITS-1:0] reg_power_dumps;
+  reg [DETECT_WINDOW_BITS-1:0] reg_message_steps;
+  reg [DETECT_SHIFT_BITS-1:0] reg_coded_shift;
 
   localparam integer ARRAY_WIDTH = 46;
   localparam integer ARRAY_DEPTH = 32;
@@ -119,8 +131,10 @@ module ml_sym_regs (
   wire array_wait = reg_clearing || job_config_read;
   wire config_write = reg_state == STATE_DECODE && reg_write_q && is_config && select_valid &&
       config_legal && !array_wait;
+  // A status read also needs the generation port, which a soft value can take.
   wire array_read = reg_state == STATE_DECODE && !reg_write_q && (is_config || is_status) &&
-      select_valid && !array_wait;
+      select_valid && !array_wait && !(is_status && reg_generation_busy);
+  assign reg_generation_read = array_read && is_status;
 
   // CONFIGURATION AND STATUS ARRAYS
   wire [ARRAY_WIDTH-1:0] config_read_data[0:ML_BANDS-1];
@@ -305,6 +319,29 @@ module ml_sym_regs (
         end
         default: reg_state <= STATE_IDLE;
       endcase
+    end
+  end
+
+  // SETTINGS SAMPLED FOR A VALUE
+  // A value takes the settings in its check cycle, the cycle of its
+  // configuration read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_g1 <= {SYM_POLY_BITS{1'b0}};
+      set_g2 <= {SYM_POLY_BITS{1'b0}};
+      set_threshold <= {SYNC_THRESHOLD_BITS{1'b0}};
+      set_secondary <= {SYM_SECONDARY_CHIPS{1'b0}};
+      set_power_dumps <= {DETECT_WINDOW_BITS{1'b0}};
+      set_message_steps <= {DETECT_WINDOW_BITS{1'b0}};
+      set_coded_shift <= {DETECT_SHIFT_BITS{1'b0}};
+    end else if (job_config_read) begin
+      set_g1 <= reg_g1;
+      set_g2 <= reg_g2;
+      set_threshold <= reg_sync_threshold;
+      set_secondary <= reg_secondary;
+      set_power_dumps <= reg_power_dumps;
+      set_message_steps <= reg_message_steps;
+      set_coded_shift <= reg_coded_shift;
     end
   end
 

@@ -164,6 +164,11 @@ module ml_sym_tb;
     soft_paired.push_back(paired);
   endfunction
 
+  // Events wait for the command hold after reset, as the schedulers do.
+  int since_reset = 0;
+
+  always @(posedge clk) since_reset <= rst_n ? since_reset + 1 : 0;
+
   // A paired event is presented in the same cycle as its soft value.
   always @(posedge clk) begin
     automatic event_t presented;
@@ -186,7 +191,7 @@ module ml_sym_tb;
           soft_valid <= 1'b0;
         end
       end
-      if (!event_driven && event_queue.size() > 0) begin
+      if (!event_driven && event_queue.size() > 0 && since_reset >= ML_GEN_CLEAR_CYCLES) begin
         presented = event_queue.pop_front();
         event_driven = 1'b1;
       end
