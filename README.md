@@ -85,7 +85,7 @@ loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 35,567, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
+| Flop bits at elaboration | under 40,000 | 34,955, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
 | Flip-flops after synthesis | under 40,000 | 34,426 | `make synth` |
 | Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +131 ps (loop CORDIC), +155 ps (notch product) | `make synth` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
@@ -147,20 +147,22 @@ Measured gaps and weaknesses:
 - The use case 3 margin at zero code Doppler is small (0.121 of the wide peak against
   0.125), and with the dither off the gated error is 0.0410 chip against a limit of
   0.0302.
-- The scheduler uses 1,492 flops a band against the plan's 500, the slew engine 1,428
+- The scheduler uses 1,498 flops a band against the plan's 500, the slew engine 1,428
   against the plan's 600 for the whole generator, within the block's total budget.
-- The loop processor keeps its per-channel mailbox flags and generations (504 bits), and
-  the symbol path its copy of the generations (288 bits), in flops, against the rule that
-  per-channel state never goes in flops.
+- The loop processor keeps its mailbox full and queued flags (144 bits) in flops,
+  against the rule that per-channel state never goes in flops. A band can need and
+  change a channel's full flag three times in one cycle, which one register file port
+  cannot serve.
+- No test queues a command in the first 32 cycles after a core reset, so the
+  scheduler's hold of its first command is checked only by assertions that never see
+  the case.
 - The symbol path's and the time base's models were written by the units' designers from
   their own specifications, so their unit testbenches are not an independent check. The
   time base is checked independently at the top level only.
 - A decoded-data record finished before the first coded-message window decides can
   carry wrong bits if the symbol pairing started wrong.
-- `ml_loop_core.v`, `ml_acq.v` and `ml_sym_job.v` are longer than the 600 lines at
+- `ml_acq.v` (1,001 lines) and `ml_corr.v` (705 lines) are longer than the 600 lines at
   which a module is split.
-- The ports of the acquisition files still declare literal widths. Every other RTL file
-  uses named widths.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
   M05 is proved equivalent by k-induction under the sample buffer's input rules
   (`make m05-proof`). M06 changes only when an idle register loads and has no proof.
