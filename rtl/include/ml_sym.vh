@@ -47,6 +47,9 @@ localparam integer STATUS_MESSAGE_LSB = 4;  // 2 bits
 localparam integer STATUS_PAIR_BIT = 6;
 localparam integer STATUS_FAIL_BIT = 7;
 localparam integer STATUS_BITS = 8;
+localparam integer STATUS_L2_BITS = 2;  // detection state of L2
+localparam integer STATUS_MESSAGE_BITS = 2;  // coded or uncoded decision
+localparam integer SYM_SOURCE_BITS = 2;  // source of a decoded-bit record
 
 // MODES
 localparam integer SYM_MODE_BITS = 3;

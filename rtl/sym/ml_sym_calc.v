@@ -76,10 +76,10 @@ module ml_sym_calc (
   input wire step_first;
   input wire append_bit;
   input wire [SPAN_BITS-1:0] append_span;
-  input wire [15:0] place_epoch;
+  input wire [ML_EPOCH_BITS-1:0] place_epoch;
   input wire record_message;
   input wire record_power;
-  input wire [1:0] record_source;
+  input wire [SYM_SOURCE_BITS-1:0] record_source;
   output wire channel_invalid;
   output wire value_stale;
   output wire value_ignored;
@@ -107,10 +107,10 @@ module ml_sym_calc (
   output wire [SYM_STAT_BITS-1:0] magnitude_next;
   output wire [DETECT_WINDOW_BITS-1:0] window_next;
   output wire window_pass;
-  output wire [1:0] message_after;
+  output wire [STATUS_MESSAGE_BITS-1:0] message_after;
   output wire pair_after;
-  output wire [1:0] l2_after;
-  output wire [15:0] append_epoch;
+  output wire [STATUS_L2_BITS-1:0] l2_after;
+  output wire [ML_EPOCH_BITS-1:0] append_epoch;
   output wire [SYM_RECORD_BITS-1:0] buffer_next;
   output reg [ML_BEAT_BITS-1:0] record_payload;
   output wire [STATUS_BITS+ML_GENERATION_BITS-1:0] status_data;
