@@ -2345,7 +2345,7 @@ configuration that the table does not list is refused with SLVERR and changes no
    * - 4
      - L2 detect
      - L2
-     - any, with the L2 detect profile
+     - any, with the L2 detect profile, short flag 0
      - 
      - 1 and 2
 
@@ -2485,9 +2485,12 @@ C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
 
 In mode 4 the data-arm powers (kind 1, CM in the detect profile) are summed in P_d and
-the pilot-arm powers (kind 2, C/A) in P_c. Kind 2 values are counted, and when the count
+the pilot-arm powers (kind 2, C/A) in P_c. Both sums are 24 bits wide and stop at
+2^24 - 1. Kind 2 values are counted, and when the count
 reaches ``POWER_DUMPS`` the window ends with a detection record and the sums and count
-clear. The result is C/A when P_c > 2 P_d, L2C when P_d > 2 P_c and undecided otherwise.
+clear. The counts of this window and of the message window below are compared for
+equality, so a limit lowered below a running count takes effect only after that count
+has wrapped at 256. Software changes the limits between windows. The result is C/A when P_c > 2 P_d, L2C when P_d > 2 P_c and undecided otherwise.
 A change of the result pulses ``sym_irq_event[0]``. Powers are not placed by epoch.
 
 Records

@@ -93,15 +93,26 @@ class ml_acq_job;
     return 32'(first_bin() <<< ACQ_FIRST_BIN_SHIFT) + 32'((k * spacing()) <<< ACQ_SPACING_SHIFT);
   endfunction
 
-  // Samples the snapshot holds for this job
+  // Segments G and the samples S the snapshot holds for this job
+  function int segments();
+    case (mode())
+      ACQ_MODE_CM: return ACQ_CM_SEGMENTS;
+      ACQ_MODE_L5: return ACQ_L5_SEGMENTS;
+      default: return noncoherent();
+    endcase
+  endfunction
+
   function int snapshot_samples();
-    return ACQ_SEGMENT_SAMPLES * (noncoherent() - 1) + ACQ_FFT_POINTS;
+    return ACQ_SEGMENT_SAMPLES * (segments() - 1) + ACQ_FFT_POINTS;
   endfunction
 endclass
 
 class ml_acq_model;
   localparam int WipeTable[8] = '{64, 61, 56, 49, 41, 30, 19, 6};
   localparam longint unsigned PowerLimit = 64'hFFFF_FFFF;
+  localparam longint SumHigh = (longint'(1) << (ACQ_SUM_BITS - 1)) - 1;
+  localparam longint SumLow = -(longint'(1) << (ACQ_SUM_BITS - 1));
+  localparam int ShiftCap = 40;  // beyond it an aligned product is 0, -1 or clamped anyway
 
   bit [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
   ml_fft_model fft = new();
@@ -112,11 +123,20 @@ class ml_acq_model;
   int code_exponent;
   int code_shift;
 
+  // Code spectra and code scales of the segments of an aided job
+  int segment_code_re[][ACQ_FFT_POINTS];
+  int segment_code_im[][ACQ_FFT_POINTS];
+  int code_scale[];
+
   // Accumulated powers of the last search, bin-major
   longint unsigned power[];
   int exponent_zero;
   bit saturated;
   int replica[ACQ_FFT_POINTS];
+
+  // Frequency-domain sum of the current bin
+  longint sum_re[ACQ_FFT_POINTS];
+  longint sum_im[ACQ_FFT_POINTS];
 
   // JOB CHECKS
   function ml_profile job_profile(ml_acq_job job);
@@ -127,13 +147,27 @@ class ml_acq_model;
 
   function bit [3:0] check(ml_acq_job job);
     ml_profile profile = job_profile(job);
+    int mode = job.mode();
+    int bins_max = (mode == ACQ_MODE_CA) ? ACQ_BINS_MAX : ACQ_AIDED_BINS_MAX;
+    int ms_chips = (mode == ACQ_MODE_L5) ? ACQ_L5_MS_CHIPS : ACQ_CA_MS_CHIPS;
+    bit length_ok;
+
     if (job.band() == 3) return ACQ_STATUS_BAD_BAND;
-    if (job.mode() == 3) return ACQ_STATUS_BAD_MODE;
-    if (job.mode() != 0) return ACQ_STATUS_NOT_BUILT;
-    if (job.bin_count() == 0 || job.bin_count() > ACQ_BINS_MAX) return ACQ_STATUS_BAD_BINS;
-    if (job.coherent() != 1 || job.noncoherent() == 0 || job.noncoherent() > ACQ_NONCOHERENT_MAX)
-      return ACQ_STATUS_BAD_LENGTH;
-    if (profile.ms_chips != ACQ_CA_MS_CHIPS || profile.arm_slots[job.arm()] == 0)
+    if (mode == 3 || (mode == ACQ_MODE_CM && job.band() != 1) ||
+        (mode == ACQ_MODE_L5 && job.band() != 2))
+      return ACQ_STATUS_BAD_MODE;
+    if (job.bin_count() == 0 || job.bin_count() > bins_max) return ACQ_STATUS_BAD_BINS;
+
+    case (mode)
+      ACQ_MODE_CA:
+      length_ok = job.coherent() == 1 && job.noncoherent() != 0 &&
+          job.noncoherent() <= ACQ_NONCOHERENT_MAX;
+      ACQ_MODE_CM: length_ok = job.coherent() == ACQ_CM_COHERENT && job.noncoherent() == 1;
+      default: length_ok = job.coherent() == 1 && job.noncoherent() == 1;
+    endcase
+    if (!length_ok) return ACQ_STATUS_BAD_LENGTH;
+
+    if (profile.ms_chips != ms_chips || profile.arm_slots[job.arm()] == 0)
       return ACQ_STATUS_BAD_PROFILE;
     return ACQ_STATUS_OK;
   endfunction
@@ -156,23 +190,30 @@ class ml_acq_model;
   endfunction
 
   // REPLICA AND CODE SPECTRUM
-  function void make_replica(ml_acq_job job);
-    ml_profile profile = job_profile(job);
-    ml_ctx state = new();
+  // Replica of segment 0 from a fresh generator, or of the next segment from the
+  // generator state left by the previous call
+  ml_ctx generator;
 
+  function void make_replica(ml_acq_job job, bit continue_stream = 0);
+    ml_profile profile = job_profile(job);
+    ml_ctx state = generator;
+
+    if (!continue_stream) state = new();
     for (int a = 0; a < ML_ARMS; a++) profile.sec_length[a] = '0;
     state.lane[CTX_LANE_INIT0] = 32'(job.init_state(0));
     state.lane[CTX_LANE_INIT1] = 32'(job.init_state(1));
     state.lane[CTX_LANE_INIT2] = 32'(job.init_state(2));
-    for (int k = 0; k < ML_LFSRS; k++) begin
-      state.lfsr[k]  = job.init_state(k);
-      state.count[k] = '0;
+    if (!continue_stream) begin
+      for (int k = 0; k < ML_LFSRS; k++) begin
+        state.lfsr[k]  = job.init_state(k);
+        state.count[k] = '0;
+      end
+      state.gen_ms = '0;
+      state.parity = 1'b0;
+      state.sec_index = '{default: '0};
+      for (int i = 0; i < job.code_phase(); i++) ml_cgen_model::gen_chip(state, profile);
     end
-    state.gen_ms = '0;
-    state.parity = 1'b0;
-    state.sec_index = '{default: '0};
-
-    for (int i = 0; i < job.code_phase(); i++) ml_cgen_model::gen_chip(state, profile);
+    generator = state;
     for (int j = 0; j < ACQ_FFT_POINTS; j++) replica[j] = 0;
     for (int i = 0; i < ACQ_CA_MS_CHIPS; i++) begin
       int reference;
@@ -183,11 +224,11 @@ class ml_acq_model;
     end
   endfunction
 
-  function void make_code_spectrum(ml_acq_job job);
+  function void make_code_spectrum(ml_acq_job job, bit continue_stream = 0);
     bit [15:0] spread = '0;
     int top = -1;
 
-    make_replica(job);
+    make_replica(job, continue_stream);
     foreach (replica[j]) begin
       fft.re[j] = replica[j];
       fft.im[j] = 0;
@@ -224,10 +265,12 @@ class ml_acq_model;
     return int'(signed'(code));
   endfunction
 
-  function void wipe(ref byte unsigned snapshot[], input int first, input bit [31:0] rate);
+  // The phase of point j is (origin + j) r, origin 0 in mode 0
+  function void wipe(ref byte unsigned snapshot[], input int first, input bit [31:0] rate,
+                     input int origin = 0);
     for (int j = 0; j < ACQ_FFT_POINTS; j++) begin
       bit [7:0] sample = snapshot[first+j];
-      bit [31:0] phase = 32'(j) * rate;
+      bit [31:0] phase = 32'(origin + j) * rate;
       int q = int'(phase[31:27]);
       int a = q % 8;
       int quadrant = q >> 3;
@@ -268,13 +311,10 @@ class ml_acq_model;
   // snapshot[0] is snapshot sample 0, start its index (low 24 bits)
   function ml_acq_record_t search(ml_acq_job job, ref byte unsigned snapshot[],
                                   input int unsigned start);
-    ml_acq_record_t record = header(job, ACQ_STATUS_OK);
     int bin_total = job.bin_count();
     int segments = job.noncoherent();
-    longint unsigned peak_power[ACQ_PEAKS];
-    int peak_lag[ACQ_PEAKS];
-    int peak_bin[ACQ_PEAKS];
-    longint unsigned total = 0;
+
+    if (job.mode() != ACQ_MODE_CA) return search_aided(job, snapshot, start);
 
     make_code_spectrum(job);
     power = new[bin_total * ACQ_LAGS];
@@ -304,17 +344,7 @@ class ml_acq_model;
         for (int t = 0; t < ACQ_LAGS; t++) begin
           longint unsigned p = longint'(fft.re[t]) * longint'(fft.re[t]) +
               longint'(fft.im[t]) * longint'(fft.im[t]);
-          longint unsigned w;
-          if (shift >= 0) begin
-            if (p != 0 && shift >= 32) w = PowerLimit + 1;
-            else w = p << shift;
-            if (w > PowerLimit) begin
-              w = PowerLimit;
-              saturated = 1;
-            end
-          end else begin
-            w = (-shift >= 32) ? 0 : (p >> (-shift));
-          end
+          longint unsigned w = aligned_power(p, shift);
           if (m == 0) begin
             power[k*ACQ_LAGS+t] = w;
           end else begin
@@ -328,6 +358,135 @@ class ml_acq_model;
         end
       end
     end
+    return result(job, start);
+  endfunction
+
+  // Power of one lag shifted by 2 (e - e0) - guard
+  function longint unsigned aligned_power(longint unsigned p, int shift);
+    longint unsigned w;
+    if (shift >= 0) begin
+      if (p != 0 && shift >= 32) w = PowerLimit + 1;
+      else w = p << shift;
+      if (w > PowerLimit) begin
+        w = PowerLimit;
+        saturated = 1;
+      end
+    end else begin
+      w = (-shift >= 32) ? 0 : (p >> (-shift));
+    end
+    return w;
+  endfunction
+
+  function longint clamp_sum(longint value);
+    if (value > SumHigh) begin
+      saturated = 1;
+      return SumHigh;
+    end
+    if (value < SumLow) begin
+      saturated = 1;
+      return SumLow;
+    end
+    return value;
+  endfunction
+
+  // Product component aligned by d = f - F, floor division for d below 0
+  static function longint aligned_product(int value, int d);
+    if (d > ShiftCap) d = ShiftCap;
+    if (d < -ShiftCap) d = -ShiftCap;
+    if (d >= 0) return longint'(value) <<< d;
+    return longint'(value) >>> (-d);
+  endfunction
+
+  // AIDED SEARCH
+  function ml_acq_record_t search_aided(ml_acq_job job, ref byte unsigned snapshot[],
+                                        input int unsigned start);
+    int bin_total = job.bin_count();
+    int segments = job.segments();
+    int reference_exponent = 0;
+
+    // One generator run, the replica of each segment continuing the previous one
+    segment_code_re = new[segments];
+    segment_code_im = new[segments];
+    code_scale = new[segments];
+    for (int m = 0; m < segments; m++) begin
+      make_code_spectrum(job, m > 0);
+      segment_code_re[m] = code_re;
+      segment_code_im[m] = code_im;
+      code_scale[m] = code_exponent + code_shift;
+    end
+
+    power = new[bin_total * ACQ_LAGS];
+    saturated = 0;
+
+    for (int k = 0; k < bin_total; k++) begin
+      bit [31:0] rate = job.rate(k);
+      int spread = 0;
+      int top = -1;
+      int scale, bin_exponent, shift;
+
+      for (int m = 0; m < segments; m++) begin
+        int product_exponent, d;
+
+        wipe(snapshot, ACQ_SEGMENT_SAMPLES * m, rate, ACQ_SEGMENT_SAMPLES * m);
+        fft.transform(1'b0, fft.peak());
+        product_exponent = fft.exponent + code_scale[m];
+        if (k == 0 && m == 0) reference_exponent = product_exponent;
+        d = product_exponent - reference_exponent;
+
+        for (int j = 0; j < ACQ_FFT_POINTS; j++) begin
+          int x_re = fft.re[j];
+          int x_im = fft.im[j];
+          int p_re = (x_re * segment_code_re[m][j] + x_im * segment_code_im[m][j] + 128) >>>
+              ACQ_PRODUCT_SHIFT;
+          int p_im = (x_im * segment_code_re[m][j] - x_re * segment_code_im[m][j] + 128) >>>
+              ACQ_PRODUCT_SHIFT;
+          longint w_re = aligned_product(p_re, d);
+          longint w_im = aligned_product(p_im, d);
+          if (m == 0) begin
+            sum_re[j] = clamp_sum(w_re);
+            sum_im[j] = clamp_sum(w_im);
+          end else begin
+            sum_re[j] = clamp_sum(sum_re[j] + w_re);
+            sum_im[j] = clamp_sum(sum_im[j] + w_im);
+          end
+        end
+      end
+
+      // Scale the sum into 16 bits for the inverse transform
+      for (int j = 0; j < ACQ_FFT_POINTS; j++) begin
+        int v_re = int'(sum_re[j]);
+        int v_im = int'(sum_im[j]);
+        spread |= v_re ^ (v_re >>> (ACQ_SUM_BITS - 1));
+        spread |= v_im ^ (v_im >>> (ACQ_SUM_BITS - 1));
+      end
+      for (int b = 0; b < ACQ_SUM_BITS; b++) if (spread[b]) top = b;
+      scale = (top - ACQ_SUM_TOP > 0) ? top - ACQ_SUM_TOP : 0;
+      for (int j = 0; j < ACQ_FFT_POINTS; j++) begin
+        fft.re[j] = int'(sum_re[j] >>> scale);
+        fft.im[j] = int'(sum_im[j] >>> scale);
+      end
+      fft.transform(1'b1, fft.peak());
+
+      bin_exponent = reference_exponent + scale + fft.exponent;
+      if (k == 0) exponent_zero = bin_exponent;
+      shift = 2 * (bin_exponent - exponent_zero) - ACQ_POWER_GUARD;
+      for (int t = 0; t < ACQ_LAGS; t++) begin
+        longint unsigned p = longint'(fft.re[t]) * longint'(fft.re[t]) +
+            longint'(fft.im[t]) * longint'(fft.im[t]);
+        power[k*ACQ_LAGS+t] = aligned_power(p, shift);
+      end
+    end
+    return result(job, start);
+  endfunction
+
+  // PEAKS, NOISE AND THE RECORD
+  function ml_acq_record_t result(ml_acq_job job, int unsigned start);
+    ml_acq_record_t record = header(job, ACQ_STATUS_OK);
+    int bin_total = job.bin_count();
+    longint unsigned peak_power[ACQ_PEAKS];
+    int peak_lag[ACQ_PEAKS];
+    int peak_bin[ACQ_PEAKS];
+    longint unsigned total = 0;
 
     // Peaks in scan order, ties keep the earlier position
     for (int i = 0; i < ACQ_PEAKS; i++) begin

@@ -159,6 +159,12 @@ module ml_sym_job (
 
   wire [23:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
   wire [23:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
+  wire [SYM_POWER_BITS:0] data_sum = {1'b0, w3_data} + {9'd0, soft_value};
+  wire [SYM_POWER_BITS:0] pilot_sum = {1'b0, w3_pilot} + {9'd0, soft_value};
+  wire [SYM_POWER_BITS-1:0] data_next =
+      data_sum[SYM_POWER_BITS] ? {SYM_POWER_BITS{1'b1}} : data_sum[SYM_POWER_BITS-1:0];
+  wire [SYM_POWER_BITS-1:0] pilot_next =
+      pilot_sum[SYM_POWER_BITS] ? {SYM_POWER_BITS{1'b1}} : pilot_sum[SYM_POWER_BITS-1:0];
   wire [7:0] w3_count = w3[W3_COUNT_LSB+:DETECT_WINDOW_BITS];
   wire [1:0] w3_result = w3[W3_RESULT_LSB+:2];
 
@@ -582,9 +588,9 @@ module ml_sym_job (
           job_count[SYM_COUNT_ACCEPTED] <= 1'b1;
           job_state <= STATE_WRITE0;
           if (soft_kind == SOFT_KIND_DATA_POWER) begin
-            w3[W3_DATA_LSB+:SYM_POWER_BITS] <= w3_data + {8'd0, soft_value};
+            w3[W3_DATA_LSB+:SYM_POWER_BITS] <= data_next;
           end else begin
-            w3[W3_PILOT_LSB+:SYM_POWER_BITS] <= w3_pilot + {8'd0, soft_value};
+            w3[W3_PILOT_LSB+:SYM_POWER_BITS] <= pilot_next;
             w3[W3_COUNT_LSB+:DETECT_WINDOW_BITS] <= w3_count + 1'b1;
             if (w3_count + 1'b1 == set_power_dumps) begin
               job_state <= STATE_DECIDE;

@@ -8,6 +8,8 @@ module ml_acq_tb;
   localparam int SampleCycles = TrackCycles * TrackPerAcq;
   localparam int TrackArray = 4096;
   localparam int CaSearchLimit = 6_383_520;  // 12 ms of core clock
+  localparam int CmSearchLimit = 1_595_880;  // 3 ms
+  localparam int L5SearchLimit = 1_063_920;  // 2 ms
   localparam int RecordWait = 40_000_000;
 
   logic clk = 1'b0;
@@ -123,7 +125,7 @@ module ml_acq_tb;
       if (track_phase == 0) begin
         track_valid = '1;
         for (int b = 0; b < ML_BANDS; b++) begin
-          track_sample[8*b+:8]  = track_data[b][track_count%TrackArray];
+          track_sample[8*b+:8]  = track_data[b][track_count%track_data[b].size()];
           track_index[32*b+:32] = TrackPerAcq * acq_base + track_count;
         end
         if (track_count % TrackPerAcq == TrackPerAcq - 1) acq_delay = AcqLatency;
@@ -137,6 +139,29 @@ module ml_acq_tb;
   function automatic longint sample_tick(longint k);
     return longint'(stream_start_tick) + longint'(SampleCycles) * k +
         longint'(TrackCycles * (TrackPerAcq - 1) + AcqLatency);
+  endfunction
+
+  function automatic longint track_tick(longint m);
+    return longint'(stream_start_tick) + longint'(TrackCycles) * m;
+  endfunction
+
+  // SNAPSHOT STREAMS
+  // Aided L5 jobs capture the tracking stream, every other mode the CIC stream.
+  function automatic bit tracking_job(ml_acq_job job);
+    return job.mode() == ACQ_MODE_L5;
+  endfunction
+
+  function automatic int unsigned stream_index(bit tracking, longint k);
+    return tracking ? 32'(longint'(TrackPerAcq) * acq_base + k) : 32'(longint'(acq_base) + k);
+  endfunction
+
+  function automatic longint stream_tick(bit tracking, longint k);
+    return tracking ? track_tick(k) : sample_tick(k);
+  endfunction
+
+  function automatic byte unsigned stream_sample(bit tracking, int band, longint k);
+    if (tracking) return track_data[band][k%track_data[band].size()];
+    return acq_data[band][k%acq_data[band].size()];
   endfunction
 
   // MONITOR
@@ -268,6 +293,7 @@ module ml_acq_tb;
     entry.job.word = words;
     entry.job.from_loop = from_loop;
     entry.next_sample = acq_count;
+    entry.next_track = track_count;
     entry.cancel_tick = -1;
     entered.push_back(entry);
     slot_occupied = 1;
@@ -280,6 +306,8 @@ module ml_acq_tb;
     bit [3:0] status;
     byte unsigned snapshot[];
     int unsigned first = 0;
+    int unsigned next;
+    bit tracking;
 
     seen.push_back(record);
     if (!record.ready) records_dropped++;
@@ -287,21 +315,23 @@ module ml_acq_tb;
       fail("record with no job in the slot");
       return;
     end
-    entry  = entered.pop_front();
+    entry = entered.pop_front();
     status = model.check(entry.job);
+    tracking = tracking_job(entry.job);
+    next = tracking ? entry.next_track : entry.next_sample;
 
     if (status == ACQ_STATUS_OK) status = late_status(entry, first);
 
     // CANCEL ends a job that waits for its start or captures
-    if (status == ACQ_STATUS_OK && entry.cancel_tick >= 0 && entry.cancel_tick <= sample_tick(
-            longint'(first) + entry.job.snapshot_samples() - 1
+    if (status == ACQ_STATUS_OK && entry.cancel_tick >= 0 && entry.cancel_tick <= stream_tick(
+            tracking, longint'(first) + entry.job.snapshot_samples() - 1
         ))
       status = ACQ_STATUS_CANCELLED;
     if (status == ACQ_STATUS_OK && entry.job.now()) begin
       int unsigned reported = ml_acq_model::record_start(record.bits);
       bit placed = 0;
-      for (int unsigned k = entry.next_sample; k <= entry.next_sample + 1; k++) begin
-        if (((acq_base + k) & StartMask) == reported) begin
+      for (int unsigned k = next; k <= next + 1; k++) begin
+        if ((stream_index(tracking, k) & StartMask) == reported) begin
           first  = k;
           placed = 1;
         end
@@ -309,9 +339,11 @@ module ml_acq_tb;
       check(placed, $sformatf(
             "start %0d of a job with now set is not the next sample %0d",
             reported,
-            (acq_base + entry.next_sample) & StartMask
+            stream_index(
+                tracking, next
+            ) & StartMask
             ));
-      if (!placed) first = entry.next_sample;
+      if (!placed) first = next;
     end
 
     if (status != ACQ_STATUS_OK) begin
@@ -321,9 +353,10 @@ module ml_acq_tb;
       int samples = entry.job.snapshot_samples();
       snapshot = new[samples];
       for (int i = 0; i < samples; i++)
-      snapshot[i] = acq_data[entry.job.band()][(first+i)%acq_data[entry.job.band()].size()];
-      expected = model.search(entry.job, snapshot, (acq_base + first) & StartMask);
-      search_cycles_last = longint'(record.tick) - sample_tick(longint'(first) + samples - 1);
+      snapshot[i] = stream_sample(tracking, entry.job.band(), longint'(first) + i);
+      expected = model.search(entry.job, snapshot, stream_index(tracking, first) & StartMask);
+      search_cycles_last = longint'(record.tick) -
+          stream_tick(tracking, longint'(first) + samples - 1);
       if (search_cycles_last > search_cycles_max) search_cycles_max = search_cycles_last;
       snapshot_first_last = first;
       jobs_ok++;
@@ -341,7 +374,7 @@ module ml_acq_tb;
       $display("  expected %s", describe(expected));
       $display("  header got 0x%h expected 0x%h", record.bits[63:0], expected[63:0]);
       if (status == ACQ_STATUS_OK)
-        dump_case(entry.job, snapshot, (acq_base + first) & StartMask, record.bits);
+        dump_case(entry.job, snapshot, stream_index(tracking, first) & StartMask, record.bits);
     end
     check(record.loop_valid == entry.job.from_loop,
           "acq_loop_valid does not follow the job source");
@@ -380,12 +413,14 @@ module ml_acq_tb;
 
   // LATE for a job waiting for its start index, and the snapshot position
   function automatic bit [3:0] late_status(ml_acq_entry_t entry, output int unsigned first);
-    int unsigned next = (acq_base + entry.next_sample) & StartMask;
+    bit tracking = tracking_job(entry.job);
+    int unsigned count = tracking ? entry.next_track : entry.next_sample;
+    int unsigned next = stream_index(tracking, count) & StartMask;
     int unsigned distance = (next - entry.job.start()) & StartMask;
-    first = entry.next_sample;
+    first = count;
     if (entry.job.now()) return ACQ_STATUS_OK;
     if (distance >= 1 && distance < (1 << 23)) return ACQ_STATUS_LATE;
-    first = entry.next_sample + ((entry.job.start() - next) & StartMask);
+    first = count + ((entry.job.start() - next) & StartMask);
     return ACQ_STATUS_OK;
   endfunction
 
@@ -489,11 +524,22 @@ module ml_acq_tb;
       acq_data[band][$urandom%acq_data[band].size()] = {4'h8, 4'($urandom)};
   endtask
 
+  // Tracking codes with I code -8 are blank or gap samples
+  task automatic sprinkle_track_marks(int band, int count);
+    for (int i = 0; i < count; i++)
+      track_data[band][$urandom%track_data[band].size()] = {4'h8, 4'($urandom)};
+  endtask
+
   function automatic int unsigned index_ahead(int samples);
     return (acq_base + acq_count + samples) & StartMask;
   endfunction
 
+  function automatic int unsigned track_index_ahead(int samples);
+    return stream_index(1, longint'(track_count) + samples) & StartMask;
+  endfunction
+
   `include "ml_acq_tests.svh"
+  `include "ml_acq_aided_tests.svh"
 
   initial begin
     int seed;
@@ -523,6 +569,10 @@ module ml_acq_tb;
       "random": test_random();
       "reset": test_reset();
       "reject_arm": test_reject_arm();
+      "aided_cm": test_aided_cm(seed);
+      "aided_l5": test_aided_l5(seed);
+      "aided_rejects": test_aided_rejects();
+      "aided_saturation": test_aided_saturation();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

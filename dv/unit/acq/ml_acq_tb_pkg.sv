@@ -25,6 +25,7 @@ package ml_acq_tb_pkg;
   typedef struct {
     ml_acq_job   job;
     int unsigned next_sample;
+    int unsigned next_track;
     int          cancel_tick;  // cycle a CANCEL was acted on, -1 for none
   } ml_acq_entry_t;
 
@@ -68,9 +69,9 @@ package ml_acq_tb_pkg;
     endcase
   endfunction
 
-  // Frequency of bin k in Hz at the acquisition rate
-  function automatic real bin_frequency(ml_acq_job job, int k);
-    return real'($signed(job.rate(k))) / 4294967296.0 * AcqRate;
+  // Frequency of bin k in Hz at the rate of the snapshot stream
+  function automatic real bin_frequency(ml_acq_job job, int k, real rate = AcqRate);
+    return real'($signed(job.rate(k))) / 4294967296.0 * rate;
   endfunction
 
   function automatic string describe(ml_acq_record_t record);

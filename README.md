@@ -156,9 +156,11 @@ Measured gaps and weaknesses:
 - No test queues a command in the first 32 cycles after a core reset, so the
   scheduler's hold of its first command is checked only by assertions that never see
   the case.
-- The symbol path's and the time base's models were written by the units' designers from
-  their own specifications, so their unit testbenches are not an independent check. The
-  time base is checked independently at the top level only.
+- The time base's model was written by its designer, so its unit testbench is not an
+  independent check, and the time base is checked independently at the top level only.
+  The symbol path has an independent model and testbench (`sym_ref_*`) besides its
+  designer's. The independent bench does not bind the symbol path's checker, and its
+  register writes never race the acceptance of a value.
 - A decoded-data record finished before the first coded-message window decides can
   carry wrong bits if the symbol pairing started wrong.
 - `ml_acq.v` (1,001 lines) and `ml_corr.v` (705 lines) are longer than the 600 lines at
