@@ -665,6 +665,21 @@ is counted from the cycle of the last snapshot sample to beat 0.
    * - ``acq_trial_1`` to ``3``
      - use case trials with seeds 1 to 3 that must find the signal and finish the
        search within 12 ms
+   * - ``acq_aided_cm``, ``acq_aided_cm_far``
+     - aided CM jobs over 20 segments of the L2C stream, with data on and off and a code
+       phase up to 16,383, the peak within a quarter chip and in the right bin, the
+       search within 3 ms
+   * - ``acq_aided_l5``, ``acq_aided_l5_wrap``
+     - aided L5 jobs on the tracking stream on I5 and Q5, with a start index and with
+       now set, and a start that wraps at 2^24, the peak within a quarter chip, the
+       search within 2 ms
+   * - ``acq_aided_rejects``
+     - 22 malformed aided jobs (band, bins, coherent and noncoherent lengths, profile,
+       the order of the checks), LATE on a past tracking index and CANCEL while
+       capturing
+   * - ``acq_aided_saturation``
+     - a silent first window, so that the frequency-domain sums clamp and the saturated
+       flag is set
 
 Acquisition trials
 ~~~~~~~~~~~~~~~~~~
@@ -746,10 +761,70 @@ Not covered:
 Other unit testbenches
 ----------------------
 
-The loop processor's testbench, its correlation-domain model and the use case 2 results
-are described in the note *Loop program*, and the multipath bench of use case 3 in
-*Multipath bench*. The symbol path and the time base each have a testbench against a
-bit-exact model written by the unit's designer from the unit's specification, described
-in the notes *Symbol path* and *Time unit*. Because designer and
-model writer are the same there, those models are not an independent check, and the
-top-level test ``top_time_latch`` is the independent check of the time base.
+The loop processor's testbench, its correlation-domain model, the use case 2 results
+and the handover tests are described in the note *Loop program*, and the multipath
+bench of use case 3 in *Multipath bench*. The symbol path and the time base each have a
+testbench against a bit-exact model written by the unit's designer, described in the
+notes *Symbol path* and *Time unit*. The top-level test ``top_time_latch`` is the
+independent check of the time base.
+
+The symbol path also has an independent model (``dv/model/ml_sym_ref.svh``) and bench
+(``dv/unit/sym_ref``), written from the specification and the unit's ports alone. The
+bench drives random and directed streams (C/A with bit transitions at random offsets,
+coded L2C and L5 messages with errors and erasures, lost values, stale generations,
+register writes while values flow and record back-pressure) and compares every record
+and register read with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``sym_ref_random1``, ``sym_ref_random2``
+     - random configurations, epochs, generation events and back-pressure
+   * - ``sym_ref_coded``
+     - coded and uncoded messages, each ending with the right decision
+   * - ``sym_ref_bit_sync``
+     - C/A channels without jumps reach bit sync
+   * - ``sym_ref_detect``, ``sym_ref_detect_overflow``
+     - C/A against L2C on L2, and detection sums that reach their 24-bit limit
+
+Loop program at the top level
+-----------------------------
+
+``top_loop_track`` runs the project's loop program on one C/A, one CM and one Q5
+channel of the RF generator at 45 dB-Hz with Doppler and Doppler rate, started a few
+hertz and about 0.1 chip off. The model closes the same loop: each model dump runs the
+instruction-set model with the assembled program, and its rate updates return to the
+band model with the effective block of the dump plus eight. Every dump and every loop
+status record must match bit for bit, and in the last 6 of 12 ms the RMS phase error
+must stay below 20 degrees, the mean frequency error below 3 Hz and the code error
+below 0.15 chip against the generator's truth. ``top_loop_fll_start`` checks that the
+first FLL dump moves the carrier by less than 0.5 Hz. ``top_loop_track_long``
+(``make loop-top-long``) pulls in from 100 Hz and half a chip over 450 ms and has not
+been run.
+
+The use case 5 tests close the loop the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - ``top_uc5_tone``
+     - a CW tone 30 dB above the signal, notched through the front-end page: notch
+       frequency and depth against the tone, at least 20 dB of suppression, lock held,
+       phase error within its bound, every dump bit exact
+   * - ``top_uc5_pulses``
+     - pulses blanked while the loop tracks: blank counts against the specification's
+       rule applied to the recorded input, lock held, every dump bit exact
+   * - ``top_uc5_xcorr``
+     - a weak C/A channel pulled by a signal 21 dB stronger is flagged by the
+       cross-correlation detector, and the strong channel is not
+
+Aided acquisition at the top level: ``top_acq_aided_l5`` and ``top_acq_aided_cm``
+post an aided job while channels track, compare the record with the model run on the
+front-end model's samples and check the peak against the truth. The CM test simulates
+26 ms and takes about 11 minutes, so it runs in ``make acq-top-long``.
+``top_acq_ring_full`` fills an acquisition ring of four records and checks the drops,
+the counters and the untouched records.
