@@ -10,12 +10,12 @@ TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials synth clean
 
-# The test summary comes last, so it is the closing line of a CI run.
+# Lint, elab, the mutants and the tests share one job pool, so two cores
+# never idle while the top-level testbench builds. The test summary still
+# comes last.
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) mutants
-	$(MAKE) test
+	python3 scripts/mutants.py prepare
+	CHECKS="lint elab" MUTANT_LIST=build/mutants/mutants.list scripts/run_tests.sh
 
 lint:
 	scripts/lint.sh $(FILELIST) $(TOP)
@@ -27,7 +27,7 @@ elab:
 	scripts/elab.sh $(FILELIST) $(TOP)
 
 # Deliberate one-line RTL faults from dv/mutants/mutants.tsv, each applied to a
-# copy of the repository and run against its catching test
+# copy of the repository and run against its catching tests
 mutants:
 	python3 scripts/mutants.py run
 

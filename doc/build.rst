@@ -4,7 +4,7 @@ Build and test
 Every target runs from the repository root and writes only below ``build/``. We use
 Verilator 5.052, slang, Yosys with its built-in ``read_slang``, GNU make and bash. CI
 runs ``.ci/run``, which checks that these tools are present, installs missing Debian
-packages (make, g++, perl, python3, coreutils) and then runs ``make ci``.
+packages (make, g++, ccache, perl, python3, coreutils) and then runs ``make ci``.
 
 Targets
 -------
@@ -25,9 +25,9 @@ Targets
      - Yosys elaboration of the shipped build with the structural checks below
    * - ``make mutants``
      - every row of ``dv/mutants/mutants.tsv`` applied to a copy of the repository and
-       run against its catching test (see *Mutants*)
+       run against its catching tests (see *Mutants*)
    * - ``make ci``
-     - lint, elab, mutants and test in that order, stopping at the first failure
+     - lint, elab, the mutants and every test, all in one job pool (see *CI*)
    * - ``make full-sky-long``
      - the full-sky acceptance run over 40 ms of signal, outside CI
    * - ``make loop-long``
@@ -74,14 +74,32 @@ test ran. Logs are in ``build/tests/logs``.
 
 The runner reads these environment variables:
 
-- ``JOBS``, parallel runs and compile jobs (default: ``nproc``)
+- ``JOBS``, parallel runs, and compile jobs of one build (default: ``nproc``)
 - ``BUILDS``, testbenches built at once (default 3)
 - ``TEST_TIMEOUT``, seconds per run (default 900)
 - ``VERILATOR_FLAGS``, extra build options, for example ``--trace-fst``
+- ``CHECKS``, make targets run as jobs of the same pool, whose logs are printed ahead of
+  the results
+- ``MUTANT_LIST``, the mutant copies written by ``scripts/mutants.py prepare``, with
+  ``MUTANTS_ONLY=yes`` to run no clean test
 
 Testbenches are built with ``--timing --assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and are run with ``+verilator+rand+reset+2``. Registers without a
 reset therefore start from random values.
+
+Testbenches with the most tests are built first, and every test starts as soon as its
+own build is done. Verilator only writes the C++ model. The runner then calls make on
+it, with ``-O2`` for the per-cycle code and the Verilator runtime, and no optimisation
+for the run-once code. A test program written as one long initial block becomes a single
+coroutine that Verilator cannot split, and gcc needs more than 15 minutes for the
+94,000 lines of the top-level one at ``-O2``. Every generated file holding a coroutine longer
+than 20,000 lines is therefore compiled at ``-O0``. That file then builds in under a
+minute, and in a profile of ``top_cl_phase`` it and the calls it does not inline take
+under 3% of the run time.
+
+When ccache is on ``PATH``, every compile goes through it, with the cache in
+``ccache`` below the build root. A rebuild after a small RTL change then compiles only
+the generated files that changed.
 
 Elaboration
 -----------
@@ -162,12 +180,89 @@ Mutants
 The mutants are deliberate test bugs. ``scripts/mutants.py draw UNIT...`` draws lines
 with ``shuf`` across a unit's RTL, takes each line's fault from a fixed list of
 operators, keeps about half of them in control logic, and appends the rows to
-``dv/mutants/mutants.tsv``. The table is committed before any run, and later draws only
-add rows. A row leaves the table only when its fault does not build or its line is gone.
+``dv/mutants/mutants.tsv``. Only lines whose text is unique in their file are drawn.
+The table is committed before any run, and later draws only add rows. A row leaves the
+table only when its fault does not build or its line is gone.
 
-``make mutants`` copies the repository once for each row, applies the fault to the copy,
-and runs the row's test with the test runner. A row passes when the test fails, which
-includes an assertion or the testbench's cycle watchdog. A build error or a run that
-passes is a failure. A surviving fault needs a new test, or one of at most two waivers
-in ``dv/mutants/waivers.tsv``, each with its reason.
+A row finds its line by the old text, which must match exactly one line of the file
+once the comment and the surrounding blanks are removed. The line number is only a
+hint, quoted when the text is not found. When the line alone is not unique, the old and
+new text also carry the lines before it, joined by a literal ``\n`` (for example
+``end else if (pps_past) begin\npps_enable <= 1'b0;``). A row whose old text is gone or
+matches more than one place is a failure.
 
+``scripts/mutants.py prepare`` copies the repository once for each row into
+``build/mutants`` and applies the fault to the copy. The runner builds the copy's
+testbench after every earlier build of the same testbench, so ccache supplies the
+objects the fault does not touch. It then runs the row's tests one after another and
+stops at the first one that fails. A row passes when a test fails, which includes an
+assertion, a crash or the testbench's cycle watchdog. A build error, a wall-clock
+time-out or a run in which every test passes is a failure. A surviving fault needs a new
+test, or one of at most two waivers in ``dv/mutants/waivers.tsv``, each with its reason.
+``make mutants`` runs the mutants alone.
+
+CI
+--
+
+``make ci`` prepares the mutant copies and then starts a single runner for all of the
+work: lint and elab as two jobs, the testbench builds, the tests and the mutants. The
+two checks start with the first builds, and clean tests take a free slot ahead of
+mutant runs. Every run has a wall-clock limit, so clean builds are niced by 5 and
+mutant builds by 10, and the runs get the CPU first. Neither core idles while the
+top-level testbench compiles. The output
+gives the lint and elab logs, the mutant verdicts and then the test results, and the
+test summary is the last line. The target fails when a check, a mutant row or a test
+outside the known list fails.
+
+We measured ``.ci/run`` on a fresh clone, with an empty ``HOME`` and the run held to two
+cores by ``taskset``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flow
+     - Cores
+     - Wall time
+     - CPU time
+     - State at the end of the measurement
+   * - Before: lint, elab, mutants, tests in turn
+     - 2
+     - 143 min, unfinished
+     - 5,704 s
+     - lint, elab and the 30 mutants done (126 min), 33 of 123 tests run
+   * - After: one job pool
+     - 2
+     - 84 min, unfinished
+     - 3,523 s
+     - lint, elab and all 23 testbench builds done, 54 of 123 tests run, mutant builds
+       started
+
+Both runs shared the machine with other builds, at a load average of about 24 on its
+eight cores, so each run got well under its two cores and neither finished in the time
+we had. After 3,177 s of CPU time the new flow had built every testbench and run 52
+tests, while the old flow was still running mutants at that point. In that run the
+builds were not yet niced, and ``engine_long`` and ``top_host_rings`` ran past the 900 s
+limit while sharing the cores with compiles. Neither flow can meet
+the aim of ten minutes on two cores, because the test runs alone add up to about
+2,500 s (the sum over the last eight-core run). We measured these steps on their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before
+     - After
+   * - The top-level test coroutine file (94,000 lines)
+     - unfinished after 25 minutes at ``-O2`` or ``-O1``
+     - 46 s at ``-O0``
+   * - Acquisition testbench rebuild for mutant M27, two cores
+     - 251 s
+     - 23 s, ccache hits for 58 of 59 objects
+   * - Mutant with several catching tests
+     - every test runs
+     - stops at the first failure
+
+At ``-O1`` instead of ``-O2`` the acquisition testbench took 100 s of CPU time to build
+instead of 117 s, and ``acq_random1`` then ran in 77.3 s against 76.8 s. We kept
+``-O2`` because the top-level testbench, whose tests dominate the run, was not
+measured at ``-O1``.

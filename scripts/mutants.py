@@ -2,7 +2,7 @@
 """Draw and run one-line RTL mutants (deliberate test bugs, applied to copies only)."""
 
 import argparse
-import concurrent.futures
+import collections
 import os
 import re
 import shutil
@@ -11,6 +11,9 @@ import sys
 
 TABLE = "dv/mutants/mutants.tsv"
 WAIVERS = "dv/mutants/waivers.tsv"
+ROOT = "build/mutants"
+LIST = os.path.join(ROOT, "mutants.list")
+PREPARED = os.path.join(ROOT, "prepared.tsv")
 HEADER = [
     "# Deliberate test bugs. Each row is applied to a copy of the repository and never",
     "# to the product. Columns: id, unit, class, file, line, tests, old text, new text.",
@@ -60,19 +63,31 @@ SKIP = re.compile(
     r"`include|\.|\)|genvar|integer|for\b)"
 )
 
+# Old and new text may carry lines of context before the mutated line, joined
+# by a literal \n, when the mutated line alone is not unique in its file.
+LINE_BREAK = "\\n"
+
+
+def code(text):
+    return text.split("//")[0].strip()
+
 
 def candidate_lines(paths):
     for path in sorted(paths):
         with open(path) as handle:
-            for number, text in enumerate(handle, 1):
-                body = text.split("//")[0].rstrip()
-                if not body or SKIP.match(body) or "<=" not in body and "=" not in body:
-                    continue
-                for pattern, replacement in OPERATORS:
-                    if re.search(pattern, body):
-                        new = re.sub(pattern, replacement, body, count=1)
-                        yield path, number, body.strip(), new.strip()
-                        break
+            lines = handle.readlines()
+        counts = collections.Counter(code(text) for text in lines)
+        for number, text in enumerate(lines, 1):
+            body = text.split("//")[0].rstrip()
+            if not body or SKIP.match(body) or "<=" not in body and "=" not in body:
+                continue
+            if counts[body.strip()] > 1:
+                continue
+            for pattern, replacement in OPERATORS:
+                if re.search(pattern, body):
+                    new = re.sub(pattern, replacement, body, count=1)
+                    yield path, number, body.strip(), new.strip()
+                    break
 
 
 def unit_files(prefixes):
@@ -87,7 +102,8 @@ def unit_files(prefixes):
 
 def shuffled(items, seed):
     keys = "\n".join(f"{i}" for i in range(len(items))) + "\n"
-    source = f"/tmp/mutant-source-{seed}"
+    os.makedirs("build", exist_ok=True)
+    source = os.path.join("build", f"mutant-source-{seed}")
     with open(source, "w") as handle:
         handle.write((seed * 4096)[:1 << 20])
     order = subprocess.run(
@@ -107,9 +123,20 @@ def read_table():
     return rows
 
 
+def read_waivers():
+    waived = {}
+    if os.path.exists(WAIVERS):
+        with open(WAIVERS) as handle:
+            for text in handle:
+                if text.strip() and not text.startswith("#"):
+                    ident, reason = text.rstrip("\n").split("\t", 1)
+                    waived[ident] = reason
+    return waived
+
+
 def draw(args):
     rows = read_table()
-    taken = {(r[3], r[6]) for r in rows}
+    taken = {(r[3], r[6].split(LINE_BREAK)[-1]) for r in rows}
     next_id = max([int(r[0][1:]) for r in rows], default=0) + 1
     added = []
     for unit in args.units:
@@ -133,67 +160,99 @@ def draw(args):
     print(f"drew {len(added)} mutants, {len(rows) + len(added)} in the table")
 
 
-def run_one(row, root):
-    ident, unit, _, path, number, test, old, new = row
-    copy = os.path.join(root, ident)
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+def locate(lines, old, new, hint):
+    """Index of the first line of the row's old text, which must be unique."""
+    old_lines = old.split(LINE_BREAK)
+    new_lines = new.split(LINE_BREAK)
+    if len(old_lines) != len(new_lines):
+        raise ValueError("old and new text have different numbers of lines")
+    codes = [code(text) for text in lines]
+    span = len(old_lines)
+    places = [i for i in range(len(lines) - span + 1) if codes[i:i + span] == old_lines]
+    last = span - 1
+    if not places:
+        raise ValueError(f"old text is gone (row says line {hint})")
+    if len(places) > 1:
+        numbers = ", ".join(str(i + 1 + last) for i in places)
+        raise ValueError(f"old text is on lines {numbers}, not unique (row says line {hint})")
+    return places[0]
+
+
+def apply_row(row, copy):
+    ident, _, _, path, number, _, old, new = row
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.readlines()
-    # The drawn line is found by its text, nearest to where it was drawn.
-    places = [i for i, text in enumerate(lines) if text.split("//")[0].strip() == old]
-    if not places:
-        return ident, "line gone"
-    index = min(places, key=lambda i: abs(i + 1 - int(number)))
-    lines[index] = lines[index].replace(old, new, 1)
+    first = locate(lines, old, new, number)
+    for offset, (before, after) in enumerate(zip(old.split(LINE_BREAK), new.split(LINE_BREAK))):
+        if before != after:
+            lines[first + offset] = lines[first + offset].replace(before, after, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
-    env = dict(os.environ, JOBS="2", BUILDS="1")
-    result = subprocess.run(["scripts/run_tests.sh", *test.split(",")], cwd=copy, env=env,
-                            capture_output=True, text=True)
-    output = result.stdout + result.stderr
-    # A build error or a wall-clock time-out is no kill. The testbenches' own
-    # cycle watchdogs print TEST FAILED and count as one.
-    if "build failed" in output or "missing binary" in output:
-        verdict = "build error"
-    elif "time-out after" in output:
-        verdict = "time-out"
-    elif result.returncode != 0:
-        verdict = "killed"
-    else:
-        verdict = "survived"
-    if verdict != "build error":
-        shutil.rmtree(copy, ignore_errors=True)
-    return ident, verdict
 
 
-def run(args):
+def prepare(args):
     rows = [r for r in read_table() if not args.only or r[0] in args.only]
-    waived = {}
-    if os.path.exists(WAIVERS):
-        with open(WAIVERS) as handle:
-            for text in handle:
-                if text.strip() and not text.startswith("#"):
-                    ident, reason = text.rstrip("\n").split("\t", 1)
-                    waived[ident] = reason
+    missing = set(args.only) - {r[0] for r in rows}
+    if missing:
+        print(f"mutants: no rows {', '.join(sorted(missing))} in {TABLE}")
+        return 1
+    shutil.rmtree(ROOT, ignore_errors=True)
+    os.makedirs(ROOT)
+    jobs, prepared = [], []
+    for row in rows:
+        if len(row) != 8:
+            prepared.append((row[0], "error: row has not eight columns"))
+            continue
+        copy = os.path.abspath(os.path.join(ROOT, row[0]))
+        shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+        try:
+            apply_row(row, copy)
+        except ValueError as error:
+            shutil.rmtree(copy, ignore_errors=True)
+            prepared.append((row[0], f"error: {row[3]}: {error}"))
+            continue
+        jobs.append(f"{row[0]}\t{copy}\t{row[5]}")
+        prepared.append((row[0], "ok"))
+    with open(LIST, "w") as handle:
+        handle.write("".join(line + "\n" for line in jobs))
+    with open(PREPARED, "w") as handle:
+        handle.write("".join(f"{ident}\t{state}\n" for ident, state in prepared))
+    return 0
+
+
+def report(args):
+    waived = read_waivers()
+    failures = 0
+    with open(PREPARED) as handle:
+        prepared = [text.rstrip("\n").split("\t", 1) for text in handle if text.strip()]
+    for ident, state in prepared:
+        if state == "ok":
+            result = os.path.join(args.results, f"{ident}.result")
+            verdict = open(result).read().strip() if os.path.exists(result) else "no result"
+        else:
+            verdict = state
+        note = ""
+        if verdict == "survived" and ident in waived:
+            note = f" (waived: {waived[ident]})"
+        elif not verdict.startswith("killed by "):
+            failures += 1
+        if verdict != "build error":
+            shutil.rmtree(os.path.join(ROOT, ident), ignore_errors=True)
+        print(f"{ident} {verdict}{note}", flush=True)
+    print(f"mutants: {len(prepared) - failures} passed, {failures} failed")
     if len(waived) > 2:
         print("mutants: more than two waivers")
         return 1
-    root = os.path.abspath("build/mutants")
-    os.makedirs(root, exist_ok=True)
-    failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max(1, (os.cpu_count() or 2) // 2)) as pool:
-        for ident, verdict in pool.map(lambda r: run_one(r, root), rows):
-            note = ""
-            if verdict == "survived" and ident in waived:
-                note = f" (waived: {waived[ident]})"
-            elif verdict != "killed":
-                failures += 1
-            print(f"{ident} {verdict}{note}", flush=True)
-    killed = sum(1 for _ in rows) - failures
-    print(f"mutants: {killed} passed, {failures} failed")
-    return 1 if failures or not rows else 0
+    return 1 if failures or not prepared else 0
+
+
+def run(args):
+    status = prepare(args)
+    if status:
+        return status
+    env = dict(os.environ, MUTANT_LIST=LIST, MUTANTS_ONLY="yes")
+    return subprocess.run(["scripts/run_tests.sh"], env=env).returncode
 
 
 def main():
@@ -203,13 +262,15 @@ def main():
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     draw_parser.add_argument("--per-unit", type=int, default=3)
     draw_parser.add_argument("--seed", default="mylonite")
-    run_parser = sub.add_parser("run")
-    run_parser.add_argument("only", nargs="*")
+    for name in ("prepare", "run"):
+        sub.add_parser(name).add_argument("only", nargs="*")
+    report_parser = sub.add_parser("report")
+    report_parser.add_argument("results")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    return {"prepare": prepare, "report": report, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -3,21 +3,43 @@ set -euo pipefail
 
 test_list=${TEST_LIST:-dv/tests/tests.list}
 build_root=${BUILD_ROOT:-build/tests}
-log_dir=$build_root/logs
 jobs=${JOBS:-$(nproc)}
+max_builds=${BUILDS:-3}
 timeout_seconds=${TEST_TIMEOUT:-900}
+mutant_list=${MUTANT_LIST:-}
+mutants_only=${MUTANTS_ONLY:-no}
+read -r -a checks <<<"${CHECKS:-}"
 read -r -a extra_flags <<<"${VERILATOR_FLAGS:-}"
 
-# Only the per-cycle code is compiled with -O2. Verilator's run-once code
-# stays unoptimized, which saves minutes on the top-level testbench.
-verilator_flags=(--binary --timing --assert --quiet
-  --x-assign unique --x-initial unique
-  -O3 -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2" --build-jobs "$jobs"
+# Verilator only writes the C++ here. The runner calls make itself so that it
+# can pick the optimisation of each generated file.
+verilator_flags=(--cc --exe --main --timing --assert --quiet
+  --x-assign unique --x-initial unique -O3
   rtl/lint_waivers.vlt "${extra_flags[@]}")
+make_flags=(-j "$jobs" OPT_FAST=-O2 OPT_GLOBAL=-O2)
+
+# A test program written as one long initial block becomes a single coroutine
+# that Verilator cannot split, and gcc needs about 15 minutes for the top-level
+# one at -O2. Files holding such a coroutine are compiled at -O0 instead, which
+# costs the tests under 3% of their run time.
+long_coroutine_lines=20000
+long_coroutine_opt=-O0
+
+mkdir -p "$build_root"
+build_root=$(cd "$build_root" && pwd)
+log_dir=$build_root/logs
+
+# Mutant builds differ from the clean build of their testbench in one or two
+# generated files, so ccache rebuilds only those.
+if command -v ccache >/dev/null; then
+  make_flags+=(OBJCACHE=ccache)
+  export CCACHE_DIR=$build_root/ccache CCACHE_MAXSIZE=2G CCACHE_NOHASHDIR=true
+fi
 
 # TEST LIST
 # name top filelist [+plusarg...] [known]
-names=() tops=() filelists=() plusargs=() known=() all_names=()
+all_names=() all_tops=() all_filelists=() all_plusargs=() all_known=()
+declare -A index_of
 while read -r name top filelist rest; do
   [[ -z $name || $name == \#* ]] && continue
   if [[ -z $filelist ]]; then
@@ -35,43 +57,85 @@ while read -r name top filelist rest; do
       ;;
     esac
   done
-  if [[ " ${all_names[*]:-} " == *" $name "* ]]; then
+  if [[ -n ${index_of[$name]+set} ]]; then
     echo "error: $test_list: test $name is listed twice" >&2
     exit 2
   fi
-  all_names+=("$name")
-  if (($# > 0)) && [[ " $* " != *" $name "* ]]; then
-    continue
-  fi
-  names+=("$name") tops+=("$top") filelists+=("$filelist")
-  plusargs+=("$args") known+=("$flag")
+  index_of[$name]=${#all_names[@]}
+  all_names+=("$name") all_tops+=("$top") all_filelists+=("$filelist")
+  all_plusargs+=("$args") all_known+=("$flag")
 done <"$test_list"
 
 for wanted in "$@"; do
-  [[ " ${names[*]:-} " == *" $wanted "* ]] || {
+  [[ -n ${index_of[$wanted]+set} ]] || {
     echo "error: no test named $wanted in $test_list" >&2
     exit 2
   }
 done
 
-if ((${#names[@]} == 0)); then
+selected=()
+if [[ $mutants_only != yes ]]; then
+  for index in "${!all_names[@]}"; do
+    if (($# == 0)) || [[ " $* " == *" ${all_names[index]} "* ]]; then
+      selected+=("$index")
+    fi
+  done
+fi
+
+# MUTANTS
+# id source-copy test[,test...], written by scripts/mutants.py prepare
+mutant_ids=() mutant_sources=() mutant_tests=()
+if [[ -n $mutant_list ]]; then
+  while read -r ident source tests; do
+    [[ -z $ident || $ident == \#* ]] && continue
+    indices=""
+    for name in ${tests//,/ }; do
+      if [[ -z ${index_of[$name]+set} ]]; then
+        echo "error: $mutant_list: mutant $ident names no test $name" >&2
+        exit 2
+      fi
+      indices+=" ${index_of[$name]}"
+    done
+    mutant_ids+=("$ident") mutant_sources+=("$source") mutant_tests+=("${indices# }")
+  done <"$mutant_list"
+fi
+
+if ((${#selected[@]} + ${#mutant_ids[@]} == 0)); then
   echo "0 passed, 0 failed"
   exit 1
 fi
 
 rm -rf "$log_dir"
-mkdir -p "$log_dir"
+mkdir -p "$log_dir/mutants"
 
 # BUILD AND RUN
-# One build per testbench top and file list, shared by its tests. Builds with
-# the most tests start first, a few at a time because Verilator itself is
-# single-threaded, and every test starts as soon as its own build is done.
 build_one() {
-  local top=$1 filelist=$2 build_dir=$3
+  local top=$1 filelist=$2 source=$3 build_dir=$4
+  if [[ $build_dir == "$build_root"/mutants/* ]]; then
+    renice -n 10 -p $BASHPID >/dev/null
+  else
+    renice -n 5 -p $BASHPID >/dev/null
+  fi
   local build_cmd=(verilator "${verilator_flags[@]}" --top-module "$top"
     -f "$filelist" --Mdir "$build_dir" -o "V$top")
   echo "build: ${build_cmd[*]}"
-  if ! "${build_cmd[@]}" >"$build_dir.log" 2>&1; then
+  if ! (
+    cd "$source"
+    "${build_cmd[@]}"
+    awk -v limit="$long_coroutine_lines" -v opt="$long_coroutine_opt" '
+      FNR == 1 { start = 0 }
+      /^VlCoroutine / { start = FNR }
+      /^}/ && start {
+        if (FNR - start > limit && !seen[FILENAME]++) {
+          object = FILENAME
+          sub(/.*\//, "", object)
+          sub(/\.cpp$/, ".o", object)
+          printf "%s: override OPT_FAST := %s\n%s: override VK_PCH_I_FAST :=\n", object, opt, object
+        }
+        start = 0
+      }' "$build_dir"/*.cpp >"$build_dir/ml_opt.mk"
+    make -s -C "$build_dir" -f "V$top.mk" -f ml_opt.mk "${make_flags[@]}"
+  ) >"$build_dir.log" 2>&1; then
     echo "build failed: $top, log $build_dir.log"
     tail -n 20 "$build_dir.log"
   fi
@@ -81,12 +145,12 @@ build_one() {
 # The Verilator seed follows +seed=N so that random initial state and
 # $urandom are reproducible.
 run_one() {
-  local name=$1 binary=$2 args=$3 seed=1
+  local binary=$1 args=$2 log=$3 seed=1
   [[ $args =~ \+seed=([0-9]+) ]] && seed=${BASH_REMATCH[1]}
-  local log=$log_dir/$name.log start=$SECONDS status=0
+  local start=$SECONDS status=0
   if [[ ! -x $binary ]]; then
     echo "no binary $binary, see the build log ${binary%/*}.log" >"$log"
-    echo "0s|missing binary" >"$log_dir/$name.result"
+    echo "0s|missing binary" >"${log%.log}.result"
     return 0
   fi
   # shellcheck disable=SC2086
@@ -103,42 +167,155 @@ run_one() {
   elif ! grep -q 'TEST PASSED' "$log"; then
     verdict="no TEST PASSED line"
   fi
-  echo "$((SECONDS - start))s|$verdict" >"$log_dir/$name.result"
+  echo "$((SECONDS - start))s|$verdict" >"${log%.log}.result"
 }
 
-declare -A binary_of test_count
-for index in "${!names[@]}"; do
-  key="${tops[index]} ${filelists[index]}"
-  test_count[$key]=$((${test_count[$key]:-0} + 1))
-  [[ -n ${binary_of[$key]+set} ]] && continue
-  build_dir=$build_root/$(printf '%s' "$key ${extra_flags[*]}" | md5sum | cut -c1-10)-${tops[index]}
-  binary_of[$key]=$build_dir/V${tops[index]}
-  rm -f "$build_dir.done" "${binary_of[$key]}"
+run_check() {
+  local target=$1 status=0
+  make --no-print-directory "$target" </dev/null >"$log_dir/$target.log" 2>&1 || status=$?
+  echo "$status" >"$log_dir/$target.status"
+}
+
+# One build per testbench top and file list, shared by its tests. Testbenches
+# with the most tests are built first, and a mutant build waits for every
+# earlier build of its testbench so that ccache already holds its objects.
+# Every run has a wall-clock limit, so builds are niced and leave the CPU to
+# the runs first. Mutant builds come last because they only fill gaps.
+build_tops=() build_filelists=() build_sources=() build_dirs=() build_state=()
+declare -A build_of test_count
+for index in $(printf '%s\n' "${mutant_tests[@]}" | tr ' ' '\n'); do
+  test_count["${all_tops[index]} ${all_filelists[index]}"]=0
 done
-mapfile -t pending_builds < <(
+for index in "${selected[@]}"; do
+  key="${all_tops[index]} ${all_filelists[index]}"
+  test_count[$key]=$((${test_count[$key]:-0} + 1))
+done
+mapfile -t bench_order < <(
   for key in "${!test_count[@]}"; do
     echo "${test_count[$key]} $key"
   done | sort -k1,1nr -k2 | cut -d' ' -f2-
 )
+declare -A rank_of
+for rank in "${!bench_order[@]}"; do
+  rank_of[${bench_order[rank]}]=$rank
+done
 
-echo "run: ${#names[@]} tests on $jobs jobs, logs in $log_dir"
-pending_tests=("${!names[@]}")
-running_builds=0 running_tests=0
+add_build() {
+  local top=$1 filelist=$2 source=$3 build_dir=$4
+  build_tops+=("$top") build_filelists+=("$filelist") build_sources+=("$source")
+  build_dirs+=("$build_dir") build_state+=(pending)
+  rm -f "$build_dir.done" "$build_dir/V$top"
+}
+
+declare -A needed
+for index in "${selected[@]}"; do
+  needed["${all_tops[index]} ${all_filelists[index]}"]=yes
+done
+for key in "${bench_order[@]}"; do
+  [[ -n ${needed[$key]+set} ]] || continue
+  build_of[$key]=${#build_tops[@]}
+  hash=$(printf '%s' "$key ${extra_flags[*]}" | md5sum | cut -c1-10)
+  add_build "${key%% *}" "${key#* }" "$PWD" "$build_root/$hash-${key%% *}"
+done
+
+mutant_build=() mutant_next=() mutant_state=()
+for m in "${!mutant_ids[@]}"; do
+  read -r first _ <<<"${mutant_tests[m]}"
+  for index in ${mutant_tests[m]}; do
+    if [[ "${all_tops[index]} ${all_filelists[index]}" != "${all_tops[first]} ${all_filelists[first]}" ]]; then
+      echo "error: mutant ${mutant_ids[m]}: its tests must share one testbench" >&2
+      exit 2
+    fi
+  done
+  mutant_build+=("${#build_tops[@]}") mutant_next+=(0) mutant_state+=(waiting)
+  add_build "${all_tops[first]}" "${all_filelists[first]}" "${mutant_sources[m]}" \
+    "$build_root/mutants/${mutant_ids[m]}-${all_tops[first]}"
+done
+mkdir -p "$build_root/mutants"
+
+mapfile -t pending_tests < <(
+  for index in "${selected[@]}"; do
+    echo "${rank_of["${all_tops[index]} ${all_filelists[index]}"]} $index"
+  done | sort -k1,1n -k2,2n | cut -d' ' -f2
+)
+
+binary_of_build() {
+  echo "${build_dirs[$1]}/V${build_tops[$1]}"
+}
+
+# A mutant runs its tests one after another and stops at the first failure.
+finish_mutant() {
+  local m=$1 verdict=$2
+  mutant_state[m]=done
+  echo "$verdict" >"$log_dir/mutants/${mutant_ids[m]}.result"
+  [[ $verdict == "build error" ]] || rm -rf "${build_dirs[${mutant_build[m]}]}"
+}
+
+start_mutant_test() {
+  local m=$1 build=${mutant_build[m]}
+  local tests=(${mutant_tests[m]})
+  local index=${tests[${mutant_next[m]}]}
+  mutant_state[m]=running
+  run_one "$(binary_of_build "$build")" "${all_plusargs[index]}" \
+    "$log_dir/mutants/${mutant_ids[m]}-${all_names[index]}.log" &
+  kind_of[$!]=mutant:$m
+}
+
+mutant_test_done() {
+  local m=$1 tests=(${mutant_tests[$1]})
+  local name=${all_names[${tests[${mutant_next[m]}]}]}
+  local result
+  result=$(cat "$log_dir/mutants/${mutant_ids[m]}-$name.result" 2>/dev/null || echo "0s|no result")
+  local verdict=${result#*|}
+  mutant_next[m]=$((mutant_next[m] + 1))
+  mutant_state[m]=waiting
+  case $verdict in
+  pass) ((mutant_next[m] < ${#tests[@]})) || finish_mutant "$m" survived ;;
+  "missing binary") finish_mutant "$m" "build error" ;;
+  "no result") finish_mutant "$m" "no result from $name" ;;
+  time-out*) finish_mutant "$m" "time-out in $name" ;;
+  *) finish_mutant "$m" "killed by $name ($verdict)" ;;
+  esac
+}
+
+echo "run: ${#selected[@]} tests, ${#mutant_ids[@]} mutants and ${#checks[@]} checks" \
+  "on $jobs jobs, logs in $log_dir"
 declare -A kind_of
-while ((${#pending_builds[@]} + ${#pending_tests[@]} + running_builds + running_tests > 0)); do
-  while ((${#pending_builds[@]} > 0 && running_builds < ${BUILDS:-3})); do
-    key=${pending_builds[0]}
-    pending_builds=("${pending_builds[@]:1}")
-    build_one "${key%% *}" "${key#* }" "${binary_of[$key]%/*}" &
-    kind_of[$!]=build
+running_builds=0 running_tests=0 pending_checks=("${checks[@]}")
+while true; do
+  for check in "${pending_checks[@]}"; do
+    run_check "$check" &
+    kind_of[$!]=check
+    running_tests=$((running_tests + 1))
+  done
+  pending_checks=()
+
+  for build in "${!build_tops[@]}"; do
+    ((running_builds < max_builds)) || break
+    [[ ${build_state[build]} == pending ]] || continue
+    blocked=no
+    for earlier in "${!build_tops[@]}"; do
+      ((earlier < build)) || break
+      if [[ ${build_state[earlier]} != done && ${build_tops[earlier]} == "${build_tops[build]}" &&
+        ${build_filelists[earlier]} == "${build_filelists[build]}" ]]; then
+        blocked=yes
+        break
+      fi
+    done
+    [[ $blocked == no ]] || continue
+    build_state[build]=running
+    build_one "${build_tops[build]}" "${build_filelists[build]}" "${build_sources[build]}" \
+      "${build_dirs[build]}" &
+    kind_of[$!]=build:$build
     running_builds=$((running_builds + 1))
   done
 
   waiting=()
   for index in "${pending_tests[@]}"; do
-    binary=${binary_of["${tops[index]} ${filelists[index]}"]}
-    if ((running_tests < jobs)) && [[ -e ${binary%/*}.done ]]; then
-      run_one "${names[index]}" "$binary" "${plusargs[index]}" &
+    build=${build_of["${all_tops[index]} ${all_filelists[index]}"]}
+    if ((running_tests < jobs)) && [[ ${build_state[build]} == done ]]; then
+      run_one "$(binary_of_build "$build")" "${all_plusargs[index]}" \
+        "$log_dir/${all_names[index]}.log" &
       kind_of[$!]=test
       running_tests=$((running_tests + 1))
     else
@@ -147,27 +324,56 @@ while ((${#pending_builds[@]} + ${#pending_tests[@]} + running_builds + running_
   done
   pending_tests=("${waiting[@]}")
 
-  if ((running_builds + running_tests > 0)); then
-    finished=""
-    wait -n -p finished || true
-    if [[ -n $finished ]]; then
-      if [[ ${kind_of[$finished]} == build ]]; then
-        running_builds=$((running_builds - 1))
-      else
-        running_tests=$((running_tests - 1))
-      fi
-      unset "kind_of[$finished]"
+  open_mutants=0
+  for m in "${!mutant_ids[@]}"; do
+    [[ ${mutant_state[m]} == done ]] && continue
+    open_mutants=$((open_mutants + 1))
+    if ((running_tests < jobs)) && [[ ${mutant_state[m]} == waiting &&
+      ${build_state[${mutant_build[m]}]} == done ]]; then
+      start_mutant_test "$m"
+      running_tests=$((running_tests + 1))
     fi
-  elif ((${#pending_tests[@]} > 0)); then
-    echo "error: tests left without a build: ${pending_tests[*]}" >&2
-    break
+  done
+
+  ((running_builds + running_tests > 0)) || break
+  finished=""
+  wait -n -p finished || true
+  [[ -n $finished ]] || continue
+  case ${kind_of[$finished]} in
+  build:*)
+    running_builds=$((running_builds - 1))
+    build_state[${kind_of[$finished]#build:}]=done
+    ;;
+  mutant:*)
+    running_tests=$((running_tests - 1))
+    mutant_test_done "${kind_of[$finished]#mutant:}"
+    ;;
+  *) running_tests=$((running_tests - 1)) ;;
+  esac
+  unset "kind_of[$finished]"
+done
+
+if ((${#pending_tests[@]} + open_mutants > 0)); then
+  echo "error: tests left without a build: ${pending_tests[*]} $open_mutants mutants" >&2
+fi
+
+# REPORT
+status=0
+for check in "${checks[@]}"; do
+  cat "$log_dir/$check.log"
+  if [[ $(cat "$log_dir/$check.status" 2>/dev/null) != 0 ]]; then
+    echo "FAIL $check, log $log_dir/$check.log"
+    status=1
   fi
 done
 
-# REPORT
+if ((${#mutant_ids[@]} > 0)); then
+  python3 scripts/mutants.py report "$log_dir/mutants" || status=1
+fi
+
 passed=0 failed=0 known_passed=0 known_failed=0
-for index in "${!names[@]}"; do
-  name=${names[index]}
+for index in "${selected[@]}"; do
+  name=${all_names[index]}
   result=$(cat "$log_dir/$name.result" 2>/dev/null || echo "0s|no result")
   verdict=${result#*|}
   if [[ $verdict == pass ]]; then
@@ -175,7 +381,7 @@ for index in "${!names[@]}"; do
   else
     label=FAIL
   fi
-  if [[ ${known[index]} == yes ]]; then
+  if [[ ${all_known[index]} == yes ]]; then
     label="KNOWN $label"
     [[ $verdict == pass ]] && known_passed=$((known_passed + 1)) || known_failed=$((known_failed + 1))
   else
@@ -192,4 +398,5 @@ if ((known_passed + known_failed > 0)); then
   echo "known issues: $known_passed passed, $known_failed failed"
 fi
 echo "$passed passed, $failed failed"
-((failed == 0 && passed + known_passed + known_failed > 0))
+((status == 0 && failed == 0)) || exit 1
+[[ $mutants_only == yes ]] || ((passed + known_passed + known_failed > 0))
