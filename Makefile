@@ -8,7 +8,8 @@ FILELIST := rtl/ml_baseband.f
 # Space-separated test names, empty for every test in dv/tests/tests.list
 TESTS ?=
 
-.PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials synth clean
+.PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
+  loop-top-long uc5-long acq-top-long m05-proof synth clean
 
 # Lint, elab, the mutants and the tests share one job pool, so two cores
 # never idle while the top-level testbench builds. The test summary still
@@ -48,6 +49,24 @@ multipath-long:
 # record compared with the model, outside CI
 acq-trials:
 	scripts/acq_trials.sh
+
+# The loop program on generated signals at the top level, pull-in from 100 Hz and
+# half a chip, outside CI
+loop-top-long:
+	TEST_LIST=dv/tests/loop_top_long.list TEST_TIMEOUT=21600 scripts/run_tests.sh
+
+# Use case 5 at the top level over 40 ms, outside CI
+uc5-long:
+	TEST_LIST=dv/tests/uc5_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# Aided CM search at the top level, outside CI because it simulates 26 ms
+acq-top-long:
+	TEST_LIST=dv/tests/acq_top_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# Proof that mutant M05 changes no output of the sample buffer under its input
+# rules, outside CI
+m05-proof:
+	dv/formal/m05_proof.sh
 
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:

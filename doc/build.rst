@@ -38,6 +38,16 @@ Targets
    * - ``make acq-trials``
      - use case 4, 200 seeded C/A trials on the acquisition RTL with a count of hits and
        a list of misses, outside CI
+   * - ``make loop-top-long``
+     - the loop program at the top level pulling in from 100 Hz and half a chip over
+       450 ms, outside CI
+   * - ``make uc5-long``
+     - use case 5 at the top level over 40 ms, outside CI
+   * - ``make acq-top-long``
+     - the aided CM search at the top level, outside CI
+   * - ``make m05-proof``
+     - proof by k-induction (SymbiYosys, yices) that mutant M05 changes no RAM port or
+       output of ``ml_sched_buffer`` under the buffer's input rules, outside CI
    * - ``make synth``
      - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
    * - ``make clean``
@@ -199,7 +209,8 @@ stops at the first one that fails. A row passes when a test fails, which include
 assertion, a crash or the testbench's cycle watchdog. A build error, a wall-clock
 time-out or a run in which every test passes is a failure. A surviving fault needs a new
 test, or one of at most two waivers in ``dv/mutants/waivers.tsv``, each with its reason.
-``make mutants`` runs the mutants alone.
+``make mutants`` runs the mutants alone. The M05 waiver is backed by ``make m05-proof``,
+which also fails, as it should, when samples may arrive on consecutive cycles.
 
 CI
 --
