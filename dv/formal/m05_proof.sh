@@ -19,11 +19,16 @@ else:
     sys.exit("m05_proof: no M05 row in dv/mutants/mutants.tsv")
 _, _, _, path, number, _, old, new = fields
 lines = open(path).readlines()
-places = [i for i, line in enumerate(lines) if line.split("//")[0].strip() == old]
-if not places:
-    sys.exit("m05_proof: the M05 line is gone from " + path)
-index = min(places, key=lambda i: abs(i + 1 - int(number)))
-lines[index] = lines[index].replace(old, new, 1)
+old_lines = old.split("\\n")
+new_lines = new.split("\\n")
+codes = [line.split("//")[0].strip() for line in lines]
+span = len(old_lines)
+places = [i for i in range(len(lines) - span + 1) if codes[i:i + span] == old_lines]
+if len(places) != 1:
+    sys.exit("m05_proof: the M05 text is not on exactly one place of " + path)
+for offset in range(span):
+    index = places[0] + offset
+    lines[index] = lines[index].replace(old_lines[offset], new_lines[offset], 1)
 text = "".join(lines)
 if "module ml_sched_buffer (" not in text:
     sys.exit("m05_proof: module header of ml_sched_buffer not found")
