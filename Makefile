@@ -9,7 +9,7 @@ FILELIST := rtl/ml_baseband.f
 TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
-  loop-top-long uc5-long acq-top-long m05-proof synth clean
+  loop-top-long uc5-long acq-top-long uc4-long m05-proof synth clean
 
 # Lint, elab, the mutants and the tests share one job pool, so two cores
 # never idle while the top-level testbench builds. The test summary still
@@ -62,6 +62,11 @@ uc5-long:
 # Aided CM search at the top level, outside CI because it simulates 26 ms
 acq-top-long:
 	TEST_LIST=dv/tests/acq_top_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# Use case 4, second part: aided L5 to Q5 and aided L2C to CL through the loop
+# program's handovers at the top level, outside CI
+uc4-long:
+	TEST_LIST=dv/tests/uc4_long.list TEST_TIMEOUT=36000 scripts/run_tests.sh
 
 # Proof that mutant M05 changes no output of the sample buffer under its input
 # rules, outside CI

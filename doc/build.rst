@@ -45,6 +45,9 @@ Targets
      - use case 5 at the top level over 40 ms, outside CI
    * - ``make acq-top-long``
      - the aided CM search at the top level, outside CI
+   * - ``make uc4-long``
+     - use case 4, second part, at the top level: aided L5 to Q5 and aided L2C to CL
+       through the loop program's handovers, outside CI
    * - ``make m05-proof``
      - proof by k-induction (SymbiYosys, yices) that mutant M05 changes no RAM port or
        output of ``ml_sched_buffer`` under the buffer's input rules, outside CI
