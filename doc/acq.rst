@@ -20,8 +20,15 @@ Structure
    * - Module
      - Function
    * - ``ml_acq``
-     - register page, staged job register file, job slot, validation, sequencer,
-       transform port, record
+     - profile select, transform port with its read engine and load register, wiring of
+       the blocks below
+   * - ``ml_acq_regs``
+     - register page, staged job register file, job slot, done and reject counters
+   * - ``ml_acq_seq``
+     - validation, sequencer for C/A, aided CM and aided L5 jobs, bin and segment counts,
+       exponent alignment
+   * - ``ml_acq_record``
+     - record fields, ring beats, loop result and interrupt events
    * - ``ml_acq_snap``
      - stream and band select, start match, capture into SRAM, window reads four samples
        a cycle
@@ -40,6 +47,9 @@ Structure
 
 The file list is ``rtl/acq/ml_acq.f``. It carries the transform unit's files, so the list
 elaborates alone.
+
+The sequencer state codes are in ``ml_acq.vh``, because ``ml_acq`` decodes the state
+that ``ml_acq_seq`` holds for the blocks it drives.
 
 Job flow
 --------
@@ -180,22 +190,28 @@ budget of 2,500.
 
    * - Module
      - Flop bits
-   * - ``ml_acq`` (register page, staged job control, slot, sequencer, load register)
-     - 559
    * - ``ml_acq_power``
      - 513
    * - ``ml_acq_peak``
      - 373
    * - ``ml_acq_spectrum``
      - 357
+   * - ``ml_acq_regs``
+     - 298
    * - ``ml_acq_sum``
      - 196
    * - ``ml_acq_snap``
      - 184
    * - ``ml_acq_code``
      - 167
+   * - ``ml_acq`` (read engine, load register)
+     - 159
+   * - ``ml_acq_seq``
+     - 102
    * - ``ml_acq_wipe``
      - 91
+   * - ``ml_acq_record``
+     - 0
 
 The largest groups are the accumulation pipeline (mostly the SRAM read register and the
 two 64-bit write halves), the product pipeline, the peak entries with the divider, the
@@ -220,9 +236,9 @@ against the stimulus. C/A snapshots go to band 0. Aided CM snapshots carry both 
 on band 1's acquisition stream, and aided L5 snapshots carry I5 and Q5 in quadrature on
 band 2's tracking stream. The bench carries a model of the job written from the
 specification, including the transform arithmetic and the frequency-domain sums, and
-compares every record with it bit for bit. The checkers ``ml_acq_checker`` and
-``ml_acq_sum_checker`` in ``dv/sva/ml_acq_checker.sv`` are bound into the unit and its
-sum unit.
+compares every record with it bit for bit. The checkers ``ml_acq_checker``,
+``ml_acq_regs_checker`` and ``ml_acq_sum_checker`` in ``dv/sva/ml_acq_checker.sv`` are
+bound into the unit, its register page and its sum unit.
 
 .. list-table::
    :header-rows: 1

@@ -57,6 +57,9 @@ rtl/acq/ml_acq_spectrum.v
 rtl/acq/ml_acq_power.v
 rtl/acq/ml_acq_sum.v
 rtl/acq/ml_acq_peak.v
+rtl/acq/ml_acq_regs.v
+rtl/acq/ml_acq_seq.v
+rtl/acq/ml_acq_record.v
 rtl/acq/ml_acq.v
 rtl/sym/ml_sym_regs.v
 rtl/sym/ml_sym_viterbi.v

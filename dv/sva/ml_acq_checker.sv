@@ -16,7 +16,6 @@ module ml_acq_checker (
     input logic [127:0] acq_record_data,
     input logic [  1:0] acq_irq_event,
     input logic         slot_full,
-    input logic         post_now,
     input logic         fft_start,
     input logic         fft_busy,
     input logic         fft_done,
@@ -25,14 +24,7 @@ module ml_acq_checker (
     input logic [  4:0] state,
     input logic         power_pair_valid,
     input logic         job_aided,
-    input logic         copy_active,
-    input logic         copy_read,
-    input logic [  2:0] copy_word,
-    input logic [  5:0] copy_bank,
-    input logic         stage_write,
-    input logic         stage_read,
-    input logic [  2:0] request_word,
-    input logic         write_bank
+    input logic         copy_active
 );
 
   // Sequencer states that never see a lag power: idle, check and capture.
@@ -58,27 +50,9 @@ module ml_acq_checker (
   a_write_reads_zero :
   assert property (acq_reg_done && $past(ureg_write) |-> acq_reg_read_data == 32'd0);
 
-  // JOB INTAKE
-  a_ready_only_with_free_slot :
-  assert property (loop_job_ready |-> !slot_full && !post_now);
-
-  a_slot_taken_by_loop :
-  assert property (loop_job_valid && loop_job_ready |=> slot_full);
-
   // STAGED JOB COPY
-  a_copy_holds_slot :
-  assert property (copy_active |-> slot_full);
-
   a_copy_not_in_search :
   assert property (copy_active |-> state == StateIdle);
-
-  // A write never lands on the entry the copy has still to read.
-  a_write_misses_copy :
-  assert property (copy_active && stage_write && request_word >= copy_word |->
-                   write_bank != copy_bank[request_word]);
-
-  a_host_read_first :
-  assert property (stage_read |-> !copy_read);
 
   // RECORD BEATS
   a_record_starts_at_beat0 :
@@ -146,6 +120,52 @@ module ml_acq_checker (
 endmodule
 
 bind ml_acq ml_acq_checker u_acq_checker (.*);
+
+// Assertions on the register page, the staged job words and the slot.
+module ml_acq_regs_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       loop_job_valid,
+    input logic       loop_job_ready,
+    input logic       slot_full,
+    input logic       post_now,
+    input logic       copy_active,
+    input logic       copy_read,
+    input logic [2:0] copy_word,
+    input logic [5:0] copy_bank,
+    input logic       stage_write,
+    input logic       stage_read,
+    input logic [2:0] request_word,
+    input logic       write_bank
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // JOB INTAKE
+  a_ready_only_with_free_slot :
+  assert property (loop_job_ready |-> !slot_full && !post_now);
+
+  a_slot_taken_by_loop :
+  assert property (loop_job_valid && loop_job_ready |=> slot_full);
+
+  // STAGED JOB COPY
+  a_copy_holds_slot :
+  assert property (copy_active |-> slot_full);
+
+  // A write never lands on the entry the copy has still to read.
+  a_write_misses_copy :
+  assert property (copy_active && stage_write && request_word >= copy_word |->
+                   write_bank != copy_bank[request_word]);
+
+  a_host_read_first :
+  assert property (stage_read |-> !copy_read);
+
+endmodule
+
+bind ml_acq_regs ml_acq_regs_checker u_acq_regs_checker (.*);
 
 // Assertions on the frequency-domain sum memory.
 module ml_acq_sum_checker (

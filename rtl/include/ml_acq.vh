@@ -149,3 +149,24 @@ localparam integer ACQ_REC_START_LSB = 40;  // 24 bits
 localparam integer ACQ_PEAK_LAG_LSB = 0;  // within a peak, 16 bits
 localparam integer ACQ_PEAK_BIN_LSB = 16;  // 16 bits
 localparam integer ACQ_PEAK_POWER_LSB = 32;  // 32 bits
+
+// SEQUENCER STATES
+localparam integer ACQ_STATE_BITS = 5;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_IDLE = 5'd0;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_CHECK = 5'd1;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_CAPTURE = 5'd2;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_REPLICA = 5'd3;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_CODE_FFT = 5'd4;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SCAN = 5'd5;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_STORE = 5'd6;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_LOAD = 5'd7;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_FORWARD = 5'd8;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_MULTIPLY = 5'd9;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_INVERSE = 5'd10;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_LAST_ACC = 5'd11;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_FINISH = 5'd12;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_RECORD = 5'd13;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_PHASE = 5'd14;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SUM = 5'd15;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SUM_SCAN = 5'd16;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SUM_LOAD = 5'd17;

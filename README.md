@@ -42,13 +42,14 @@ bash .ci/run
 ```
 
 This is the test command. It checks the tools, installs missing Debian packages and runs
-`make ci`, which is `make lint`, `make elab`, `make mutants` and `make test`.
+`make ci`, which runs lint, elab, the mutants and every test in one job pool.
 [doc/build.rst](doc/build.rst) describes every target. Verilator 5.052, slang, Yosys
 with `read_slang`, Verible and the OpenROAD flow scripts come with the machine image.
 
 Long runs stay outside CI: `make full-sky-long` (use case 1 over 40 ms), `make
 loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (use case
-4, 200 C/A trials) and `make synth`.
+4, 200 C/A trials), `make uc4-long` (use case 4, the handovers), `make uc5-long` (use
+case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make synth`.
 
 ## What works today
 
@@ -163,8 +164,7 @@ Measured gaps and weaknesses:
   register writes never race the acceptance of a value.
 - A decoded-data record finished before the first coded-message window decides can
   carry wrong bits if the symbol pairing started wrong.
-- `ml_acq.v` (1,001 lines) and `ml_corr.v` (705 lines) are longer than the 600 lines at
-  which a module is split.
+- `ml_corr.v` (705 lines) is longer than the 600 lines at which a module is split.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
   M05 is proved equivalent by k-induction under the sample buffer's input rules
   (`make m05-proof`). M06 changes only when an idle register loads and has no proof.
