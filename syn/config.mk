@@ -25,7 +25,13 @@ MACROS = fakeram_256x128 fakeram_256x64 fakeram7_256x32 fakeram7_64x256 fakeram7
 export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
+# A halo of 2 leaves channels between macros that the PDN cannot repair, and 10
+# leaves the macro placer no solution at 40 % utilization.
+export MACRO_PLACE_HALO = 5 5
 
-export CORE_UTILIZATION = 40
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.5
+
+# Floorplan timing repair is skipped. It would work through some 14,000 endpoints of
+# the unbuffered asynchronous reset nets, which placement buffers anyway.
+export REMOVE_ABC_BUFFERS = 1
