@@ -984,6 +984,8 @@ class ml_sched_bench;
         "sched: %0d parks and %0d disables in a slot, %0d same-cycle pairs, %0d loop commands taken while the host part was full, %0d INIT, %0d SLEW",
         cover_parking, cover_disable_parking, cover_pairs, cover_loop_host_full, cover_inits,
         cover_slews);
+    $display("sched: %0d CL states computed, %0d CL entries sent, %0d CL requests busy", cover_cl_runs,
+             cover_cl_sent, cover_cl_busy);
     $display("sched: %0d CH_STATUS and %0d counter comparisons, at most %0d host commands waiting",
              status_compared, counters_compared, host_most);
     if (status_compared == 0 || counters_compared == 0) error("status or counters never compared");

@@ -356,6 +356,16 @@ class ml_sched_test;
     end
     wait_idle();
 
+    // CL entry on an active channel, so the send path is covered whatever the mix did
+    begin
+      int c = bench.next_active(-1);
+      if (c >= 0) begin
+        host(word(CMD_CL_PHASE, c, 0, {model.ctx[c].epoch + 16'd4, 16'd1}));
+        wait_idle();
+        wait_passes(3);
+      end
+    end
+
     // Host part full, loop commands still enter
     bench.burst = 1'b1;
     for (int n = 0; n < 60; n++)
