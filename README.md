@@ -96,6 +96,10 @@ case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make s
 | Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.19 deg against 3.19 (1.00), 35 dB-Hz 5.39 against 5.16 (1.05), 28 dB-Hz 12.15 against 10.55 (1.15), no slip | `make loop-long` |
 | Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90) | `make multipath-long` |
 | Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz | `make acq-trials` |
+| Use case 5: pulses blanked while the loop program tracks | every dump bit exact, right blank counts, lock held | 1,744 blank codes, 11 dumps bit exact with their blank counts, lock in 4 of 4 records, 3.76 deg RMS against a bound of 15.2 | `make test TESTS=top_uc5_pulses` |
+| Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error reported | 33.4 dB suppression, notch 14.0 kHz from the tone, lock in 4 of 4 records, 15.7 deg RMS against a bound of 12.2 (listed known) | `make test TESTS=top_uc5_tone` |
+| Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | flagged in 3 of 4 records, the strong and the true weak channel in none | `make test TESTS=top_uc5_xcorr` |
+| Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model | 36 dumps and 9 records exact; RMS phase 3.26, 1.28 and 1.56 deg; code error under 0.11 chip | `make test TESTS=top_loop_track` |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
 | Aided CM search, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample | `make test TESTS=acq_smoke_cm` |
@@ -116,8 +120,9 @@ loop closed in the testbench.
 
 Features not built yet:
 
-- The CM-to-CL and L1-to-L2/L5 handovers of the loop program have run only on the loop
-  bench, with aided acquisition results computed from the truth.
+- The CM-to-CL and L1-to-L2/L5 handovers of the loop program have run in full only on
+  the loop bench, with aided acquisition results computed from the truth. At the top
+  level only the first 15 ms of the L5 handover has run (`top_uc4_l5_handover`).
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded. The top-level CL tests run
   about 3 ms and compare three dumps each.
@@ -130,17 +135,39 @@ Tests listed as known failures:
   discriminator misses the use case 3 bound (0.153 against 0.125 of the wide peak). The
   passing runs average each ray over the sample interval to stand in for the front-end
   filter, so the use case 3 figure depends on that choice of signal model.
+- `top_uc5_tone`: the notch takes a 30 dB tone down by 33.4 dB and lock holds, but the
+  Costas phase error is 15.7 degrees RMS against a bound of 12.2. A notch inside the
+  main lobe turns the carrier phase by about 16 degrees for this tone, and the loop has
+  not removed that turn within the 6 ms of the run.
+- `top_uc4_l5_handover`: the aided L5 handover runs end to end (lag error 0.122 chip,
+  code error -0.103 chip after the handover, Q5 PLL running), but the acquisition record
+  differs from the model in a field other than the status, exponent, start, noise and
+  four peaks, which all agree. The field has not been located.
 
 Measured gaps and weaknesses:
 
-- Timing is known only after synthesis, with ideal clocks and no wires. The floorplan
-  stage of `make synth` was stopped in its timing repair of the unbuffered reset nets
-  (about 14,000 asynchronous-reset flops), so the reset recovery paths were not
-  measured. Placement, the clock and reset trees, routing, the fast corner and hold and
-  the gate-level simulation of the netlist have not been run.
+- Timing is known only after synthesis, with ideal clocks and no wires. With a macro
+  halo of 5 um and 30 % utilization the floorplan (a die of 632 um square with 98
+  macros) passes macro placement and the power grid, and floorplan timing repair is
+  skipped because it works for hours on the unbuffered reset nets (about 14,000
+  asynchronous-reset flops). A placement of that floorplan had not finished global
+  placement when these figures were taken, so reset recovery after buffering, the
+  clock and reset trees, routing, the fast corner and hold and the gate-level simulation
+  of the netlist are not measured.
 - CI took 37 minutes (2,243 s) on an eight-core machine against the aim of ten minutes. The largest
   costs are the builds of the top-level and acquisition testbenches, each dominated by
   one large generated C++ file, and the 30 mutant builds.
+- The long runs `make loop-top-long` (pull-in from 100 Hz), `make uc4-long` (the L5
+  and L2C handovers through pull-in and the CL phase search at the top level) and `make
+  uc5-long` were not run, so use case 4's second part has no passing end-to-end run and
+  the handovers are shown only on the loop bench and in the first 15 ms of the L5 case.
+- In `top_uc5_xcorr` the pulled channel is flagged in 3 of 4 status records, but its
+  mean C/N0 of 4.6 dB-Hz is lower than the 25 dB-Hz the measured -22.2 dB line should
+  give, because the noise correlator two chips off lands on another line. The flag may
+  be right for the wrong reason.
+- The aided searches are tested at high C/N0 only, and no test resets the core in the
+  middle of an aided search. The longest path of the frequency-domain sum (a shift of up
+  to 19 places, a 20-bit add and a clamp into the SRAM) has not been timed.
 - Use case 2 at 28 dB-Hz passes with little margin (1.15 against 1.20): the loop's noise
   bandwidth is about 9.05 Hz instead of 8 Hz because of the digital filter and the
   eight-block update delay. The correlation-domain model leaves out the 4-bit input
