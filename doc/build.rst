@@ -228,8 +228,10 @@ gives the lint and elab logs, the mutant verdicts and then the test results, and
 test summary is the last line. The target fails when a check, a mutant row or a test
 outside the known list fails.
 
-We measured ``.ci/run`` on a fresh clone, with an empty ``HOME`` and the run held to two
-cores by ``taskset``.
+On a fresh clone with an empty ``HOME`` and all eight cores of the machine, the one-pool
+flow ran lint, elab, 34 mutants and 155 tests in 23 minutes of wall time and 142 minutes
+of CPU time. The earlier flow took 37 minutes for 30 mutants and 123 tests on the same
+machine. We also measured ``.ci/run`` held to two cores by ``taskset``.
 
 .. list-table::
    :header-rows: 1

@@ -154,9 +154,10 @@ Measured gaps and weaknesses:
   placement when these figures were taken, so reset recovery after buffering, the
   clock and reset trees, routing, the fast corner and hold and the gate-level simulation
   of the netlist are not measured.
-- CI took 37 minutes (2,243 s) on an eight-core machine against the aim of ten minutes. The largest
-  costs are the builds of the top-level and acquisition testbenches, each dominated by
-  one large generated C++ file, and the 30 mutant builds.
+- CI took 23 minutes of wall time and 142 minutes of CPU time on an eight-core machine
+  (lint, elab, 34 mutants and 155 tests in one job pool), against the aim of ten minutes.
+  The test runs alone take about 2,500 s of CPU time before the new top-level tests, so
+  a two-core machine cannot meet the aim, and a two-core run was not finished.
 - The long runs `make loop-top-long` (pull-in from 100 Hz), `make uc4-long` (the L5
   and L2C handovers through pull-in and the CL phase search at the top level) and `make
   uc5-long` were not run, so use case 4's second part has no passing end-to-end run and
