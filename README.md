@@ -108,7 +108,7 @@ case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make s
 | 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,700 cycles after its dump (2.76 blocks), no mailbox drop | `make test TESTS=loop_burst` |
 | Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
-| Mutants caught or waived | every row of 30 | 28 killed, M05 and M06 waived as equivalent | `make mutants` |
+| Mutants caught or waived | every row of the table (34) | 32 killed, M05 and M06 waived as equivalent | `make mutants` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
