@@ -310,6 +310,7 @@ task automatic uc4_check_jobs(bit [511:0] records[$], ml_loop_track_t target, ou
     int unsigned first = ml_acq_ref_pkg::ml_acq_model::record_start(results[k]);
     if (k >= uc4_jobs.size()) break;
     job.from_bits(uc4_jobs[k].bits);
+    job.from_loop = 1'b1;
     $display("uc4: job %0d mode %0d band %0d tag %0d code phase %0d start %0d, record %s", k,
              job.mode(), job.band(), job.tag(), job.code_phase(), job.start(), acq_summary(
              results[k]));
@@ -331,6 +332,8 @@ task automatic uc4_check_jobs(bit [511:0] records[$], ml_loop_track_t target, ou
     if (results[k] != expected) begin
       fail($sformatf("aided job %0d record differs from the model", k));
       $display("uc4: expected %s", acq_summary(expected));
+      $display("uc4: expected record %0128h", expected);
+      $display("uc4: actual record   %0128h", results[k]);
     end
 
     // Replica chip q began at snapshot sample t, and a chip spans two samples.
