@@ -100,6 +100,7 @@ case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make s
 | Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error reported | 33.4 dB suppression, notch 14.0 kHz from the tone, lock in 4 of 4 records, 15.7 deg RMS against a bound of 12.2 (listed known) | `make test TESTS=top_uc5_tone` |
 | Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | flagged in 3 of 4 records, the strong and the true weak channel in none | `make test TESTS=top_uc5_xcorr` |
 | Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model | 36 dumps and 9 records exact; RMS phase 3.26, 1.28 and 1.56 deg; code error under 0.11 chip | `make test TESTS=top_loop_track` |
+| Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | lag error 0.122 chip, code error -0.103 chip after the handover, Q5 PLL running after 15 ms; the L2C case and the pull-in were not run | `make test TESTS=top_uc4_l5_handover` |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
 | Aided CM search, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample | `make test TESTS=acq_smoke_cm` |
@@ -122,7 +123,10 @@ Features not built yet:
 
 - The CM-to-CL and L1-to-L2/L5 handovers of the loop program have run in full only on
   the loop bench, with aided acquisition results computed from the truth. At the top
-  level only the first 15 ms of the L5 handover has run (`top_uc4_l5_handover`).
+  level the first 15 ms of the L5 handover pass (`top_uc4_l5_handover`: the loop's
+  aided job record bit exact against the model, lag error 0.122 chip, code error -0.103
+  chip after the handover, Q5 PLL running). The L2C handover with its CL search and the
+  pull-in after either handover have not run at the top (`make uc4-long`).
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded. The top-level CL tests run
   about 3 ms and compare three dumps each.
@@ -139,10 +143,6 @@ Tests listed as known failures:
   Costas phase error is 15.7 degrees RMS against a bound of 12.2. A notch inside the
   main lobe turns the carrier phase by about 16 degrees for this tone, and the loop has
   not removed that turn within the 6 ms of the run.
-- `top_uc4_l5_handover`: the aided L5 handover runs end to end (lag error 0.122 chip,
-  code error -0.103 chip after the handover, Q5 PLL running), but the acquisition record
-  differs from the model in a field other than the status, exponent, start, noise and
-  four peaks, which all agree. The field has not been located.
 
 Measured gaps and weaknesses:
 
