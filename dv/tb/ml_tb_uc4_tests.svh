@@ -540,19 +540,19 @@ task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
   // as firmware would take them from the time of transmission.
   firmware.read(REG_BLOCK, now);
   target_start = uc4_target_start(target, now + 80);
+  uc4_start_target(target, source, target_start, dll_hz);
+
+  // The candidates word is written after the set-up, which clears the extension words.
   if (l2) begin
     real position = loop_true_code(
         target, loop_rf_sample(longint'(target_start) * ML_BLOCK_SAMPLES)
     ) + target.code_error;
     int first_epoch = int'($floor(position / UC4_CM_PERIOD_CHIPS)) + 1;
     int candidate = (first_epoch + UC4_CL_PHASES - 1) % UC4_CL_PHASES;
+    bit [31:0] candidates;
     loop_data_write(uc4_extension(target.band, target.channel, 3), 32'(candidate) | 32'(3) << 8);
     $display("uc4: CL candidates from %0d, first local CM epoch is true epoch %0d", candidate,
              first_epoch);
-  end
-  uc4_start_target(target, source, target_start, dll_hz);
-  if (l2) begin
-    bit [31:0] candidates;
     uc4_data_read(uc4_extension(target.band, target.channel, 3), candidates);
     check_equal("CL candidates word", candidates[14:8], 3);
   end
