@@ -15,9 +15,13 @@ The RTL is split as follows.
    * - Module
      - Contents
    * - ``ml_corr``
-     - slot latch, context load decode, promotion and activation, wipe-off, dither,
-       dump millisecond count, gap and blank counts, flags, dump record, context store,
-       measurement capture
+     - slot latch, context load decode, promotion and activation, channel settings,
+       pipeline registers, context store, measurement capture
+   * - ``ml_corr_wipe``
+     - carrier wipe-off, dither and replica base of stage 2, combinational
+   * - ``ml_corr_record``
+     - dump millisecond count, gap and blank counts, flags, epoch count, CL entry, dump
+       record
    * - ``ml_corr_nco``
      - carrier phase and whole cycles, code fraction and integrated chip count, active
        rates, dither state
@@ -321,7 +325,7 @@ Flop count
 ----------
 
 Counted with yosys after ``proc``, ``flatten`` and ``opt_dff``, per band. The elaboration
-check counts 3,134 for ``ml_corr`` because it keeps constant and duplicate bits, such as
+check counts 3,200 for ``ml_corr`` because it keeps constant and duplicate bits, such as
 the record type and band in both holding registers.
 
 .. list-table::
@@ -338,12 +342,13 @@ the record type and band in both holding registers.
      - 720
    * - ``ml_corr_nco``
      - 246
-   * - ``ml_corr`` own logic (settings, flags, counts, pipeline, store register)
+   * - ``ml_corr`` and ``ml_corr_record`` own logic (settings, flags, counts, pipeline,
+       store register)
      - 386
    * - measurement capture (slot flag, position, phase and fraction, pulse)
      - 75
    * - CL install (LFSR 0 27, counter 0 20 in ``ml_cgen``, epoch 16, ready, arm and
-       mark in ``ml_corr``)
+       mark in ``ml_corr_record``)
      - 66
    * - ``ml_corr`` with ``ml_cgen``
      - 3,064

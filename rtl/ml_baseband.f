@@ -11,6 +11,8 @@ rtl/cgen/ml_cgen_slew.v
 rtl/corr/ml_corr_nco.v
 rtl/corr/ml_corr_lane.v
 rtl/corr/ml_corr_dump.v
+rtl/corr/ml_corr_wipe.v
+rtl/corr/ml_corr_record.v
 rtl/corr/ml_corr.v
 rtl/fe/ml_fe_fifo.v
 rtl/fe/ml_fe_input.v

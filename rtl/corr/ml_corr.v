@@ -40,7 +40,6 @@ module ml_corr #(
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
-  `include "ml_record.vh"
   `include "ml_engine.vh"
   `include "ml_profile.vh"
 
@@ -113,10 +112,6 @@ module ml_corr #(
   // LOAD DECODE
   wire load_config = eng_load_valid && eng_load_index == WORD_CONFIG;
   wire load_pending = eng_load_valid && eng_load_index == WORD_PENDING;
-  wire load_rate = eng_load_valid && eng_load_index == WORD_RATE;
-  wire load_counts = eng_load_valid && eng_load_index == WORD_ACC1;
-  wire load_epoch = eng_load_valid && eng_load_index == WORD_ACC2;
-  wire load_cl = eng_load_valid && eng_load_index == WORD_CL;
 
   // CHANNEL SETTINGS
   reg [ML_DUMP_MS_BITS-1:0] corr_dump_period;
@@ -255,7 +250,7 @@ module ml_corr #(
   wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index0;
   wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index1;
   wire cgen_cl_install;
-  reg corr_cl_armed;
+  wire corr_cl_armed;
 
   ml_cgen u_cgen (
       .clk            (clk),
@@ -278,69 +273,35 @@ module ml_corr #(
       .cgen_cl_install(cgen_cl_install)
   );
 
-  // STAGE 2: DUMP MILLISECOND COUNT
-  // The chip after the step becomes prompt, so its mark is read from entry 3 now.
-  reg [ML_DUMP_MS_BITS-1:0] corr_dump_ms;
-  wire ms_mark = nco_advance_s2 && cgen_window[NEXT_PROMPT_MS_BIT];
-  wire [ML_DUMP_MS_BITS-1:0] dump_ms_next = corr_dump_ms + 1'b1;
-  wire epoch_s2 = ms_mark && dump_ms_next == corr_dump_period;
+  // STAGE 2: CARRIER WIPE-OFF AND DITHER
+  wire [WIPE_BITS-1:0] wiped_i_s2;
+  wire [WIPE_BITS-1:0] wiped_q_s2;
+  wire [BASE_BITS-1:0] base_s2;
 
-  always @(posedge clk) begin
-    if (load_rate) begin
-      corr_dump_ms <= eng_load_data[CTX_DUMP_MS_COUNT_LSB+:ML_DUMP_MS_BITS];
-    end else if (ms_mark) begin
-      corr_dump_ms <= epoch_s2 ? {ML_DUMP_MS_BITS{1'b0}} : dump_ms_next;
-    end
-  end
-
-  // STAGE 2: CARRIER WIPE-OFF
-  function signed [WIPE_BITS-1:0] rotate_term;
-    input [ML_SAMPLE_PART_BITS-1:0] level;
-    input double;
-    input negative;
-    reg signed [WIPE_BITS-1:0] wide;
-    begin
-      wide = double ? {level[ML_SAMPLE_PART_BITS-1], level, 1'b0} :
-          {{2{level[ML_SAMPLE_PART_BITS-1]}}, level};
-      rotate_term = negative ? -wide : wide;
-    end
-  endfunction
-
-  wire [ML_SAMPLE_PART_BITS-1:0] sample_i_s2 = corr_sample_s2[ML_SAMPLE_BITS-1-:ML_SAMPLE_PART_BITS];
-  wire [ML_SAMPLE_PART_BITS-1:0] sample_q_s2 = corr_sample_s2[ML_SAMPLE_PART_BITS-1:0];
-
-  // C is 2 or -2 when the two low quadrant bits agree and S is 2 or -2 otherwise.
-  wire cosine_double = nco_quadrant_s2[1] ~^ nco_quadrant_s2[0];
-  wire cosine_negative = nco_quadrant_s2[2] ^ nco_quadrant_s2[1];
-  wire sine_negative = nco_quadrant_s2[2];
-
-  wire [WIPE_BITS-1:0] wiped_i = rotate_term(
-      sample_i_s2, cosine_double, cosine_negative
-  ) + rotate_term(
-      sample_q_s2, !cosine_double, sine_negative
-  );
-  wire [WIPE_BITS-1:0] wiped_q = rotate_term(
-      sample_q_s2, cosine_double, cosine_negative
-  ) + rotate_term(
-      sample_i_s2, !cosine_double, !sine_negative
+  ml_corr_wipe u_wipe (
+      .corr_sample_s2   (corr_sample_s2),
+      .corr_dither_shift(corr_dither_shift),
+      .nco_quadrant_s2  (nco_quadrant_s2),
+      .nco_fraction_s2  (nco_fraction_s2),
+      .nco_dither_s2    (nco_dither_s2),
+      .wiped_i_s2       (wiped_i_s2),
+      .wiped_q_s2       (wiped_q_s2),
+      .base_s2          (base_s2)
   );
 
-  // STAGE 2: DITHER AND REPLICA BASE
-  reg [REPLICA_TOP_BITS-1:0] dither_steps;
-  reg [REPLICA_TOP_BITS-1:0] dither_offset;
+  // DUMP BOOKKEEPING
+  wire epoch_s2;
+  wire [ML_DUMP_MS_BITS-1:0] corr_dump_ms;
+  wire [ML_COUNT_SAT_BITS-1:0] corr_gap_count;
+  wire [ML_COUNT_SAT_BITS-1:0] corr_blank_count;
+  wire [ML_BLOCK_TAG_BITS-1:0] corr_epoch_count;
+  wire corr_started;
+  wire corr_late;
+  wire corr_replaced;
+  wire corr_overrun;
+  wire corr_cl_mark;
 
-  always @(*) begin
-    dither_steps  = nco_dither_s2 >> (DITHER_TOP_SHIFT - corr_dither_shift);
-    dither_offset = (8'd1 << (corr_dither_shift - 1'b1)) - 1'b1;
-    if (corr_dither_shift == 4'd0 || corr_dither_shift > DITHER_SHIFT_LIMIT) begin
-      dither_steps  = {REPLICA_TOP_BITS{1'b0}};
-      dither_offset = {REPLICA_TOP_BITS{1'b0}};
-    end
-  end
-
-  wire [BASE_BITS-1:0] dither = {1'b0, dither_steps, 1'b0} - {2'b00, dither_offset};
-  wire [BASE_BITS-1:0] base = {2'b00, nco_fraction_s2} + dither;
-
+  // STAGE 2: SHARED PIPELINE
   reg corr_valid_s3;
   reg corr_gap_s3;
   reg corr_blank_s3;
@@ -367,9 +328,9 @@ module ml_corr #(
     corr_blank_s3   <= corr_blank_s2;
     corr_index_s3   <= corr_index_s2;
     corr_last_s3    <= corr_last_s2;
-    corr_wiped_i_s3 <= wiped_i;
-    corr_wiped_q_s3 <= wiped_q;
-    corr_base_s3    <= base;
+    corr_wiped_i_s3 <= wiped_i_s2;
+    corr_wiped_q_s3 <= wiped_q_s2;
+    corr_base_s3    <= base_s2;
     corr_window_s3  <= cgen_window;
   end
 
@@ -464,126 +425,53 @@ module ml_corr #(
     end
   endgenerate
 
-  // STAGE 5: COUNTS, FLAGS AND EPOCH
-  reg [ML_COUNT_SAT_BITS-1:0] corr_gap_count;
-  reg [ML_COUNT_SAT_BITS-1:0] corr_blank_count;
-  reg [ML_BLOCK_TAG_BITS-1:0] corr_epoch_count;
-  reg corr_started;
-  reg corr_late;
-  reg corr_replaced;
-  reg corr_overrun;
-
-  wire [ML_COUNT_SAT_BITS-1:0] gap_total = corr_gap_count +
-      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_gap_s5 && !(&corr_gap_count)};
-  wire [ML_COUNT_SAT_BITS-1:0] blank_total = corr_blank_count +
-      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_blank_s5 && !(&corr_blank_count)};
-  wire dump_now = corr_valid_s5 && corr_dump_s5;
-
-  always @(posedge clk) begin
-    if (load_counts) begin
-      corr_gap_count <= eng_activate ? {ML_COUNT_SAT_BITS{1'b0}} :
-          eng_load_data[CTX_GAP_COUNT_LSB+:ML_COUNT_SAT_BITS];
-      corr_blank_count <= eng_activate ? {ML_COUNT_SAT_BITS{1'b0}} :
-          eng_load_data[CTX_BLANK_COUNT_LSB+:ML_COUNT_SAT_BITS];
-    end else if (dump_now) begin
-      corr_gap_count   <= {ML_COUNT_SAT_BITS{1'b0}};
-      corr_blank_count <= {ML_COUNT_SAT_BITS{1'b0}};
-    end else if (corr_valid_s5) begin
-      corr_gap_count   <= gap_total;
-      corr_blank_count <= blank_total;
-    end
-  end
-
-  // Activation clears the previous integration's flags before this slot's own events.
-  always @(posedge clk) begin
-    if (load_rate) begin
-      corr_started <= eng_activate || eng_load_data[CTX_FLAG_STARTED_BIT];
-      corr_late    <= (!eng_activate && eng_load_data[CTX_FLAG_LATE_BIT]) || corr_promote_late;
-    end else if (dump_now) begin
-      corr_started <= 1'b0;
-      corr_late    <= 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (load_epoch) begin
-      corr_epoch_count <= eng_activate ? eng_block[ML_BLOCK_TAG_BITS-1:0] :
-          eng_load_data[CTX_EPOCH_COUNT_LSB+:ML_BLOCK_TAG_BITS];
-      corr_replaced <= (!eng_activate && eng_load_data[CTX_FLAG_REPLACED_BIT]) ||
-          (corr_promote && eng_replaced);
-      corr_overrun <= (!eng_activate && eng_load_data[CTX_FLAG_OVERRUN_BIT]) || eng_overrun;
-    end else if (dump_now) begin
-      corr_epoch_count <= corr_started ? FIRST_EPOCH : corr_epoch_count + 1'b1;
-      corr_replaced    <= 1'b0;
-      corr_overrun     <= 1'b0;
-    end
-  end
-
-  // CL PHASE ENTRY
-  // The scheduler sends the entry as load index 10 in the cycle after the slot
-  // start, ahead of word 8. It is armed only when the epoch count after
-  // activation is the one the request names.
-  reg [ML_BLOCK_TAG_BITS-1:0] corr_cl_epoch;
-  reg corr_cl_ready;
-  reg corr_cl_mark;  // stored in word 8 for the scheduler
-
-  wire [ML_BLOCK_TAG_BITS-1:0] epoch_loaded = eng_activate ? eng_block[ML_BLOCK_TAG_BITS-1:0] :
-      eng_load_data[CTX_EPOCH_COUNT_LSB+:ML_BLOCK_TAG_BITS];
-
-  always @(posedge clk) begin
-    if (load_cl) corr_cl_epoch <= eng_load_data[CL_WORD_EPOCH_LSB+:ML_BLOCK_TAG_BITS];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corr_cl_ready <= 1'b0;
-      corr_cl_armed <= 1'b0;
-      corr_cl_mark  <= 1'b0;
-    end else if (eng_slot_start) begin
-      corr_cl_ready <= 1'b0;
-      corr_cl_armed <= 1'b0;
-      corr_cl_mark  <= 1'b0;
-    end else begin
-      if (load_cl) corr_cl_ready <= 1'b1;
-      if (load_epoch) begin
-        corr_cl_armed <= corr_cl_ready && epoch_loaded == corr_cl_epoch;
-      end else if (cgen_cl_install) begin
-        corr_cl_armed <= 1'b0;
-      end
-      if (cgen_cl_install) corr_cl_mark <= 1'b1;
-    end
-  end
-
   // DUMP RECORD
-  // An epoch made by the block's last sample falls on position 0 of the next block.
-  wire [ML_BLOCK_TAG_BITS-1:0] dump_block =
-      corr_block + {{(ML_BLOCK_TAG_BITS - 1) {1'b0}}, corr_last_s5};
-  wire [ML_BLOCK_SAMPLE_BITS-1:0] dump_position = corr_index_s5 + 1'b1;
+  wire dump_now = corr_valid_s5 && corr_dump_s5;
+  wire [ML_RECORD_BITS-1:0] dump_record;
 
-  reg [ML_RECORD_BITS-1:0] dump_record;
-  integer k;
-
-  always @(*) begin
-    dump_record = {ML_RECORD_BITS{1'b0}};
-    dump_record[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DUMP;
-    dump_record[REC_BAND_LSB+:ML_BAND_BITS] = BAND[ML_BAND_BITS-1:0];
-    dump_record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS] = corr_channel;
-    dump_record[REC_GENERATION_LSB+:ML_GENERATION_BITS] = corr_generation;
-    dump_record[DUMP_STARTED_BIT] = corr_started;
-    dump_record[DUMP_LATE_BIT] = corr_late;
-    dump_record[DUMP_REPLACED_BIT] = corr_replaced;
-    dump_record[DUMP_OVERRUN_BIT] = corr_overrun;
-    dump_record[DUMP_EPOCH_LSB+:ML_BLOCK_TAG_BITS] = corr_epoch_count;
-    dump_record[DUMP_BLOCK_LSB+:ML_BLOCK_TAG_BITS] = dump_block;
-    dump_record[DUMP_SAMPLE_LSB+:ML_BLOCK_SAMPLE_BITS] = dump_position;
-    dump_record[DUMP_GAP_LSB+:ML_COUNT_SAT_BITS] = gap_total;
-    dump_record[DUMP_BLANK_LSB+:ML_COUNT_SAT_BITS] = blank_total;
-    for (k = 0; k < ML_CORRELATORS; k = k + 1) begin
-      dump_record[DUMP_CORR_LSB+k*DUMP_CORR_STRIDE+:ML_ACC_BITS] = sum_i[k*ML_ACC_BITS+:ML_ACC_BITS];
-      dump_record[DUMP_CORR_LSB+k*DUMP_CORR_STRIDE+ML_ACC_BITS+:ML_ACC_BITS] =
-          sum_q[k*ML_ACC_BITS+:ML_ACC_BITS];
-    end
-  end
+  ml_corr_record #(
+      .BAND(BAND)
+  ) u_record (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eng_slot_start   (eng_slot_start),
+      .eng_block_tag    (eng_block[ML_BLOCK_TAG_BITS-1:0]),
+      .eng_activate     (eng_activate),
+      .eng_replaced     (eng_replaced),
+      .eng_overrun      (eng_overrun),
+      .eng_load_valid   (eng_load_valid),
+      .eng_load_index   (eng_load_index),
+      .eng_load_data    (eng_load_data),
+      .corr_channel     (corr_channel),
+      .corr_generation  (corr_generation),
+      .corr_block       (corr_block),
+      .corr_dump_period (corr_dump_period),
+      .corr_promote     (corr_promote),
+      .corr_promote_late(corr_promote_late),
+      .nco_advance_s2   (nco_advance_s2),
+      .cgen_window      (cgen_window),
+      .cgen_cl_install  (cgen_cl_install),
+      .corr_valid_s5    (corr_valid_s5),
+      .corr_gap_s5      (corr_gap_s5),
+      .corr_blank_s5    (corr_blank_s5),
+      .corr_index_s5    (corr_index_s5),
+      .corr_last_s5     (corr_last_s5),
+      .dump_now         (dump_now),
+      .sum_i            (sum_i),
+      .sum_q            (sum_q),
+      .epoch_s2         (epoch_s2),
+      .corr_dump_ms     (corr_dump_ms),
+      .corr_gap_count   (corr_gap_count),
+      .corr_blank_count (corr_blank_count),
+      .corr_epoch_count (corr_epoch_count),
+      .corr_started     (corr_started),
+      .corr_late        (corr_late),
+      .corr_replaced    (corr_replaced),
+      .corr_overrun     (corr_overrun),
+      .corr_cl_armed    (corr_cl_armed),
+      .corr_cl_mark     (corr_cl_mark),
+      .dump_record      (dump_record)
+  );
 
   ml_corr_dump u_dump (
       .clk                (clk),
