@@ -2735,6 +2735,9 @@ newest tracking sample.
   ``LATCH_STATUS`` shows it missed and interrupt event 0 pulses.
 - Otherwise the latch stays armed.
 
+A cancel written in the cycle of ``sched_pass_start`` takes precedence over the decision
+of that cycle, so the latch returns to idle without capture, missed flag or interrupt.
+
 A latch armed for the block of the pass in progress is therefore missed at the next
 pass, and so is a latch for a block that was dropped by an overrun. Captures are taken
 only in passes that start after the arm.
@@ -2874,7 +2877,7 @@ changes nothing.
      - PPS_NEXT_CYCLE
      - RW
      - 0
-     - cycle part of the next edge, bits 4:0, SLVERR above 25
+     - cycle part of the next edge, bits 4:0, SLVERR if bits 4:0 are above 25
    * - 0x92C
      - PPS_PERIOD
      - RW

@@ -205,3 +205,6 @@ order.
      - engine captures against the engine model at random blocks and positions, with
        0 and 511 in a quarter of the blocks each, latch inputs scrambled after the slot
        start
+   * - ``time_ref_seed1`` to ``time_ref_seed3``, ``time_ref_directed``
+     - independent model ``ml_time_ref`` written from the specification alone, random
+       and directed register races, resets in every state, compared every cycle
