@@ -380,8 +380,13 @@ the record and r is 10 on L2 and 1 on L5, so the code offset is the chip lead le
 chips the local code advanced from its epoch to that sample. The L2 job snapshots at once,
 because the acquisition index counts tracking samples divided by ten and cannot be formed
 from the 16-bit block field. The L5 index is the tracking sample count itself, so its
-snapshot is named to start 10 blocks after the epoch, where the chip lead of 3,072 puts
-the code at lag 1,024.
+snapshot is named to start 19,436 samples after the epoch, 1,024 samples before the next
+one, and the chip lead of 10,230 (one whole period) puts that next epoch at lag 1,024.
+The search applies no secondary code, so the coherent millisecond must run from one
+epoch to the next. An NH20 chip change inside it would split the peak into bins on
+either side of the true one, two bins off for a change at three quarters of the
+millisecond. On L2 the 20 ms window crosses the CM epoch 600 chips before its end, which
+costs at most 0.5 dB when the data symbol changes there.
 
 .. list-table::
    :header-rows: 1
@@ -405,11 +410,11 @@ the code at lag 1,024.
    * - 4
      - snapshot start after the epoch, samples
      - unused
-     - 5,120
+     - 19,436
    * - 5
      - chip lead
      - 600
-     - 3,072
+     - 10,230
    * - 6
      - tracking samples a snapshot sample, r
      - 10

@@ -166,8 +166,9 @@ class ml_loop_firmware;
 
   // AIDED JOB SETTINGS OF A BAND
   // Aided CM: 5 bins of 19.5 Hz over 20 ms, snapshot at once, replica 600 chips
-  // ahead. Aided L5: 5 bins of 195 Hz over 1 ms, snapshot 10 blocks after the
-  // epoch and replica 3,072 chips ahead, so the code is expected at lag 1,024.
+  // ahead. Aided L5: 5 bins of 195 Hz over 1 ms, snapshot 1,024 samples before
+  // the next epoch and replica one period ahead, so that epoch is expected at lag
+  // 1,024 and the coherent millisecond holds no secondary code edge.
   static function void aided_words(int band, output bit [31:0] w[16]);
     bit cm = (band == ML_BAND_L2);
     foreach (w[i]) w[i] = '0;
@@ -176,8 +177,8 @@ class ml_loop_firmware;
     w[1]  = cm ? 32'd20 << 27 : 32'd1 << 27;
     w[2]  = 32'd10 << 20;
     w[3]  = 32'd5 << 24;
-    w[4]  = cm ? 32'd0 : 32'd5120;
-    w[5]  = cm ? 32'd600 : 32'd3072;
+    w[4]  = cm ? 32'd0 : 32'd19436;
+    w[5]  = cm ? 32'd600 : 32'd10230;
     w[6]  = cm ? 32'd10 : 32'd1;
     w[7]  = cm ? 32'd10230 : 32'd0;
     w[8]  = 32'd320;
