@@ -277,6 +277,13 @@ with BUSY. The run brings up 24 channels, runs full passes, exercises every reje
 disables channels in mid-slot, sends about 10,000 random host and loop commands during
 traffic and holds the engine for three block times.
 
+The reset hold tests (``sched_reset_hold1``, ``sched_reset_hold2``) release the reset with
+commands waiting and present more at every offset from 0 to 40 cycles. Nothing may be
+taken before cycle 32, and the result of a command taken in cycle t comes in cycle t + 1
+plus the count of the execution table, one cycle for the processor's step from idle to
+its check. Every result, counter, ``CH_STATUS`` and generation event is compared with
+``ml_band_model``, and the checker's ``cover_sched_hold_waiting`` must be hit.
+
 .. list-table:: Measured slot overhead, D counted from the last sample to ``eng_drained``
    :header-rows: 1
 

@@ -283,6 +283,11 @@ when it made checks and none failed.
        release, reset values of registers, rings and channels, restart of BLOCK and
        FE_START, then channels started on leftover and random context and every dump
        compared with the model.
+   * - ``top_reset_command_hold``
+     - Channel writes at full host speed right after a power-on reset and after a core
+       reset alone. Three writes are answered before cycle 32, a ``CH_STATUS`` read in
+       the hold returns 0, a lane read returns its queued write, and ``CMD_STATUS``,
+       ``CMD_REJECTS`` and ``CH_STATUS`` match one band model per band.
    * - ``top_reset_sample``
      - Sample-domain reset in mid-traffic with DC removal off: AXI4-Lite reads during
        and right after it, BLOCK keeps counting, FE_RESTARTS 2, FE_START moves on,

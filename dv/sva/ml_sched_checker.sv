@@ -204,6 +204,20 @@ module ml_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pass_release && counting && !held |-> overhead + 1 <= ML_SLOT_OVERHEAD_MAX);
 
+  // RESET HOLD COVER
+  // The count repeats the cover point for runs without coverage, so a test
+  // can require that the hold assertions met a waiting command.
+  int hold_waiting_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && since_reset < ML_GEN_CLEAR_CYCLES && queue_count != 0)
+      hold_waiting_cycles <= hold_waiting_cycles + 1;
+  end
+
+  cover_sched_hold_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    since_reset < ML_GEN_CLEAR_CYCLES && queue_count != 0);
+
 endmodule
 
 bind ml_sched ml_sched_checker u_ml_sched_checker (

@@ -85,6 +85,7 @@ endfunction
 `include "ml_tb_misc_tests.svh"
 `include "ml_tb_acq_tests.svh"
 `include "ml_tb_uc4_tests.svh"
+`include "ml_tb_hold_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -110,6 +111,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_misc_tests(name, seed, found);
       if (!found) run_acq_tests(name, seed, found);
       if (!found) run_uc4_tests(name, seed, found);
+      if (!found) run_hold_tests(name, seed, found);
       if (!found) fail($sformatf("no test named %s", name));
     end
   endcase

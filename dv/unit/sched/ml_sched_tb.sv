@@ -22,6 +22,12 @@ module ml_sched_tb;
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  // Cycle count from the core reset, 0 in the first cycle out of reset
+  bit hold_mode = 0;
+  int after_reset = 0;
+
+  always @(posedge clk) after_reset <= rst_n ? after_reset + 1 : 0;
+
   task automatic fail(input string message);
     errors++;
     $display("ERROR %0d: %s", cycle, message);
@@ -545,6 +551,7 @@ module ml_sched_tb;
       else m_state[slew_owner] = M_PARKED;
       m_slew_owner_valid = 0;
       slews_done++;
+      if (hold_mode) hold_slew_finished();
     end
   end
 
@@ -583,10 +590,10 @@ module ml_sched_tb;
   endfunction
 
   always @(posedge clk) begin
-    if (loop_cmd_valid && loop_cmd_ready) begin
+    if (rst_n && loop_cmd_valid && loop_cmd_ready) begin
       issued.push_back(loop_queue.pop_front());
     end
-    if (host_cmd_valid && host_cmd_ready) begin
+    if (rst_n && host_cmd_valid && host_cmd_ready) begin
       issued.push_back(host_queue.pop_front());
     end
     if (loop_queue.size() > 0) begin
@@ -775,6 +782,7 @@ module ml_sched_tb;
         command = issued.pop_front();
         apply_result(command, host_result_valid ? host_result_data : loop_result_data,
                      loop_result_valid);
+        if (hold_mode) hold_result(command, host_result_valid ? host_result_data : loop_result_data);
         results_seen++;
         if (sched_cmd_status[15:0] != {2'b00, command.loop, 5'(command.channel),
                                        4'(command.op), 1'b0, host_result_valid ?
@@ -1033,19 +1041,11 @@ module ml_sched_tb;
     slew_random = 0;
   endtask
 
+  `include "ml_sched_reset_hold.svh"
+
   // MAIN
-  initial begin
+  task automatic run_traffic();
     int blocks;
-    if (!$value$plusargs("drain=%d", drain_latency)) drain_latency = 6;
-    for (int profile = 0; profile < ML_PROFILES; profile++) begin
-      profile_bus[PBUS_BITS*profile+PBUS_PERIOD_MS_LSB+:5] = 5'(profile == 1 || profile == 2 ? 20 :
-                                                               profile == 3 ? 0 : 1);
-    end
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      m_state[channel] = M_DISABLED;
-      m_generation[channel] = 0;
-      for (int word = 0; word < WORDS; word++) shadow_known[channel][word] = '0;
-    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -1104,6 +1104,31 @@ module ml_sched_tb;
     $display(
         "slots %0d, worst slot overhead %0d cycles with drain latency %0d, worst pass %0d cycles",
         slots_run, worst_overhead, drain_latency, worst_pass_cycles);
+  endtask
+
+  initial begin
+    string test_name;
+    if (!$value$plusargs("drain=%d", drain_latency)) drain_latency = 6;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "traffic";
+    for (int profile = 0; profile < ML_PROFILES; profile++) begin
+      profile_bus[PBUS_BITS*profile+PBUS_PERIOD_MS_LSB+:5] = 5'(profile == 1 || profile == 2 ? 20 :
+                                                               profile == 3 ? 0 : 1);
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      m_state[channel] = M_DISABLED;
+      m_generation[channel] = 0;
+      for (int word = 0; word < WORDS; word++) shadow_known[channel][word] = '0;
+    end
+
+    case (test_name)
+      "traffic": run_traffic();
+      "reset_hold": begin
+        repeat (5) @(posedge clk);
+        run_reset_hold();
+      end
+      default: fail($sformatf("no test named %s", test_name));
+    endcase
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
