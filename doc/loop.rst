@@ -100,6 +100,18 @@ because the header no longer matches. Stale drops can come from three events and
 dispatcher in one cycle, so they wait in a backlog and leave as one ``loop_stale_event``
 pulse a cycle.
 
+The release at the end of a routine comes after the core's hold and settles late in the
+cycle. We register it with the served band and channel (``loop_mb_release_s1``) and mask
+that entry's full flag from the next cycle on. Beat 0, the events and the pop all read
+the masked flags (``loop_mb_occupied``), which equal the flags of a direct clear. A
+completion of the served entry in the release cycle cancels the registered release, so
+the completion still wins. The bound checker keeps its own flags with the direct clear
+and asserts that both agree in every cycle.
+
+A ``DRD`` requests its band's entry RAM in every cycle it spends in S3, held or not, and
+the RAM is read whenever that band presents no beat. This keeps the hold out of the macro
+enable. Only the read of the executing cycle reaches S5, and the others are discarded.
+
 Present generations
 ~~~~~~~~~~~~~~~~~~~
 
@@ -130,7 +142,7 @@ them take 86,976 cycles, inside the 106,496 cycles of eight blocks.
 Flip-flops
 ----------
 
-Yosys elaboration (``scripts/elab.sh rtl/loop/ml_loop.f ml_loop``) counts 1,858 flop bits
+Yosys elaboration (``scripts/elab.sh rtl/loop/ml_loop.f ml_loop``) counts 1,866 flop bits
 against the budget of 3,500, with no flop arrays and eleven SRAM macros.
 
 .. list-table::
@@ -143,7 +155,7 @@ against the budget of 3,500, with no flop arrays and eleven SRAM macros.
    * - ``ml_loop_regs``
      - 382
    * - ``ml_loop_mailbox``
-     - 236
+     - 244
    * - ``ml_loop_mul``
      - 211
    * - ``ml_loop_dram``

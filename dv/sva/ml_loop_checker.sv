@@ -29,6 +29,10 @@ module ml_loop_checker (
     input logic [  2:0] mailbox_writing,
     input logic [ 14:0] mailbox_write_channel,
     input logic [ 71:0] mailbox_full,
+    input logic [  2:0] mailbox_last,
+    input logic         mailbox_release,
+    input logic [  2:0] mailbox_ram_enable,
+    input logic [  2:0] mailbox_ram_write,
     input logic         fetch_active,
     input logic         hold,
     input logic         exec,
@@ -37,6 +41,7 @@ module ml_loop_checker (
     input logic         mailbox_read,
     input logic         mailbox_grant,
     input logic [  2:0] chan_event_valid,
+    input logic [ 14:0] chan_event_channel,
     input logic         generation_clearing
 );
 
@@ -147,8 +152,43 @@ module ml_loop_checker (
       served_entry_not_written :
       assert property (@(posedge clk) disable iff (!rst_n)
         mailbox_writing[band] && serve_valid && serve_band == band |-> serve_channel != channel);
+
+      entry_read_without_beat :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        mailbox_ram_enable[band] && !mailbox_ram_write[band] |-> !dump_valid[band]);
     end
   endgenerate
+
+  // FULL FLAGS
+  // Reference flags with the release applied in its own cycle, against the
+  // registered release of the mailbox.
+  logic [71:0] full_model;
+  logic [71:0] full_set;
+  logic [71:0] full_clear;
+
+  always_comb begin
+    full_set   = '0;
+    full_clear = '0;
+    for (int b = 0; b < ML_BANDS; b++) begin
+      if (mailbox_last[b] && int'(mailbox_write_channel[5*b+:5]) < ML_CHANNELS) begin
+        full_set[ML_CHANNELS*b+int'(mailbox_write_channel[5*b+:5])] = 1'b1;
+      end
+      if (chan_event_valid[b] && int'(chan_event_channel[5*b+:5]) < ML_CHANNELS) begin
+        full_clear[ML_CHANNELS*b+int'(chan_event_channel[5*b+:5])] = 1'b1;
+      end
+    end
+    if (mailbox_release && serve_valid) begin
+      full_clear[ML_CHANNELS*int'(serve_band)+int'(serve_channel)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) full_model <= '0;
+    else full_model <= (full_model & ~full_clear) | full_set;
+  end
+
+  full_flags_match :
+  assert property (@(posedge clk) disable iff (!rst_n) mailbox_full == full_model);
 
   // GENERATION CLEAR
   // The clear owns the generation write ports, and the schedulers hold their
@@ -178,8 +218,14 @@ module ml_loop_checker (
   dram_granted :
   assert property (@(posedge clk) disable iff (!rst_n) dram_request |-> dram_grant);
 
+  // The core asks for the mailbox while a DRD waits in S3, so only the
+  // executing cycle must find the port free and read it.
   mailbox_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) mailbox_read |-> mailbox_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) exec && mailbox_read |-> mailbox_grant);
+
+  mailbox_read_executed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    exec && mailbox_read |-> mailbox_ram_enable[serve_band] && !mailbox_ram_write[serve_band]);
 
   // COVERAGE
   cover_hold :
@@ -190,6 +236,22 @@ module ml_loop_checker (
 
   cover_queue_write_pop :
   cover property (@(posedge clk) disable iff (!rst_n) queue_write && queue_pop);
+
+  cover_loop_generation_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) generation_clearing);
+
+  cover_loop_command_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) |(loop_cmd_valid & ~loop_cmd_ready));
+
+  cover_loop_mailbox_all_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &mailbox_full);
+
+  cover_loop_acq_job :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_job_valid && loop_job_ready);
+
+  cover_loop_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      loop_record_valid && loop_record_ready && loop_record_beat == 2'd3);
 
 endmodule
 
@@ -226,7 +288,11 @@ bind ml_loop ml_loop_checker u_loop_checker (
       u_mailbox.loop_mb_write_channel[1],
       u_mailbox.loop_mb_write_channel[0]
     }),
-    .mailbox_full(u_mailbox.loop_mb_full),
+    .mailbox_full(u_mailbox.loop_mb_occupied),
+    .mailbox_last(u_mailbox.loop_mb_last),
+    .mailbox_release(loop_release),
+    .mailbox_ram_enable(u_mailbox.loop_mb_ram_enable),
+    .mailbox_ram_write(u_mailbox.loop_mb_ram_write),
     .fetch_active(u_core.u_fetch.loop_fetch_active),
     .hold(u_core.loop_hold),
     .exec(u_core.loop_exec),
@@ -235,5 +301,6 @@ bind ml_loop ml_loop_checker u_loop_checker (
     .mailbox_read(u_core.loop_mb_read),
     .mailbox_grant(loop_mb_grant),
     .chan_event_valid(chan_event_valid),
+    .chan_event_channel(chan_event_channel),
     .generation_clearing(u_mailbox.loop_gen_clearing)
 );

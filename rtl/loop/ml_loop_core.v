@@ -466,7 +466,10 @@ module ml_loop_core (
       loop_ex_a[LOOP_DATA_ADDR_BITS-1:0] + loop_imm11_s3;
   assign loop_dram_write_data = loop_ex_b;
 
-  assign loop_mb_read = loop_exec && loop_dump_s3;
+  // A DRD in S3 reads the mailbox in every cycle, held or not, to keep the
+  // hold out of the entry RAM enable. The read of the executing cycle is the
+  // one that reaches S5.
+  assign loop_mb_read = loop_valid_s3 && loop_dump_s3;
   assign loop_mb_row = {loop_serve_channel, loop_imm11_s3[3:2]};
   assign loop_mb_lane = loop_imm11_s3[1:0];
 

@@ -88,9 +88,15 @@ module ml_loop_mailbox (
   // PER-CHANNEL FLAGS
   reg  [         ENTRIES-1:0] loop_mb_full;
   reg  [         ENTRIES-1:0] loop_mb_queued;
+  reg                         loop_mb_release_s1;
+  reg  [    ML_BAND_BITS-1:0] loop_mb_release_band_s1;
+  reg  [         CH_BITS-1:0] loop_mb_release_channel_s1;
 
+  wire [         ENTRIES-1:0] loop_mb_occupied;
+  wire [         ENTRIES-1:0] loop_mb_clear_s1;
   wire [         ENTRIES-1:0] loop_mb_set_full;
   wire [         ENTRIES-1:0] loop_mb_clear_full;
+  wire [        ML_BANDS-1:0] loop_mb_set_served;
   wire [         ENTRIES-1:0] loop_mb_set_queued;
   wire [         ENTRIES-1:0] loop_mb_clear_queued;
 
@@ -132,7 +138,8 @@ module ml_loop_mailbox (
   wire [        REF_BITS-1:0] loop_queue_write_ref;
   wire [LOOP_QUEUE_WIDTH-1:0] loop_queue_read_data;
 
-  assign loop_read_grant = !dump_valid[loop_read_band];
+  assign loop_read_grant  = !dump_valid[loop_read_band];
+  assign loop_mb_occupied = loop_mb_full & ~loop_mb_clear_s1;
 
   // BEAT INTAKE
   genvar band;
@@ -147,7 +154,7 @@ module ml_loop_mailbox (
       wire                 head_busy;
       wire                 read_here;
       wire [  CH_BITS+1:0] ram_address;
-      wire [ CHANNELS-1:0] full = loop_mb_full[CHANNELS*band+:CHANNELS];
+      wire [ CHANNELS-1:0] full = loop_mb_occupied[CHANNELS*band+:CHANNELS];
       wire [ CHANNELS-1:0] queued = loop_mb_queued[CHANNELS*band+:CHANNELS];
 
       // A dump is taken only into an empty entry that is not being served.
@@ -202,17 +209,22 @@ module ml_loop_mailbox (
 
         assign loop_mb_set_full[ENTRY] = loop_mb_last[band] &&
             loop_mb_write_channel[band] == channel;
-        assign loop_mb_clear_full[ENTRY] = event_here ||
-            (loop_release && served && loop_serve_channel == channel);
+        assign loop_mb_clear_full[ENTRY] = event_here;
+        assign loop_mb_clear_s1[ENTRY] = loop_mb_release_s1 && loop_mb_release_band_s1 == band &&
+            loop_mb_release_channel_s1 == channel;
         assign loop_mb_set_queued[ENTRY] = loop_mb_push[band] &&
             loop_mb_write_channel[band] == channel;
         assign loop_mb_clear_queued[ENTRY] = loop_pop_valid && loop_pop_band == band &&
             loop_pop_channel == channel;
       end
 
+      assign loop_mb_set_served[band] = served && loop_mb_last[band] &&
+          loop_mb_write_channel[band] == loop_serve_channel;
+
       // ENTRY RAM
       // Row {channel, beat}. An engine beat always wins the port, and a read
-      // is granted only when the band presents no beat.
+      // is granted only when the band presents no beat. loop_read does not
+      // wait for the core's hold, to keep the hold out of the macro enable.
       assign read_here = loop_read && loop_read_band == band && loop_read_grant;
       assign loop_mb_ram_enable[band] = loop_mb_ram_write[band] || read_here;
       assign ram_address = loop_mb_ram_write[band] ?
@@ -256,13 +268,25 @@ module ml_loop_mailbox (
     end
   endgenerate
 
+  // FLAG UPDATE
+  // The release settles late in the cycle, after the core's hold and the
+  // routine end. It is registered and masks the served entry through
+  // loop_mb_occupied from the next cycle on, which gives the same flag as a
+  // direct clear. A completion of the served entry in the release cycle
+  // still wins.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loop_mb_full   <= {ENTRIES{1'b0}};
+      loop_mb_full <= {ENTRIES{1'b0}};
       loop_mb_queued <= {ENTRIES{1'b0}};
+      loop_mb_release_s1 <= 1'b0;
+      loop_mb_release_band_s1 <= {ML_BAND_BITS{1'b0}};
+      loop_mb_release_channel_s1 <= {CH_BITS{1'b0}};
     end else begin
-      loop_mb_full   <= (loop_mb_full & ~loop_mb_clear_full) | loop_mb_set_full;
+      loop_mb_full <= (loop_mb_occupied & ~loop_mb_clear_full) | loop_mb_set_full;
       loop_mb_queued <= (loop_mb_queued & ~loop_mb_clear_queued) | loop_mb_set_queued;
+      loop_mb_release_s1 <= loop_release && loop_serve_valid && !(|loop_mb_set_served);
+      loop_mb_release_band_s1 <= loop_serve_band;
+      loop_mb_release_channel_s1 <= loop_serve_channel;
     end
   end
 
@@ -378,7 +402,7 @@ module ml_loop_mailbox (
 
   assign loop_queue_ready = loop_queue_count != {LEVEL_BITS{1'b0}};
   assign loop_queue_level = loop_queue_count;
-  wire [CHANNELS-1:0] loop_pop_full_band = loop_mb_full[CHANNELS*loop_pop_band+:CHANNELS];
+  wire [CHANNELS-1:0] loop_pop_full_band = loop_mb_occupied[CHANNELS*loop_pop_band+:CHANNELS];
 
   assign loop_pop_full = loop_pop_full_band[loop_pop_channel];
 
