@@ -356,7 +356,10 @@ task automatic uc4_check_jobs(bit [511:0] records[$], ml_loop_track_t target, ou
                bin, lag_error, bin_error);
       check(loop_abs(lag_error) <= 0.5, $sformatf(
             "aided job %0d: peak lag %0d is %.3f chip from the generator's code", k, t, lag_error));
-      check(loop_abs(bin_error) <= 0.5, $sformatf(
+      // The bins are finer than the coherent interval resolves, so neighbouring bins
+      // differ by noise. The peak must lie within a quarter of 1/T of the truth, which
+      // is 250 Hz on L5, the accuracy use case 4 asks of acquisition.
+      check(loop_abs(bin_error) * spacing_hz <= 250.0 / (l5 ? 1.0 : 20.0), $sformatf(
             "aided job %0d: peak bin %0d, true Doppler at bin %.2f", k, bin, real'(bin) + bin_error
             ));
       found_ok = 1;
