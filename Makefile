@@ -9,14 +9,14 @@ FILELIST := rtl/ml_baseband.f
 TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
-  loop-top-long uc5-long acq-top-long uc4-long m05-proof synth clean
+  loop-top-long uc5-long acq-top-long uc4-long m05-proof formal synth place clean
 
 # Lint, elab, the mutants and the tests share one job pool, so two cores
 # never idle while the top-level testbench builds. The test summary still
 # comes last.
 ci:
 	python3 scripts/mutants.py prepare
-	CHECKS="lint elab" MUTANT_LIST=build/mutants/mutants.list scripts/run_tests.sh
+	CHECKS="lint elab formal" MUTANT_LIST=build/mutants/mutants.list scripts/run_tests.sh
 
 lint:
 	scripts/lint.sh $(FILELIST) $(TOP)
@@ -73,6 +73,11 @@ uc4-long:
 m05-proof:
 	dv/formal/m05_proof.sh
 
+# SymbiYosys proofs of the command order, the CL entry and the rings, each also
+# run against a broken copy, and the M05 proof
+formal:
+	dv/formal/run.sh
+
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:
 	$(MAKE) -C syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -80,6 +85,15 @@ synth:
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	  RESULTS_DIR=$(CURDIR)/build/syn/results/asap7/ml_baseband/base \
 	  openroad -no_init -exit syn/report_timing.tcl | grep -v WARNING | tee build/syn/timing.txt
+
+# Placement of the synthesized floorplan and its timing with placement parasitics,
+# outside CI (several hours)
+place:
+	$(MAKE) -C syn -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(CURDIR)/build/syn NUM_CORES=$$(nproc) place
+	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
+	  RESULTS_DIR=$(CURDIR)/build/syn/results/asap7/ml_baseband/base \
+	  openroad -no_init -exit syn/report_place.tcl | grep -v WARNING | tee build/syn/place_timing.txt
 
 clean:
 	rm -rf build/tests build/elab

@@ -2,9 +2,10 @@ Build and test
 ==============
 
 Every target runs from the repository root and writes only below ``build/``. We use
-Verilator 5.052, slang, Yosys with its built-in ``read_slang``, GNU make and bash. CI
-runs ``.ci/run``, which checks that these tools are present, installs missing Debian
-packages (make, g++, ccache, perl, python3, coreutils) and then runs ``make ci``.
+Verilator 5.052, slang, Yosys with its built-in ``read_slang``, SymbiYosys with yices,
+GNU make and bash. CI runs ``.ci/run``, which checks that these tools are present,
+installs missing Debian packages (make, g++, ccache, perl, python3, coreutils) and then
+runs ``make ci``.
 
 Targets
 -------
@@ -27,7 +28,7 @@ Targets
      - every row of ``dv/mutants/mutants.tsv`` applied to a copy of the repository and
        run against its catching tests (see *Mutants*)
    * - ``make ci``
-     - lint, elab, the mutants and every test, all in one job pool (see *CI*)
+     - lint, elab, formal, the mutants and every test, all in one job pool (see *CI*)
    * - ``make full-sky-long``
      - the full-sky acceptance run over 40 ms of signal, outside CI
    * - ``make loop-long``
@@ -51,8 +52,16 @@ Targets
    * - ``make m05-proof``
      - proof by k-induction (SymbiYosys, yices) that mutant M05 changes no RAM port or
        output of ``ml_sched_buffer`` under the buffer's input rules, outside CI
+   * - ``make formal``
+     - SymbiYosys proofs of the scheduler's command order, reset hold and progress, of
+       the CL entry's ownership and of the ring accounting, each also run against a
+       deliberately broken copy that must fail, and the M05 proof (about 2 minutes, in
+       CI)
    * - ``make synth``
      - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
+   * - ``make place``
+     - placement of the floorplan with the OpenROAD flow and the timing of the core
+       clock and the reset recovery paths with placement parasitics, outside CI
    * - ``make clean``
      - removes ``build/tests`` and ``build/elab``
 
@@ -219,12 +228,12 @@ CI
 --
 
 ``make ci`` prepares the mutant copies and then starts a single runner for all of the
-work: lint and elab as two jobs, the testbench builds, the tests and the mutants. The
-two checks start with the first builds, and clean tests take a free slot ahead of
+work: lint, elab and formal as three jobs, the testbench builds, the tests and the
+mutants. The three checks start with the first builds, and clean tests take a free slot ahead of
 mutant runs. Every run has a wall-clock limit, so clean builds are niced by 5 and
 mutant builds by 10, and the runs get the CPU first. Neither core idles while the
 top-level testbench compiles. The output
-gives the lint and elab logs, the mutant verdicts and then the test results, and the
+gives the lint, elab and formal logs, the mutant verdicts and then the test results, and the
 test summary is the last line. The target fails when a check, a mutant row or a test
 outside the known list fails.
 

@@ -152,6 +152,21 @@ module ml_host_checker (
       axi_open[m_axi_bid] > 0 && axi_bursts_written > axi_responses)
   else $error("B response without a complete write");
 
+  // COVER POINTS
+  cover_host_write_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && s_axil_bready && s_axil_bresp == 2'b10);
+
+  cover_host_read_slverr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && s_axil_rready && s_axil_rresp == 2'b10);
+
+  cover_host_memory_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+
+  cover_host_irq_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) irq && !$past(irq));
+
 endmodule
 
 // Ring index invariants, bound into every ring.
@@ -188,6 +203,16 @@ module ml_host_ring_checker (
 
   assert property (ring_enable |-> ring_write < ring_size && ring_read < ring_size)
   else $error("ring index outside the ring");
+
+  // COVER POINTS
+  cover_host_ring_halted :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_halted);
+
+  // Only an enabled ring counts, so that an idle ring cannot meet the condition.
+  cover_host_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_enable && $past(
+      ring_write
+  ) == ring_size - 16'd1 && ring_write == 16'd0);
 
 endmodule
 
@@ -268,3 +293,186 @@ module ml_host_units_checker (
 endmodule
 
 bind ml_host_units ml_host_units_checker u_units_checker (.*);
+
+// Record accounting of one ring against a model of the ring rules.
+module ml_host_ring_account_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        host_access_valid_s2,
+    input logic        host_access_write_s2,
+    input logic        host_select_ring_s2,
+    input logic [15:0] host_access_address_s2,
+    input logic [31:0] host_access_data_s2,
+    input logic        ring_enable,
+    input logic        ring_halted,
+    input logic [15:0] ring_size,
+    input logic [15:0] ring_read,
+    input logic [15:0] ring_write,
+    input logic [31:0] ring_drops,
+    input logic [15:0] ring_alloc,
+    input logic        ring_admit,
+    input logic        ring_refuse,
+    input logic        ring_intake_drop,
+    input logic        ring_response_valid,
+    input logic [ 1:0] ring_response_code
+);
+
+  `include "ml_regs.vh"
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // MODEL
+  // Records admitted since the last enable or fault are live. Records in
+  // flight at a fault or a restart, or admitted while halted, are dead and
+  // become drops when their responses arrive. The failed record is not a drop.
+  logic access_to_ring;
+  logic enable_write;
+  logic size_write;
+  logic response_dead;
+  logic response_live;
+  logic response_okay;
+  logic response_fault;
+  int live;
+  int dead;
+  logic halted;
+  logic [15:0] model_write;
+  logic [15:0] model_alloc;
+  logic [31:0] model_drops;
+  logic index_settled;  // R_SIZE not rewritten under a live record since the last enable
+  int level;
+
+  assign access_to_ring = host_access_valid_s2 && host_access_write_s2 && host_select_ring_s2;
+  assign enable_write = access_to_ring && host_access_address_s2[4:2] == RING_CTRL_OFFSET[4:2] &&
+      host_access_data_s2[RING_ENABLE_BIT] && !ring_enable && ring_size >= 16'(RING_SIZE_MIN) &&
+      ring_read < ring_size;
+  assign size_write = access_to_ring && host_access_address_s2[4:2] == RING_SIZE_OFFSET[4:2];
+  assign response_dead = ring_response_valid && dead != 0;
+  assign response_live = ring_response_valid && dead == 0;
+  assign response_okay = response_live && !ring_response_code[1];
+  assign response_fault = response_live && ring_response_code[1];
+  assign level = ring_write >= ring_read ? int'(ring_write) - int'(ring_read) :
+      int'(ring_write) + int'(ring_size) - int'(ring_read);
+
+  function automatic logic [15:0] next_index(logic [15:0] index, logic [15:0] size);
+    return index == size - 16'd1 ? 16'd0 : index + 16'd1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 0;
+      dead <= 0;
+      halted <= 1'b0;
+      model_write <= '0;
+      model_alloc <= '0;
+      model_drops <= '0;
+      index_settled <= 1'b1;
+    end else begin
+      model_drops <= model_drops == 32'hFFFF_FFFF ? model_drops : model_drops +
+          32'(ring_refuse) + 32'(ring_intake_drop) + 32'(response_dead);
+      if (enable_write) begin
+        dead <= dead - int'(response_dead) + live - int'(response_live) + int'(ring_admit);
+        live <= 0;
+        halted <= 1'b0;
+        model_write <= ring_read;
+        model_alloc <= ring_read;
+        index_settled <= 1'b1;
+      end else begin
+        if (response_fault) begin
+          dead   <= live - 1 + int'(ring_admit);
+          live   <= 0;
+          halted <= 1'b1;
+        end else if (halted) begin
+          dead <= dead - int'(response_dead) + int'(ring_admit);
+          live <= live - int'(response_live);
+        end else begin
+          dead <= dead - int'(response_dead);
+          live <= live - int'(response_live) + int'(ring_admit);
+        end
+        if (response_okay && !halted) model_write <= next_index(model_write, ring_size);
+        if (ring_admit) model_alloc <= next_index(model_alloc, ring_size);
+        if (size_write && live != 0) index_settled <= 1'b0;
+      end
+    end
+  end
+
+  // The writer never reaches the record at R_READ, and R_WRITE and R_DROPS
+  // account for every record offered to the ring.
+  ring_room_for_record :
+  assert property (ring_admit && !halted |-> level + live < int'(ring_size) - 1);
+
+  ring_admit_index :
+  assert property (ring_admit && index_settled |-> ring_alloc == model_alloc);
+
+  ring_write_index :
+  assert property (index_settled |-> ring_write == model_write);
+
+  ring_drop_count :
+  assert property (ring_drops == model_drops);
+
+  ring_halt_state :
+  assert property (ring_halted == halted);
+
+endmodule
+
+// Bursts of each ring issued in admission order at the admitted index.
+module ml_host_burst_order_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 2:0] ring_admit,
+    input logic [47:0] ring_alloc,
+    input logic [77:0] ring_base,
+    input logic        m_axi_awvalid,
+    input logic        m_axi_awready,
+    input logic [ 1:0] m_axi_awid,
+    input logic [31:0] m_axi_awaddr
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic [25:0] expected[3][16];
+  logic [3:0] expected_head[3];
+  int expected_count[3];
+  logic burst;
+
+  assign burst = m_axi_awvalid && m_axi_awready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int ring = 0; ring < 3; ring++) begin
+        expected_head[ring]  <= '0;
+        expected_count[ring] <= 0;
+      end
+    end else begin
+      for (int ring = 0; ring < 3; ring++) begin
+        if (ring_admit[ring]) begin
+          expected[ring][4'(expected_head[ring]+4'(expected_count[ring]))] <=
+              ring_base[ring*26+:26] + {10'd0, ring_alloc[ring*16+:16]};
+        end
+        if (burst && int'(m_axi_awid) == ring) expected_head[ring] <= expected_head[ring] + 4'd1;
+        expected_count[ring] <= expected_count[ring] + int'(ring_admit[ring]) -
+            int'(burst && int'(m_axi_awid) == ring);
+      end
+    end
+  end
+
+  burst_ring :
+  assert property (burst |-> m_axi_awid != 2'd3);
+
+  burst_admitted :
+  assert property (burst && m_axi_awid != 2'd3 |-> expected_count[m_axi_awid] != 0);
+
+  burst_in_order :
+  assert property (burst && m_axi_awid != 2'd3 |->
+      m_axi_awaddr == {expected[m_axi_awid][expected_head[m_axi_awid]], 6'd0});
+
+endmodule
+
+bind ml_host_ring ml_host_ring_account_checker u_ring_account_checker (.*);
+
+bind ml_host ml_host_burst_order_checker u_burst_order_checker (.*);

@@ -204,6 +204,24 @@ module ml_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     seq_pass_release && counting && !held |-> overhead + 1 <= ML_SLOT_OVERHEAD_MAX);
 
+  // COVER POINTS
+  cover_sched_host_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) host_cmd_valid && !host_cmd_ready);
+
+  // The host port is never ready in a cycle that takes a loop command.
+  cover_sched_both_offered :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      host_cmd_valid && loop_cmd_valid && loop_cmd_ready);
+
+  cover_sched_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) sched_hold);
+
+  cover_sched_slew_store :
+  cover property (@(posedge clk) disable iff (!rst_n) slew_ctx_write);
+
+  cover_sched_buffer_both_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &buffer_full);
+
   // RESET HOLD COVER
   // The count repeats the cover point for runs without coverage, so a test
   // can require that the hold assertions met a waiting command.
@@ -261,3 +279,251 @@ bind ml_sched ml_sched_checker u_ml_sched_checker (
     .cmd_commit            (sched_cmd_commit),
     .chan_event_valid      (chan_event_valid)
 );
+
+// Commands answered in the order they were accepted, each exactly once.
+module ml_sched_order_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         host_cmd_valid,
+    input logic         host_cmd_ready,
+    input logic [115:0] host_cmd_data,
+    input logic         loop_cmd_valid,
+    input logic         loop_cmd_ready,
+    input logic [115:0] loop_cmd_data,
+    input logic         host_result_valid,
+    input logic [ 44:0] host_result_data,
+    input logic         loop_result_valid,
+    input logic [ 44:0] loop_result_data,
+    input logic         cmd_pop,
+    input logic         window,
+    input logic [  1:0] slew_state,
+    input logic [  2:0] queue_count
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_cmd.vh"
+  `include "ml_sched.vh"
+
+  // Open cycles have the window open and no slew store. The head needs two
+  // cycles to be read, one open cycle to start, ten window cycles for the
+  // loads of INIT, SLEW or CL_PHASE and three cycles to finish.
+  localparam int COMMAND_OPEN_CYCLES = 17;
+  localparam int PENDING_MAX = CMD_QUEUE_HOST + CMD_QUEUE_LOOP + 1;
+
+  logic host_taken;
+  logic loop_taken;
+  logic result;
+  logic [9:0] accepted_fields;
+  logic [9:0] result_fields;
+  logic [9:0] pending[8];
+  logic [2:0] pending_head;
+  int pending_count;
+  int since_reset;
+  int head_wait;
+
+  assign host_taken = host_cmd_valid && host_cmd_ready;
+  assign loop_taken = loop_cmd_valid && loop_cmd_ready;
+  assign result = host_result_valid || loop_result_valid;
+  assign accepted_fields = loop_taken ?
+      {1'b1, loop_cmd_data[CMD_OP_LSB+:CMD_OP_BITS], loop_cmd_data[CMD_CHANNEL_LSB+:ML_CHANNEL_BITS]} :
+      {1'b0, host_cmd_data[CMD_OP_LSB+:CMD_OP_BITS], host_cmd_data[CMD_CHANNEL_LSB+:ML_CHANNEL_BITS]};
+  assign result_fields = host_result_valid ?
+      {1'b0, host_result_data[RESULT_OP_LSB+:CMD_OP_BITS],
+       host_result_data[RESULT_CHANNEL_LSB+:ML_CHANNEL_BITS]} :
+      {1'b1, loop_result_data[RESULT_OP_LSB+:CMD_OP_BITS],
+       loop_result_data[RESULT_CHANNEL_LSB+:ML_CHANNEL_BITS]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_head <= '0;
+      pending_count <= 0;
+      since_reset <= 0;
+      head_wait <= 0;
+    end else begin
+      if (host_taken || loop_taken) begin
+        pending[3'(pending_head+3'(pending_count))] <= accepted_fields;
+      end
+      if (result && pending_count != 0) pending_head <= pending_head + 3'd1;
+      pending_count <= pending_count + int'(host_taken || loop_taken) -
+          int'(result && pending_count != 0);
+      if (since_reset < ML_GEN_CLEAR_CYCLES) since_reset <= since_reset + 1;
+      if (cmd_pop || queue_count == 0 || since_reset < ML_GEN_CLEAR_CYCLES) head_wait <= 0;
+      else if (window && slew_state != SLEWC_STORE) head_wait <= head_wait + 1;
+    end
+  end
+
+  one_command_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_taken && loop_taken));
+
+  one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) !(host_result_valid && loop_result_valid));
+
+  result_for_command :
+  assert property (@(posedge clk) disable iff (!rst_n) result |-> pending_count != 0);
+
+  result_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    result && pending_count != 0 |-> result_fields == pending[pending_head]);
+
+  pending_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count <= PENDING_MAX);
+
+  no_result_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset < ML_GEN_CLEAR_CYCLES |-> !cmd_pop && !result);
+
+  head_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) head_wait < COMMAND_OPEN_CYCLES);
+
+endmodule
+
+bind ml_sched ml_sched_order_checker u_ml_sched_order_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .host_cmd_valid   (host_cmd_valid),
+    .host_cmd_ready   (host_cmd_ready),
+    .host_cmd_data    (host_cmd_data),
+    .loop_cmd_valid   (loop_cmd_valid),
+    .loop_cmd_ready   (loop_cmd_ready),
+    .loop_cmd_data    (loop_cmd_data),
+    .host_result_valid(host_result_valid),
+    .host_result_data (host_result_data),
+    .loop_result_valid(loop_result_valid),
+    .loop_result_data (loop_result_data),
+    .cmd_pop          (sched_cmd_pop),
+    .window           (sched_seq_window),
+    .slew_state       (sched_slew_state),
+    .queue_count      (u_queue.sched_queue_count)
+);
+
+// The CL entry stays with the slew engine until it is installed, late or discarded.
+module ml_sched_cl_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         sched_cmd_slew_begin,
+    input logic         sched_cmd_cl,
+    input logic [  4:0] sched_cmd_channel,
+    input logic [  3:0] sched_cmd_generation,
+    input logic [ 15:0] sched_cmd_cl_epoch,
+    input logic         slew_store_request,
+    input logic [  3:0] slew_store_index,
+    input logic [127:0] slew_store_data,
+    input logic [  1:0] sched_slew_state,
+    input logic         sched_slew_ctx_write,
+    input logic         eng_slot_start,
+    input logic [  4:0] eng_channel,
+    input logic [  3:0] eng_generation,
+    input logic         eng_store_request,
+    input logic [  3:0] eng_store_index,
+    input logic [127:0] eng_store_data,
+    input logic         chan_event_valid,
+    input logic [  4:0] chan_event_channel,
+    input logic         sched_slew_cl_busy,
+    input logic         sched_cl_load_valid,
+    input logic [127:0] sched_cl_load_data
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_ctx.vh"
+  `include "ml_sched.vh"
+
+  localparam logic [3:0] WORD_CODE = 4'(CTX_W_CODE);
+  localparam logic [3:0] WORD_EPOCH = 4'(CTX_W_ACC2);
+
+  // MODEL OF THE ENTRY
+  logic computing;
+  logic owned;
+  logic ready;
+  logic code_pending;
+  logic snoop_pending;
+  logic slot_pending;
+  logic captured_q;
+  logic [4:0] tag_channel;
+  logic [3:0] tag_generation;
+  logic [15:0] tag_epoch;
+  logic [ML_LFSR_BITS-1:0] tag_lfsr;
+  logic [CTX_COUNT0_BITS-1:0] tag_count;
+  logic tag_slot;
+  logic discard;
+  logic installed;
+  logic late;
+  logic [15:0] stored_age;
+  logic [127:0] expected_word;
+
+  assign tag_slot = eng_channel == tag_channel && eng_generation == tag_generation;
+  assign discard = chan_event_valid && chan_event_channel == tag_channel;
+  assign stored_age = eng_store_data[CTX_EPOCH_COUNT_LSB+:16] - tag_epoch;
+  assign installed = snoop_pending && eng_store_data[CTX_FLAG_CL_BIT];
+  assign late = snoop_pending && !eng_store_data[CTX_FLAG_CL_BIT] && stored_age != 16'd0 &&
+      !stored_age[15];
+
+  always_comb begin
+    expected_word = '0;
+    expected_word[CL_WORD_STATE_LSB+:ML_LFSR_BITS] = tag_lfsr;
+    expected_word[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = tag_count;
+    expected_word[CL_WORD_EPOCH_LSB+:16] = tag_epoch;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      computing <= 1'b0;
+      owned <= 1'b0;
+      ready <= 1'b0;
+      code_pending <= 1'b0;
+      snoop_pending <= 1'b0;
+      slot_pending <= 1'b0;
+      captured_q <= 1'b0;
+      tag_channel <= '0;
+      tag_generation <= '0;
+      tag_epoch <= '0;
+      tag_lfsr <= '0;
+      tag_count <= '0;
+    end else begin
+      code_pending <= slew_store_request && computing && slew_store_index == WORD_CODE;
+      snoop_pending <= eng_store_request && eng_store_index == WORD_EPOCH && owned && tag_slot;
+      slot_pending <= eng_slot_start && ready && tag_slot;
+      captured_q <= code_pending;
+      if (sched_cmd_slew_begin && sched_cmd_cl) begin
+        computing <= 1'b1;
+        owned <= 1'b1;
+        ready <= 1'b0;
+        tag_channel <= sched_cmd_channel;
+        tag_generation <= sched_cmd_generation;
+        tag_epoch <= sched_cmd_cl_epoch;
+      end else begin
+        if (code_pending) computing <= 1'b0;
+        if (owned && (discard || late || (installed && ready))) begin
+          owned <= 1'b0;
+          ready <= 1'b0;
+        end else if (code_pending && owned) begin
+          ready <= 1'b1;
+        end
+      end
+      if (code_pending) begin
+        tag_lfsr  <= slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS];
+        tag_count <= slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
+      end
+    end
+  end
+
+  cl_run_writes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) !(computing && sched_slew_ctx_write));
+
+  cl_slew_free_after_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    captured_q |-> sched_slew_state == SLEWC_IDLE);
+
+  cl_entry_delivered_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_cl_load_valid |-> slot_pending && ready);
+
+  cl_entry_unchanged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_cl_load_valid |-> sched_cl_load_data == expected_word);
+
+  cl_entry_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) owned |-> sched_slew_cl_busy);
+
+endmodule
+
+bind ml_sched_slew ml_sched_cl_checker u_ml_sched_cl_checker (.*);

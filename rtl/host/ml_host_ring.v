@@ -192,9 +192,14 @@ module ml_host_ring (
   assign response_live = ring_response_valid && ring_discard == {COUNT_BITS{1'b0}};
   assign response_okay = response_live && !ring_response_code[1];
   assign response_fault = response_live && ring_response_code[1];
-  assign inflight_after = ring_inflight + {{(COUNT_BITS - 1) {1'b0}}, ring_admit} -
+  // A record admitted in the cycle after a fault was decided while the ring was
+  // still open. It goes behind the discarded records, so its response counts
+  // as a drop.
+  assign inflight_after = ring_inflight +
+      {{(COUNT_BITS - 1) {1'b0}}, ring_admit && !ring_halted} -
       {{(COUNT_BITS - 1) {1'b0}}, response_live};
-  assign discard_after = ring_discard - {{(COUNT_BITS - 1) {1'b0}}, response_dead};
+  assign discard_after = ring_discard + {{(COUNT_BITS - 1) {1'b0}}, ring_admit && ring_halted} -
+      {{(COUNT_BITS - 1) {1'b0}}, response_dead};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,117 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+out_dir=${FORMAL_ROOT:-build/formal}
+mkdir -p "$out_dir/broken"
+unexpected=()
+
+# JOB FILES
+# The job file gets its file list here, so the paths hold in any checkout.
+# A file of the same name in $out_dir/broken replaces the product file.
+write_job() {
+  local name=$1 job=$2
+  shift 2
+  {
+    cat "dv/formal/$name.sby"
+    echo
+    echo "[files]"
+    for file in rtl/include/*.vh "$@"; do
+      echo "$PWD/$file"
+    done
+  } >"$job"
+}
+
+# run JOB TASK EXPECTED, where EXPECTED is PASS, or FAIL for a broken copy and a
+# known failure.
+run() {
+  local job=$1 task=$2 expected=$3 label log status
+  label=$(basename "$job" .sby)${task:+_$task}
+  [[ $job == */broken/* ]] && label=broken_$label
+  log=$out_dir/$label.log
+  sby -f "$job" $task >"$log" 2>&1
+  status=$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' "$log" | tail -n 1)
+  if [[ ${status:-ERROR} == "$expected" ]]; then
+    echo "${expected} $label (as expected)"
+  else
+    echo "${status:-ERROR} $label, expected $expected (see $log)"
+    unexpected+=("$label")
+  fi
+}
+
+# BROKEN COPIES
+# break_copy FILE OLD NEW copies an RTL file to $out_dir/broken with one change.
+break_copy() {
+  python3 - "$1" "$out_dir/broken/$(basename "$1")" "$2" "$3" <<'PY'
+import sys
+source, target, old, new = sys.argv[1:]
+text = open(source).read()
+if text.count(old) != 1:
+    sys.exit("formal: the broken text is not on exactly one place of " + source)
+open(target, "w").write(text.replace(old, new))
+PY
+}
+
+sched_files=(rtl/lib/ml_ram_1r1w.v rtl/sched/ml_sched_queue.v rtl/sched/ml_sched_cmd.v
+  rtl/sched/ml_sched_slew.v syn/ml_macro_stubs.v dv/formal/ml_sched_props.sv)
+host_files=(rtl/host/ml_host_ring.v rtl/host/ml_host_axim.v dv/formal/ml_host_props.sv)
+
+# SCHEDULER COMMANDS AND CL ENTRY
+write_job ml_sched_props "$out_dir/ml_sched_props.sby" "${sched_files[@]}"
+run "$out_dir/ml_sched_props.sby" order PASS
+run "$out_dir/ml_sched_props.sby" cl PASS
+
+# Without the loop-first rule a host and a loop command enter in one cycle.
+break_copy rtl/sched/ml_sched_queue.v \
+  "sched_queue_host_count < CMD_QUEUE_HOST[HOST_COUNT_BITS-1:0] &&
+      !sched_queue_loop_push;" \
+  "sched_queue_host_count < CMD_QUEUE_HOST[HOST_COUNT_BITS-1:0];"
+write_job ml_sched_props "$out_dir/broken/ml_sched_props.sby" \
+  "${sched_files[@]/rtl\/sched\/ml_sched_queue.v/$out_dir/broken/ml_sched_queue.v}"
+run "$out_dir/broken/ml_sched_props.sby" order FAIL
+
+# Without the generation check the entry reaches a slot of a newer channel.
+break_copy rtl/sched/ml_sched_slew.v \
+  "wire sched_cl_slot = eng_channel == sched_cl_channel && eng_generation == sched_cl_generation;" \
+  "wire sched_cl_slot = eng_channel == sched_cl_channel;"
+write_job ml_sched_props "$out_dir/broken/ml_sched_props.sby" \
+  "${sched_files[@]/rtl\/sched\/ml_sched_slew.v/$out_dir/broken/ml_sched_slew.v}"
+sed -i 's/^cl: depth 4$/cl: depth 12/' "$out_dir/broken/ml_sched_props.sby"
+run "$out_dir/broken/ml_sched_props.sby" cl FAIL
+
+# RINGS
+write_job ml_host_props "$out_dir/ml_host_props.sby" "${host_files[@]}"
+run "$out_dir/ml_host_props.sby" ring PASS
+run "$out_dir/ml_host_props.sby" axim PASS
+
+# Indices that wrap one record late write outside the ring.
+break_copy rtl/host/ml_host_ring.v \
+  "ring_size_last <= ring_size - 1'b1;" \
+  "ring_size_last <= ring_size;"
+write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
+  "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
+run "$out_dir/broken/ml_host_props.sby" ring FAIL
+
+# An address pointer that steps by two skips the burst of every other record.
+break_copy rtl/host/ml_host_axim.v \
+  "issue_address_pointer <= issue_address_pointer + 1'b1;" \
+  "issue_address_pointer <= issue_address_pointer + 2'd2;"
+write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
+  "${host_files[@]/rtl\/host\/ml_host_axim.v/$out_dir/broken/ml_host_axim.v}"
+# The first burst leaves six cycles after reset, so the base case must reach
+# beyond the depth that the induction needs.
+sed -i 's/^axim: depth 3$/axim: depth 12/' "$out_dir/broken/ml_host_props.sby"
+run "$out_dir/broken/ml_host_props.sby" axim FAIL
+
+# M05 EQUIVALENCE
+if FORMAL_ROOT=$out_dir dv/formal/m05_proof.sh >"$out_dir/m05.log" 2>&1; then
+  echo "PASS m05 (as expected)"
+else
+  echo "FAIL m05, expected PASS (see $out_dir/m05.log)"
+  unexpected+=(m05)
+fi
+
+if ((${#unexpected[@]})); then
+  echo "formal: unexpected result in ${unexpected[*]}"
+  exit 1
+fi
+echo "formal: every proof as expected"
