@@ -156,7 +156,10 @@ the select cycle.
 R_WRITE advances on each OKAY response. An error response halts the ring, keeps R_WRITE
 on the failed record, records the response code and sets interrupt bit 3 + r. The
 records still in flight become a discard count, and each of their responses is counted
-as a drop when it arrives. Enabling a ring sets R_WRITE and the allocation index to
+as a drop when it arrives. The manager decides an admission a cycle ahead, so a record
+can still be admitted in the cycle after the fault. It joins the discard count too, and
+``make formal`` proves that every record offered is written or counted as a drop.
+Enabling a ring sets R_WRITE and the allocation index to
 R_READ, clears the halt and also moves records still in flight to the discard count, so
 a late response of an earlier run can never advance the new one.
 
