@@ -9,7 +9,8 @@ FILELIST := rtl/ml_baseband.f
 TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
-  loop-top-long uc5-long acq-top-long uc4-long m05-proof formal synth place clean
+  loop-top-long uc5-long acq-top-long uc4-long acq-aided-trials m05-proof formal \
+  coverage synth place clean
 
 # Lint, elab, the mutants and the tests share one job pool, so two cores
 # never idle while the top-level testbench builds. The test summary still
@@ -68,6 +69,15 @@ acq-top-long:
 uc4-long:
 	TEST_LIST=dv/tests/uc4_long.list TEST_TIMEOUT=36000 scripts/run_tests.sh
 
+# Aided CM and L5 searches at the weakest C/N0 the model finds in 95% of trials,
+# 50 seeds each, every record compared with the model, outside CI
+acq-aided-trials:
+	TEST_LIST=dv/tests/acq_aided_trials.list BUILD_ROOT=build/acq_aided_trials \
+	  TEST_TIMEOUT=1800 scripts/run_tests.sh
+	cat build/acq_aided_trials/logs/acq_aided_trial_*.log | awk '$$1 == "AIDED" { \
+	  runs[$$4]++; if ($$5 == "hit=1") hits[$$4]++ } END { for (m in runs) \
+	  printf "%s: %d of %d found\n", m, hits[m], runs[m] }'
+
 # Proof that mutant M05 changes no output of the sample buffer under its input
 # rules, outside CI
 m05-proof:
@@ -77,6 +87,11 @@ m05-proof:
 # run against a broken copy, and the M05 proof
 formal:
 	dv/formal/run.sh
+
+# Line and branch coverage of rtl/ and the test plan's cover points over every
+# test not marked known, outside CI (about two hours on eight cores)
+coverage:
+	scripts/coverage.sh
 
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:
@@ -96,4 +111,4 @@ place:
 	  openroad -no_init -exit syn/report_place.tcl | grep -v WARNING | tee build/syn/place_timing.txt
 
 clean:
-	rm -rf build/tests build/elab
+	rm -rf build/tests build/elab build/coverage

@@ -49,6 +49,9 @@ Targets
    * - ``make uc4-long``
      - use case 4, second part, at the top level: aided L5 to Q5 and aided L2C to CL
        through the loop program's handovers, outside CI
+   * - ``make acq-aided-trials``
+     - aided CM at 33 dB-Hz and aided L5 at 48 dB-Hz, 50 seeded trials each on the
+       acquisition RTL, every record compared with the model, outside CI
    * - ``make m05-proof``
      - proof by k-induction (SymbiYosys, yices) that mutant M05 changes no RAM port or
        output of ``ml_sched_buffer`` under the buffer's input rules, outside CI
@@ -57,13 +60,18 @@ Targets
        the CL entry's ownership and of the ring accounting, each also run against a
        deliberately broken copy that must fail, and the M05 proof (about 2 minutes, in
        CI)
+   * - ``make coverage``
+     - every test not marked known built with Verilator line and user coverage, the
+       data merged by ``verilator_coverage``, line and branch figures of ``rtl/`` per
+       unit and the hit count of every cover point, outside CI (see *Coverage* in the
+       verification note)
    * - ``make synth``
      - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
    * - ``make place``
      - placement of the floorplan with the OpenROAD flow and the timing of the core
        clock and the reset recovery paths with placement parasitics, outside CI
    * - ``make clean``
-     - removes ``build/tests`` and ``build/elab``
+     - removes ``build/tests``, ``build/elab`` and ``build/coverage``
 
 File lists
 ----------

@@ -476,6 +476,221 @@ Test plan
      - gated against wide code error with the code loop closed
      - ``mp_*`` (see *Multipath bench*)
 
+Coverage
+~~~~~~~~
+
+``scripts/coverage.sh`` builds every testbench with Verilator line and user coverage,
+runs the tests of ``dv/tests/tests.list`` that are not marked known (or the tests named
+on its command line) and merges their data files with ``verilator_coverage``. Only the
+files under ``rtl/`` are measured. The testbench, models and checkers are built with
+coverage off, but their cover properties still count. Hierarchy names differ between
+testbenches and each parameter set is a module of its own, so every point is renamed to
+its plain module before the merge and a line counts once whatever bench reached it.
+
+The target is 90 % of the line points and 90 % of the branch points of the RTL, each
+counted over the whole design. The run fails if either total is lower, if a test fails
+or leaves no data file, or if a cover point below was never hit. It prints both figures
+per unit directory, the points that no test reached and the hit count of every cover
+point. The build folder also holds the merged data, the misses and the sources annotated
+with their counts.
+
+Verilator counts an arm of an ``if`` or ``case`` as a line point when the arm holds
+statements, and as a branch point when it is an implied empty ``else`` or one side of a
+conditional operator. We report both as the tool counts them.
+
+Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line or range: the
+file, the line or first-last, and the reason. A point is excluded only if it cannot be
+reached by design, is debug-only or is a reset value, never to reach the figure. The
+rows are applied to the data before the merge, so ``RUN=no scripts/coverage.sh`` reports
+a finished run again after the table changes.
+
+Every cover property labelled ``cover_*`` in ``dv/sva`` is a cover point of the plan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Cover point
+     - Condition
+   * - Front end
+     - ``cover_fe_gap_marked``, ``cover_fe_blank_marked``
+     - a gap or blank code leaves on ``track_sample``
+   * - Front end
+     - ``cover_fe_acq_sample``
+     - the CIC output delivers an acquisition sample
+   * - Front end
+     - ``cover_fe_reg_error``
+     - a unit register access is answered with an error
+   * - Front end
+     - ``cover_fe_stream_start``
+     - the stream starts (``FE_START``)
+   * - Front end
+     - ``cover_fe_slip``, ``cover_fe_gap_while_running``
+     - a slip or a gap after the start, when the clock ratio breaks
+   * - Scheduler
+     - ``cover_sched_host_backpressure``
+     - a host command waits on a full queue
+   * - Scheduler
+     - ``cover_sched_both_offered``
+     - host and loop commands are offered in one cycle and the loop command is taken
+   * - Scheduler
+     - ``cover_sched_hold``
+     - a pass is held, the path of a block overrun
+   * - Scheduler
+     - ``cover_sched_hold_waiting``
+     - a command waits in the queue while the generations are cleared after reset
+   * - Scheduler
+     - ``cover_sched_slew_store``
+     - the slew engine writes a context back
+   * - Scheduler
+     - ``cover_sched_buffer_both_full``
+     - both halves of the sample buffer are held
+   * - Engine
+     - ``cover_corr_activate``, ``cover_corr_promote``
+     - a slot activates its channel, an NCO update is promoted
+   * - Engine
+     - ``cover_corr_epoch_first_sample``, ``cover_corr_epoch_last_sample``
+     - a dump epoch falls on sample 0 or sample 511 of a block
+   * - Engine
+     - ``cover_corr_second_holder``
+     - a dump is captured in the second holding register
+   * - Slew engine
+     - ``cover_slew_init``, ``cover_slew_cl_init``
+     - INIT, and INIT of a CL phase state
+   * - Slew engine
+     - ``cover_slew_zero``, ``cover_slew_long``
+     - a SLEW of 0 chips and one of more than 200,000 chips
+   * - Host
+     - ``cover_host_write_slverr``, ``cover_host_read_slverr``
+     - SLVERR on a write and on a read
+   * - Host
+     - ``cover_host_memory_backpressure``
+     - write data waits on ``m_axi_wready``
+   * - Host
+     - ``cover_host_irq_rise``
+     - ``irq`` rises
+   * - Rings
+     - ``cover_host_ring_halted``, ``cover_host_ring_wrap``
+     - a ring halts on an error response, the write index of an enabled ring wraps
+   * - Loop processor
+     - ``cover_hold``, ``cover_three_beats``, ``cover_queue_write_pop``
+     - pipeline hold, dumps of three bands in one cycle, a queue write with a pop
+   * - Loop processor
+     - ``cover_loop_generation_clear``, ``cover_loop_mailbox_all_full``
+     - a disable clears a generation, all 72 mailboxes are full
+   * - Loop processor
+     - ``cover_loop_command_waits``
+     - a loop command waits for the scheduler
+   * - Loop processor
+     - ``cover_loop_acq_job``, ``cover_loop_record``
+     - a job is handed to acquisition, a loop record is written
+   * - Symbol path
+     - ``cover_sym_soft_backpressure``, ``cover_sym_stale``
+     - a soft value waits, a stale generation is dropped
+   * - Symbol path
+     - ``cover_sym_generation_clear``, ``cover_sym_record``, ``cover_sym_viterbi_done``
+     - a generation is cleared, a record is written, a Viterbi job ends
+   * - Acquisition
+     - ``cover_acq_job_taken``, ``cover_acq_job_waits``
+     - a job is taken, a job waits on a full slot
+   * - Acquisition
+     - ``cover_acq_aided_sum``
+     - an aided search reaches its sum states
+   * - Acquisition
+     - ``cover_acq_record_ok``, ``cover_acq_record_rejected``
+     - a record with status OK and one with a rejection
+   * - Transform
+     - ``cover_fft_load_with_read``, ``cover_fft_start_with_load``, ``cover_fft_done``
+     - a load beside a read, the last load in the start cycle, a transform ends
+   * - Time base
+     - ``cover_time_latch_all_channels``
+     - all 72 channels are captured in one latch
+   * - Time base
+     - ``cover_time_record``, ``cover_time_event_sent``, ``cover_time_pps_rise``
+     - a measurement record, an event record, a PPS edge
+
+We ran it on all 125 unit tests of the committed list that are not marked known and on
+13 top-level tests (``top_host_regs``, ``top_host_commit``, ``top_host_rings``,
+``top_irq_status``, ``top_dump_drops``, ``top_reset_core``, ``top_reset_sample``,
+``top_commands``, ``top_full_sky``, ``top_time_latch``, ``top_fe_blank``,
+``top_corr_active``, ``top_cl_phase``). Every test passed. The run took 73 minutes
+with two jobs and one build at a time on a shared eight-core machine, so the full list
+(about twice the top-level work) runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - acq
+     - 192/192
+     - 318/322
+   * - cgen
+     - 73/74
+     - 150/150
+   * - corr
+     - 81/81
+     - 106/106
+   * - fe
+     - 424/424
+     - 183/184
+   * - fft
+     - 54/54
+     - 1078/1078
+   * - host
+     - 169/169
+     - 207/210
+   * - lib
+     - 5/5
+     - 12/12
+   * - loop
+     - 183/183
+     - 363/372
+   * - sched
+     - 119/119
+     - 198/198
+   * - sym
+     - 101/101
+     - 236/238
+   * - time
+     - 74/74
+     - 91/92
+   * - Total
+     - 1475/1476 (99.9 %)
+     - 2942/2962 (99.3 %)
+
+``ml_loop_core.v`` and ``ml_loop_mailbox.v`` changed while the run was building, so the
+loop figures merge two revisions of them: the top-level and loop benches were built from
+one and the loop smoke bench from the other. The loop figures are therefore approximate
+until the run is repeated on a fixed tree.
+
+The generated tables count one point per entry (1,026 branch points in the twiddle
+table, 257 line points in the notch table, all reached). Without them the totals are
+99.9 % of lines and 99.0 % of branches.
+
+The 21 points that no test reaches fall into four groups:
+
+- Saturation at the top of a counter or sum, which needs up to 2^32 events or a
+  full-scale input (11 points): the done and reject counts of ``ml_acq_regs``, the
+  restart, gap and slip counts of ``ml_fe_input``, ``DUMP_DROPS``, the unit stale count
+  and ``R_DROPS`` in the host, the loop cycle count (two points), the counters of
+  ``ml_loop_regs``, the pilot power sum of ``ml_sym_job`` and ``TIME_CYCLE``.
+- Zero values at the largest shift in ``ml_acq_power`` and ``ml_acq_sum``, and a
+  program size above 4,095 written to the loop register page (3 points).
+- Waits that never occur (6 points): a mode or flag access of the loop dispatcher that
+  has to wait for its grant (three points), a symbol configuration access that has to
+  wait for the array, and a generation override in the cycle of a serve in
+  ``ml_loop_mailbox``, which counts once per revision (see below).
+- The short-cycle restart of code register 2 in ``ml_cgen_step`` (1 point).
+
+Of the cover points, ``cover_loop_command_waits`` was never hit, because no test fills
+the loop part of the command queue, so the run fails. Three cover points were corrected
+after that run and checked on ``sched_random1``, ``sched_random2``, ``host_seed1``,
+``host_seed2``, ``engine_random1`` and ``engine_directed`` (``cover_sched_both_offered``
+1,935 hits, ``cover_host_ring_wrap`` 14, ``cover_corr_second_holder`` 126). All other
+cover points were hit in the main run.
+
 Scheduler unit tests
 --------------------
 

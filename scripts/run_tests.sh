@@ -10,6 +10,7 @@ mutant_list=${MUTANT_LIST:-}
 mutants_only=${MUTANTS_ONLY:-no}
 read -r -a checks <<<"${CHECKS:-}"
 read -r -a extra_flags <<<"${VERILATOR_FLAGS:-}"
+coverage=${COVERAGE:-no}
 
 # Verilator only writes the C++ here. The runner calls make itself so that it
 # can pick the optimisation of each generated file.
@@ -17,6 +18,19 @@ verilator_flags=(--cc --exe --main --timing --assert --quiet
   --x-assign unique --x-initial unique -O3
   rtl/lint_waivers.vlt "${extra_flags[@]}")
 make_flags=(-j "$jobs" OPT_FAST=-O2 OPT_GLOBAL=-O2)
+
+# COVERAGE
+# Every test run writes its own data file, which scripts/coverage.sh merges.
+if [[ $coverage == yes ]]; then
+  if [[ -n $mutant_list ]]; then
+    echo "error: COVERAGE=yes does not run mutants" >&2
+    exit 2
+  fi
+  verilator_flags+=(--coverage-line --coverage-user)
+elif [[ $coverage != no ]]; then
+  echo "error: COVERAGE must be yes or no, not '$coverage'" >&2
+  exit 2
+fi
 
 # A test program written as one long initial block becomes a single coroutine
 # that Verilator cannot split, and gcc needs about 15 minutes for the top-level
@@ -28,6 +42,7 @@ long_coroutine_opt=-O0
 mkdir -p "$build_root"
 build_root=$(cd "$build_root" && pwd)
 log_dir=$build_root/logs
+coverage_dir=$build_root/data
 
 # Mutant builds differ from the clean build of their testbench in one or two
 # generated files, so ccache rebuilds only those.
@@ -107,6 +122,10 @@ fi
 
 rm -rf "$log_dir"
 mkdir -p "$log_dir/mutants"
+if [[ $coverage == yes ]]; then
+  rm -rf "$coverage_dir"
+  mkdir -p "$coverage_dir"
+fi
 
 # BUILD AND RUN
 build_one() {
@@ -214,7 +233,9 @@ done
 for key in "${bench_order[@]}"; do
   [[ -n ${needed[$key]+set} ]] || continue
   build_of[$key]=${#build_tops[@]}
-  hash=$(printf '%s' "$key ${extra_flags[*]}" | md5sum | cut -c1-10)
+  hash_key="$key ${extra_flags[*]}"
+  [[ $coverage == no ]] || hash_key+=" coverage"
+  hash=$(printf '%s' "$hash_key" | md5sum | cut -c1-10)
   add_build "${key%% *}" "${key#* }" "$PWD" "$build_root/$hash-${key%% *}"
 done
 
@@ -314,8 +335,11 @@ while true; do
   for index in "${pending_tests[@]}"; do
     build=${build_of["${all_tops[index]} ${all_filelists[index]}"]}
     if ((running_tests < jobs)) && [[ ${build_state[build]} == done ]]; then
-      run_one "$(binary_of_build "$build")" "${all_plusargs[index]}" \
-        "$log_dir/${all_names[index]}.log" &
+      args=${all_plusargs[index]}
+      if [[ $coverage == yes ]]; then
+        args+=" +verilator+coverage+file+$coverage_dir/${all_names[index]}.dat"
+      fi
+      run_one "$(binary_of_build "$build")" "$args" "$log_dir/${all_names[index]}.log" &
       kind_of[$!]=test
       running_tests=$((running_tests + 1))
     else

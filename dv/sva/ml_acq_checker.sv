@@ -117,6 +117,26 @@ module ml_acq_checker (
 
   wire unused_error = acq_reg_error;
 
+  // COVER POINTS
+  localparam int RecordStatusLsb = 24;
+
+  cover_acq_job_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_job_valid && loop_job_ready);
+
+  cover_acq_job_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_job_valid && slot_full);
+
+  cover_acq_aided_sum :
+  cover property (@(posedge clk) disable iff (!rst_n) state >= StatePhase);
+
+  cover_acq_record_ok :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      acq_record_valid && acq_record_beat == 2'd0 && acq_record_data[RecordStatusLsb+:4] == 4'd0);
+
+  cover_acq_record_rejected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      acq_record_valid && acq_record_beat == 2'd0 && acq_record_data[RecordStatusLsb+:4] != 4'd0);
+
 endmodule
 
 bind ml_acq ml_acq_checker u_acq_checker (.*);

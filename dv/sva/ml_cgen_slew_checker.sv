@@ -132,6 +132,22 @@ module ml_cgen_slew_checker (
   assert property (@(posedge clk) disable iff (!rst_n) slew_busy |-> busy_cycles < busy_limit)
   else $error("slew engine busy for more than %0d cycles", busy_limit);
 
+  // COVER POINTS
+  cover_slew_init :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slew_start && slew_init && !slew_count[ClFlagBit]);
+
+  cover_slew_cl_init :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slew_start && slew_init && slew_count[ClFlagBit]);
+
+  cover_slew_zero :
+  cover property (@(posedge clk) disable iff (!rst_n) slew_start && !slew_init && slew_count == '0);
+
+  cover_slew_long :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slew_start && !slew_init && slew_count > 24'd200000);
+
 endmodule
 
 bind ml_cgen_slew ml_cgen_slew_checker u_ml_cgen_slew_checker (

@@ -280,6 +280,24 @@ module ml_corr_checker (
       eng_store_request && slot_latched |-> slot_captures == 2'd1)
   else $error("slot over the latch block stored without its capture");
 
+  // COVER POINTS
+  cover_corr_activate :
+  cover property (@(posedge clk) disable iff (!rst_n) eng_slot_start && eng_activate);
+
+  cover_corr_promote :
+  cover property (@(posedge clk) disable iff (!rst_n) corr_promote);
+
+  cover_corr_epoch_first_sample :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      corr_valid_s5 && dump_now && corr_index_s5 == 9'd0);
+
+  cover_corr_epoch_last_sample :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      corr_valid_s5 && dump_now && corr_index_s5 == 9'd511);
+
+  cover_corr_second_holder :
+  cover property (@(posedge clk) disable iff (!rst_n) dump_now && holder_write_select);
+
 endmodule
 
 bind ml_corr ml_corr_checker u_corr_checker (

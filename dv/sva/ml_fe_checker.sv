@@ -185,6 +185,19 @@ module ml_fe_checker (
   a_error_with_done :
   assert property (@(posedge clk) disable iff (!rst_n) fe_reg_error |-> fe_reg_done);
 
+  // COVER POINTS
+  cover_fe_gap_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_sample == GapCode);
+
+  cover_fe_blank_marked :
+  cover property (@(posedge clk) disable iff (!rst_n) track_valid && track_sample == BlankCode);
+
+  cover_fe_acq_sample :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_valid);
+
+  cover_fe_reg_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_reg_done && fe_reg_error);
+
 endmodule
 
 bind ml_fe ml_fe_checker u_ml_fe_checker (

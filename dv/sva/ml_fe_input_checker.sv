@@ -151,6 +151,17 @@ module ml_fe_input_checker (
       fe_running
   ));
 
+  // COVER POINTS
+  cover_fe_stream_start :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_stream_event);
+
+  cover_fe_slip :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_fifo_skip);
+
+  cover_fe_gap_while_running :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fe_running && fe_slot_phase == PhaseLast && !fe_fifo_read);
+
 endmodule
 
 bind ml_fe_input ml_fe_input_checker u_ml_fe_input_checker (

@@ -83,6 +83,16 @@ module ml_fft_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_read_valid_s1 && fft_write_valid_s10 |-> fft_read_buffer_s1 != fft_write_buffer_s10);
 
+  // COVER POINTS
+  cover_fft_load_with_read :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_load_valid && fft_read_valid);
+
+  cover_fft_start_with_load :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_start && fft_load_valid);
+
+  cover_fft_done :
+  cover property (@(posedge clk) disable iff (!rst_n) fft_done);
+
 endmodule
 
 bind ml_fft ml_fft_checker u_fft_checker (

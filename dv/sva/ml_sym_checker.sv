@@ -108,6 +108,19 @@ module ml_sym_checker (
       {sym_irq_event, sym_stale_event, soft_ready, sym_record_valid, sym_reg_done}
   ));
 
+  // COVER POINTS
+  cover_sym_soft_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_valid && !soft_ready);
+
+  cover_sym_stale :
+  cover property (@(posedge clk) disable iff (!rst_n) sym_stale_event);
+
+  cover_sym_generation_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) gen_clearing);
+
+  cover_sym_record :
+  cover property (@(posedge clk) disable iff (!rst_n) sym_record_valid && sym_record_beat == 2'd3);
+
 endmodule
 
 // Decoder invariants.
@@ -144,6 +157,10 @@ module ml_sym_viterbi_checker (
   banks_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
     vit_read_issue && vit_write_enable |-> vit_read_macro != vit_write_macro);
+
+  // COVER POINTS
+  cover_sym_viterbi_done :
+  cover property (@(posedge clk) disable iff (!rst_n) vit_done);
 
 endmodule
 

@@ -131,6 +131,21 @@ module ml_time_checker (
   assert property (@(posedge clk) disable iff (!rst_n) pps |-> pps_count != 27'd0)
   else $error("pps high with no width left");
 
+  // COVER POINTS
+  cover_time_latch_all_channels :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      latch_state == StateCapture && &captured[0] && &captured[1] && &captured[2]);
+
+  cover_time_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      meas_record_valid && meas_record_beat == 2'd3);
+
+  cover_time_event_sent :
+  cover property (@(posedge clk) disable iff (!rst_n) event_sent);
+
+  cover_time_pps_rise :
+  cover property (@(posedge clk) disable iff (!rst_n) pps && !$past(pps));
+
 endmodule
 
 bind ml_time ml_time_checker u_time_checker (
