@@ -1840,7 +1840,7 @@ exactly one cycle after ``acq_reg_request``.
   changes.
 - A loop job is taken in a cycle in which ``loop_job_valid`` and ``loop_job_ready`` are
   both high. ``loop_job_ready`` is high when the slot is empty and no POST is acted on in
-  that cycle.
+  that cycle. It is low during reset and in the first cycle after it.
 - So jobs are taken in the order of the cycles in which they enter the slot. A POST
   requested in the same cycle as a loop transfer finds the slot occupied and returns
   SLVERR. A loop job presented in the cycle after a POST request waits for the next

@@ -900,6 +900,18 @@ is counted from the cycle of the last snapshot sample to beat 0.
    * - ``acq_aided_saturation``
      - a silent first window, so that the frequency-domain sums clamp and the saturated
        flag is set
+   * - ``acq_aided_reset_cm``, ``acq_aided_reset_l5``
+     - a core reset at three points of an aided job's own timeline (a snapshot sample,
+       10 to 90 % of the segment loop, a beat of the record) with a loop job waiting:
+       nothing leaves the unit in reset, the registers read as reset, no record of the
+       old job appears, and the next job on another satellite is bit exact against the
+       model
+   * - ``acq_aided_low_cm``, ``acq_aided_low_l5``
+     - aided searches at 33 dB-Hz (CM) and 48 dB-Hz (L5), the weakest whole dB-Hz at
+       which the model itself finds the peak in at least 95 % of 800 trials, the peak
+       within half a chip and one bin
+   * - ``acq_reset_ready``
+     - ``loop_job_ready`` low in every reset cycle while a loop job is offered
 
 Acquisition trials
 ~~~~~~~~~~~~~~~~~~
@@ -943,38 +955,27 @@ Results
      - ``acq_trial_1``
    * - C/A at 38 dB-Hz found within half a chip and 250 Hz
      - at least 95 % of 200 trials
-     - 101 of 101 (seeds 1 to 101), seeds 102 to 200 not run yet
-     - ``scripts/acq_trials.sh``
+     - 199 of 200, the miss is seed 123 (lag error 0.500 chip)
+     - ``make acq-trials``
+   * - Aided CM at 33 dB-Hz and aided L5 at 48 dB-Hz, found within half a chip and one
+       bin
+     - none in the requirements
+     - CM 49 of 50 (the miss is seed 29, the true cell second), L5 50 of 50
+     - ``make acq-aided-trials``
    * - Records bit exact against the model
      - every record
      - every record of every test and trial
      - all
 
-In the 101 trials the largest code phase error was 0.48 chip, the largest frequency
-error 206 Hz and the smallest ratio of peak 0 to the noise mean 4.9. The trials ran on
-``ml_acq`` as it was before CANCEL was added, and seeds 1 to 3 give the same records on
-the current design.
-
 The capture of the 22,510 snapshot samples takes another 11.0 ms before the search, and
 a C/A job lasts about 22.2 ms from its POST. The other acquisition tests take 30 to 60 s
 of CPU each and the transform tests a few seconds.
 
-Two tests are listed as known failures. In both the design and its specification
-disagree.
-
-- ``fft_busy_traffic`` (seed 4). The specification says that loads and reads while
-  ``fft_busy`` is high are ignored, and the bench drives them in busy and done cycles.
-  The bound checker ``ml_fft_checker`` stops the run at the first such load
-  (``a_load_idle``). Without the checker every result and exponent matches
-  the model, so the design does ignore them. The checker or the sentence must change.
-- ``acq_reject_arm`` (seed 1). A host job on the C/A profile with the pilot arm
-  (slot mask 0), mode 0, 4 bins, N = 2, coherent 1, must be rejected with BAD_PROFILE
-  (status 6). The design searches it and sends status 0 with e0 10, start 0 and every
-  power 0 (header 0x00000000a0b033a6 where 0x0000000006b033a6 is expected).
+``acq_reset_ready`` holds the rule that no port accepts a transfer while the logic behind
+it is in reset. ``loop_job_ready`` is held low through reset and its first cycle after.
 
 Not covered:
 
-- A reset in the middle of an aided search, and aided searches at low C/N0.
 - A profile commit while a job is in the slot, which software must not do.
 - Saturation of ``DONE`` and ``REJECTS``.
 
@@ -984,9 +985,10 @@ Other unit testbenches
 The loop processor's testbench, its correlation-domain model, the use case 2 results
 and the handover tests are described in the note *Loop program*, and the multipath
 bench of use case 3 in *Multipath bench*. The symbol path and the time base each have a
-testbench against a bit-exact model written by the unit's designer, described in the
-notes *Symbol path* and *Time unit*. The top-level test ``top_time_latch`` is the
-independent check of the time base.
+testbench against a bit-exact model written by the unit's designer, and a second
+testbench against a model written from the specification alone by someone who had not
+read the RTL (``sym_ref_*`` and ``time_ref_*``), described in the notes *Symbol path* and
+*Time unit*.
 
 The symbol path also has an independent model (``dv/model/ml_sym_ref.svh``) and bench
 (``dv/unit/sym_ref``), written from the specification and the unit's ports alone. The

@@ -220,7 +220,19 @@ module ml_acq_regs (
     slot_copied[WORD_BITS-1-:2]
   };
 
-  assign loop_job_ready = !slot_full && !post_now;
+  // Ready is held low through reset and its first cycle after, so a job offered
+  // during reset is never taken by a slot that is being cleared.
+  reg regs_running;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_running <= 1'b0;
+    end else begin
+      regs_running <= 1'b1;
+    end
+  end
+
+  assign loop_job_ready = regs_running && !slot_full && !post_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -193,12 +193,14 @@ module ml_acq_tb;
   longint search_cycles_last = 0;
   int unsigned snapshot_first_last = 0;
   ml_acq_record_t expected_last;
+  bit first_after_reset = 1;
 
   always @(posedge clk) begin
     automatic int tick = now_tick();
     automatic bit post_now = post_pending;
     automatic bit cancel_now = cancel_pending;
     if (!rst_n) begin
+      first_after_reset = 1;
       slot_occupied = 0;
       post_pending = 0;
       cancel_pending = 0;
@@ -240,14 +242,16 @@ module ml_acq_tb;
         end
       end
 
-      // Loop job port and the slot
-      if (loop_job_ready !== (!slot_occupied && !post_now))
+      // Loop job port and the slot. The port stays closed in the first cycle after
+      // reset.
+      if (loop_job_ready !== (!first_after_reset && !slot_occupied && !post_now))
         fail($sformatf(
              "loop_job_ready %b with slot %0s and POST %0s",
              loop_job_ready,
              slot_occupied ? "occupied" : "empty",
              post_now ? "acted on" : "idle"
              ));
+      first_after_reset = 0;
       if (post_now) begin
         if (!slot_occupied) enter_job(0, job_shadow);
       end else if (loop_job_valid && loop_job_ready) begin
@@ -540,6 +544,7 @@ module ml_acq_tb;
 
   `include "ml_acq_tests.svh"
   `include "ml_acq_aided_tests.svh"
+  `include "ml_acq_robust_tests.svh"
 
   initial begin
     int seed;
@@ -573,6 +578,11 @@ module ml_acq_tb;
       "aided_l5": test_aided_l5(seed);
       "aided_rejects": test_aided_rejects();
       "aided_saturation": test_aided_saturation();
+      "aided_reset_cm": test_aided_reset(seed, ACQ_MODE_CM);
+      "aided_reset_l5": test_aided_reset(seed, ACQ_MODE_L5);
+      "aided_low_cm": test_aided_low(seed, ACQ_MODE_CM);
+      "aided_low_l5": test_aided_low(seed, ACQ_MODE_L5);
+      "reset_ready": test_reset_ready();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
