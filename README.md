@@ -42,14 +42,16 @@ bash .ci/run
 ```
 
 This is the test command. It checks the tools, installs missing Debian packages and runs
-`make ci`, which runs lint, elab, the mutants and every test in one job pool.
-[doc/build.rst](doc/build.rst) describes every target. Verilator 5.052, slang, Yosys
-with `read_slang`, Verible and the OpenROAD flow scripts come with the machine image.
+`make ci`, which runs lint, elab, the formal proofs, the mutants and every test in one
+job pool. [doc/build.rst](doc/build.rst) describes every target. Verilator 5.052, slang,
+Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow scripts come with the
+machine image.
 
 Long runs stay outside CI: `make full-sky-long` (use case 1 over 40 ms), `make
 loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (use case
 4, 200 C/A trials), `make uc4-long` (use case 4, the handovers), `make uc5-long` (use
-case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make synth`.
+case 5), `make loop-top-long`, `make acq-top-long`, `make acq-aided-trials`, `make
+coverage`, `make m05-proof`, `make synth` and `make place`.
 
 ## What works today
 
@@ -86,7 +88,7 @@ case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make s
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 34,955, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
+| Flop bits at elaboration | under 40,000 | 34,964, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
 | Flip-flops after synthesis | under 40,000 | 34,426 | `make synth` |
 | Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +131 ps (loop CORDIC), +155 ps (notch product) | `make synth` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
@@ -109,6 +111,10 @@ case 5), `make loop-top-long`, `make acq-top-long`, `make m05-proof` and `make s
 | 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,700 cycles after its dump (2.76 blocks), no mailbox drop | `make test TESTS=loop_burst` |
 | Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
+| Worst core-clock setup slack after placement, slow corner, ideal clocks (RTL before the loop mailbox fix) | 0 or better | -48.8 ps on the loop mailbox's full flags, total -2.0 ns; reset recovery +641 ps | `make place` |
+| Aided CM at 33 dB-Hz and aided L5 at 48 dB-Hz found within half a chip and one bin | none in the requirements | CM 49 of 50, L5 50 of 50, every record bit exact | `make acq-aided-trials` |
+| Formal proofs of command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | 4 proofs by k-induction (depths 3 to 14), 4 broken copies fail, M05 proved, 1 min 40 s | `make formal` |
+| Line and branch coverage of `rtl/`, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of lines, 99.3 % of branches on 125 unit and 13 top-level tests; 52 of 53 cover points hit | `make coverage` |
 | Mutants caught or waived | every row of the table (34) | 32 killed, M05 and M06 waived as equivalent | `make mutants` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
@@ -130,8 +136,7 @@ Features not built yet:
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded. The top-level CL tests run
   about 3 ms and compare three dumps each.
-- Coverage and formal targets, and the SymbiYosys proofs of the scheduler's ordering and
-  of the rings, are not written yet. There is no `make pnr` target.
+- There is no `make pnr` target, and the synthesized netlist has not been simulated.
 
 Tests listed as known failures:
 
@@ -146,14 +151,18 @@ Tests listed as known failures:
 
 Measured gaps and weaknesses:
 
-- Timing is known only after synthesis, with ideal clocks and no wires. With a macro
-  halo of 5 um and 30 % utilization the floorplan (a die of 632 um square with 98
-  macros) passes macro placement and the power grid, and floorplan timing repair is
-  skipped because it works for hours on the unbuffered reset nets (about 14,000
-  asynchronous-reset flops). A placement of that floorplan had not finished global
-  placement when these figures were taken, so reset recovery after buffering, the
-  clock and reset trees, routing, the fast corner and hold and the gate-level simulation
-  of the netlist are not measured.
+- Timing after placement was measured once (`make place`, ideal clocks, placement
+  parasitics, slow corner) on the RTL as it stood before the loop core was split and
+  its mailbox paths were cut. With a macro halo of 5 um and 30 % utilization on a die of
+  632 um square, setup failed by 48.8 ps (total -2.0 ns) on the loop mailbox's full
+  flags and by 42.5 ps on its entry RAM enable, on a path from the engine's dump beat
+  through the mailbox read grant and the core's hold. Reset recovery met with 641 ps to
+  spare after the placer buffered the reset nets. Both failing paths now end in a
+  register or no longer pass through the hold (in `ml_loop` synthesized alone their
+  slack went from +655 and +613 ps to +766 and +737 ps), but the block has not been
+  placed again, so the clock and reset trees, routing, the fast corner, hold and the
+  gate-level simulation of the netlist are not measured. The path from the dump beat
+  through the hold into the loop's control store enable remains.
 - CI took 23 minutes of wall time and 142 minutes of CPU time on an eight-core machine
   (lint, elab, 34 mutants and 155 tests in one job pool), against the aim of ten minutes.
   The test runs alone take about 2,500 s of CPU time before the new top-level tests, so
@@ -166,9 +175,14 @@ Measured gaps and weaknesses:
   mean C/N0 of 4.6 dB-Hz is lower than the 25 dB-Hz the measured -22.2 dB line should
   give, because the noise correlator two chips off lands on another line. The flag may
   be right for the wrong reason.
-- The aided searches are tested at high C/N0 only, and no test resets the core in the
-  middle of an aided search. The longest path of the frequency-domain sum (a shift of up
-  to 19 places, a 20-bit add and a clamp into the SRAM) has not been timed.
+- The aided searches were run down to 33 dB-Hz on CM and 48 dB-Hz on L5 (`make
+  acq-aided-trials`), the weakest levels at which the model finds 95 % of peaks; with
+  one coherent millisecond, aided L5 needs about 48 dB-Hz. The longest path of the
+  frequency-domain sum (a shift of up to 19 places, a 20-bit add and a clamp into the
+  SRAM) has not been timed.
+- The aided CM job snapshots as soon as it is checked, so its 20 ms window crosses the
+  CM epoch 600 chips before its end instead of holding one whole CM period. A data
+  symbol change there costs at most 0.5 dB.
 - Use case 2 at 28 dB-Hz passes with little margin (1.15 against 1.20): the loop's noise
   bandwidth is about 9.05 Hz instead of 8 Hz because of the digital filter and the
   eight-block update delay. The correlation-domain model leaves out the 4-bit input
@@ -182,17 +196,33 @@ Measured gaps and weaknesses:
   against the rule that per-channel state never goes in flops. A band can need and
   change a channel's full flag three times in one cycle, which one register file port
   cannot serve.
-- No test queues a command in the first 32 cycles after a core reset, so the
-  scheduler's hold of its first command is checked only by assertions that never see
-  the case.
-- The time base's model was written by its designer, so its unit testbench is not an
-  independent check, and the time base is checked independently at the top level only.
-  The symbol path has an independent model and testbench (`sym_ref_*`) besides its
-  designer's. The independent bench does not bind the symbol path's checker, and its
-  register writes never race the acceptance of a value.
+- The time base has an independent model and testbench (`time_ref_*`) besides its
+  designer's. Two cases the specification left open are settled as the RTL does them:
+  the `PPS_NEXT_CYCLE` limit applies to bits 4:0 only, and a cancel written in the
+  cycle of a pass start that misses the latch leaves no missed flag and no interrupt.
+  The independent symbol-path bench (`sym_ref_*`) does not bind the symbol path's
+  checker, and its register writes never race the acceptance of a value.
 - A decoded-data record finished before the first coded-message window decides can
   carry wrong bits if the symbol pairing started wrong.
-- `ml_corr.v` (705 lines) is longer than the 600 lines at which a module is split.
+- `make formal` proves the scheduler's command order, reset hold and progress, the CL
+  entry's ownership and the ring accounting at small sizes: the scheduler's queue and
+  command processor and ring 0 with the AXI4 manager, not the whole units. Its ring
+  proof found that a record admitted in the cycle after an error response was neither
+  committed nor counted as a drop, which is fixed. Two cases are kept out by
+  assumption: R_SIZE rewritten while a disabled ring still waits for a live record (the
+  next OKAY then wraps R_WRITE at the old size), and a response in the same cycle as a
+  re-enable, which is neither committed nor dropped and which the specification does
+  not cover.
+- `make coverage` was run on 125 unit tests and 13 of the top-level tests, not on the
+  full list, and the loop's files changed during that run: 99.9 % of line points and
+  99.3 % of branch points of `rtl/`. It fails on the cover point
+  `cover_loop_command_waits`, because no test fills the loop's part of a command queue.
+  The 21 points no test reaches are counter and sum saturations, clamps at the largest
+  shift, four waits for a grant that never happen, a generation override in the cycle
+  of a serve, and one short-cycle restart of the code generator.
+- `loop_xcorr` failed once (pulled channel not flagged) when run without the runner's
+  Verilator seed, with the RTL before and after the mailbox change giving the same
+  outputs. Its margin depends on the random initial state.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
   M05 is proved equivalent by k-induction under the sample buffer's input rules
   (`make m05-proof`). M06 changes only when an idle register loads and has no proof.
