@@ -247,7 +247,8 @@ outside the known list fails.
 
 On a fresh clone with an empty ``HOME`` and all eight cores of the machine, the one-pool
 flow ran lint, elab, 34 mutants and 155 tests in 23 minutes of wall time and 142 minutes
-of CPU time. The earlier flow took 37 minutes for 30 mutants and 123 tests on the same
+of CPU time. With formal added and 167 tests it took 31 minutes, while two long
+top-level simulations held two of the cores. The earlier flow took 37 minutes for 30 mutants and 123 tests on the same
 machine. We also measured ``.ci/run`` held to two cores by ``taskset``.
 
 .. list-table::

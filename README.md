@@ -163,10 +163,12 @@ Measured gaps and weaknesses:
   placed again, so the clock and reset trees, routing, the fast corner, hold and the
   gate-level simulation of the netlist are not measured. The path from the dump beat
   through the hold into the loop's control store enable remains.
-- CI took 23 minutes of wall time and 142 minutes of CPU time on an eight-core machine
-  (lint, elab, 34 mutants and 155 tests in one job pool), against the aim of ten minutes.
-  The test runs alone take about 2,500 s of CPU time before the new top-level tests, so
-  a two-core machine cannot meet the aim, and a two-core run was not finished.
+- `.ci/run` on a clean clone with an empty `HOME` took 31 minutes of wall time on an
+  eight-core machine (lint, elab, formal, 34 mutants and 167 tests in one job pool),
+  with two long top-level simulations running beside it, against the aim of ten minutes
+  (half an hour once coverage and formal join). The test runs alone take well over
+  2,500 s of CPU time, so a two-core machine cannot meet the aim, and a two-core run was
+  not finished.
 - The long runs `make loop-top-long` (pull-in from 100 Hz), `make uc4-long` (the L5
   and L2C handovers through pull-in and the CL phase search at the top level) and `make
   uc5-long` were not run, so use case 4's second part has no passing end-to-end run and
@@ -213,8 +215,9 @@ Measured gaps and weaknesses:
   next OKAY then wraps R_WRITE at the old size), and a response in the same cycle as a
   re-enable, which is neither committed nor dropped and which the specification does
   not cover.
-- `make coverage` was run on 125 unit tests and 13 of the top-level tests, not on the
-  full list, and the loop's files changed during that run: 99.9 % of line points and
+- `make coverage` runs outside CI, against the requirement that CI runs it, because the
+  coverage builds and the whole list take about two hours on eight cores. It was run on
+  125 unit tests and 13 of the top-level tests, not on the full list, and the loop's files changed during that run: 99.9 % of line points and
   99.3 % of branch points of `rtl/`. It fails on the cover point
   `cover_loop_command_waits`, because no test fills the loop's part of a command queue.
   The 21 points no test reaches are counter and sum saturations, clamps at the largest
