@@ -88,7 +88,10 @@ Tests are named as in ``dv/tests/tests.list``.
        1 ms.
      - ``acq_smoke_l5`` (aided L5 search on the tracking stream, peak lag and bin against
        the stimulus, record against the bench model, 1.15 ms against 2 ms),
-       ``loop_handover_l5`` (the aided result applied by the loop, Q5 tracking)
+       ``loop_handover_l5`` (the aided result applied by the loop, Q5 tracking),
+       ``top_uc4_l5_handover`` and ``top_uc4_l5`` in ``make uc4-long`` (the loop's aided
+       job at the top, record against the model, peak against the generator, Q5
+       tracking after the pull-in)
    * - R10
      - 200 acquisition trials at about five million RTL cycles each do not fit the CI
        time.

@@ -406,8 +406,7 @@ Not covered
 - The loop program runs at the top level for 12 ms in ``top_loop_track`` and 6 ms in the
   use case 5 tests, one channel a band, so pull-in from large errors is left to the long
   run ``top_loop_track_long`` (``make loop-top-long``), which has not been run.
-- The handover routines have run only on the loop testbench, with acquisition results
-  computed there from the truth.
+- The handovers run through pull-in only in ``make uc4-long``, one seed a band.
 - The channels' initial code phases are random, so they do not line up with their
   satellites and no correlation peak is checked. The dumps are checked bit for bit only.
 - Gaps and slips after the start (``FE_GAPS``, ``FE_SLIPS``, interrupt 17) and block
@@ -1043,6 +1042,28 @@ The use case 5 tests close the loop the same way.
    * - ``top_uc5_xcorr``
      - a weak C/A channel pulled by a signal 21 dB stronger is flagged by the
        cross-correlation detector, and the strong channel is not
+
+Handovers at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The use case 4 tests run one satellite on L1 and on L2 or L5 from the RF generator at
+45 dB-Hz a arm, with the target's code started 0.05 to 0.15 ms off. The loop program
+tracks C/A on the source channel and runs the aided handover on the target: it moves the
+code to the source timing, posts the aided job, applies the result and switches to its
+tracking routine (and on L2C first searches the CL phase). The testbench watches the job
+port, compares every loop acquisition record with the model run on the front-end model's
+samples, places the peak against the generator's code and Doppler (within half a chip
+and a quarter of the coherent resolution, 250 Hz on L5), and latches the source and the
+target about every millisecond through the measurement latch. After a settling time the
+target's code error must stay below 0.1 chip and its carrier phase error below 15
+degrees RMS with no slip, and its last status record must show lock, signal and a C/N0
+within 5 dB. On L2C the last CL request must name the true CL phase at its CM epoch.
+
+``top_uc4_l5_handover`` stops 60 blocks after the handover and runs in CI.
+``top_uc4_l5`` and ``top_uc4_l2`` (``make uc4-long``) run through the pull-in. The L5
+run simulates 215 ms and takes about 100 minutes. From 30 to 60 ms after the handover
+its phase error was still 32 degrees RMS while the PLL pulled in from the bin's
+frequency, so the list sets a settling time of 200 ms and the check covers 100 to 200 ms.
 
 Aided acquisition at the top level: ``top_acq_aided_l5`` and ``top_acq_aided_cm``
 post an aided job while channels track, compare the record with the model run on the

@@ -102,7 +102,8 @@ coverage`, `make m05-proof`, `make synth` and `make place`.
 | Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error reported | 33.4 dB suppression, notch 14.0 kHz from the tone, lock in 4 of 4 records, 15.7 deg RMS against a bound of 12.2 (listed known) | `make test TESTS=top_uc5_tone` |
 | Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | flagged in 3 of 4 records, the strong and the true weak channel in none | `make test TESTS=top_uc5_xcorr` |
 | Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model | 36 dumps and 9 records exact; RMS phase 3.26, 1.28 and 1.56 deg; code error under 0.11 chip | `make test TESTS=top_loop_track` |
-| Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | lag error 0.122 chip, code error -0.103 chip after the handover, Q5 PLL running after 15 ms; the L2C case and the pull-in were not run | `make test TESTS=top_uc4_l5_handover` |
+| Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | record bit exact against the model, lag error 0.132 chip, peak one bin (195 Hz) from the true Doppler, code error -0.103 chip after the handover, Q5 PLL running after 15 ms | `make test TESTS=top_uc4_l5_handover` |
+| Use case 4, second part, L5 at the top through pull-in: aided L5 to Q5 tracking | code within half a chip (R9), Q5 tracking | handed over 11 ms after the target's start, peak in the true bin, lag error 0.025 chip; from 100 to 200 ms after the handover worst code error 0.048 chip, 12.25 deg RMS, no slip, lock and signal flags set, C/N0 45.1 dB-Hz | `make uc4-long` (`top_uc4_l5`) |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
 | Aided CM search, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample | `make test TESTS=acq_smoke_cm` |
