@@ -1047,7 +1047,7 @@ Handovers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The use case 4 tests run one satellite on L1 and on L2 or L5 from the RF generator at
-45 dB-Hz a arm, with the target's code started 0.05 to 0.15 ms off. The loop program
+45 dB-Hz on each arm, with the target's code started 0.05 to 0.15 ms off. The loop program
 tracks C/A on the source channel and runs the aided handover on the target: it moves the
 code to the source timing, posts the aided job, applies the result and switches to its
 tracking routine (and on L2C first searches the CL phase). The testbench watches the job
