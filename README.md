@@ -104,6 +104,7 @@ coverage`, `make m05-proof`, `make synth` and `make place`.
 | Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model | 36 dumps and 9 records exact; RMS phase 3.26, 1.28 and 1.56 deg; code error under 0.11 chip | `make test TESTS=top_loop_track` |
 | Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | record bit exact against the model, lag error 0.132 chip, peak one bin (195 Hz) from the true Doppler, code error -0.103 chip after the handover, Q5 PLL running after 15 ms | `make test TESTS=top_uc4_l5_handover` |
 | Use case 4, second part, L5 at the top through pull-in: aided L5 to Q5 tracking | code within half a chip (R9), Q5 tracking | handed over 11 ms after the target's start, peak in the true bin, lag error 0.025 chip; from 100 to 200 ms after the handover worst code error 0.048 chip, 12.25 deg RMS, no slip, lock and signal flags set, C/N0 45.1 dB-Hz | `make uc4-long` (`top_uc4_l5`) |
+| Use case 4, second part, L2C at the top: aided L2C to CL with the CL phase resolved | CL phase resolved, CL tracking | handed over 77 ms after the target's start (lag error -0.244 chip, record bit exact), CL phase 22 confirmed on the first candidate and right at its CM epoch, inverted PLL on CL from 460 ms; from 30 to 60 ms after the switch worst code error 0.0032 chip, 5.54 deg RMS, no slip; the last status record predates the switch (listed known) | `make uc4-long` (`top_uc4_l2`) |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
 | Aided CM search, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample | `make test TESTS=acq_smoke_cm` |
@@ -128,12 +129,9 @@ loop closed in the testbench.
 
 Features not built yet:
 
-- The CM-to-CL and L1-to-L2/L5 handovers of the loop program have run in full only on
-  the loop bench, with aided acquisition results computed from the truth. At the top
-  level the first 15 ms of the L5 handover pass (`top_uc4_l5_handover`: the loop's
-  aided job record bit exact against the model, lag error 0.122 chip, code error -0.103
-  chip after the handover, Q5 PLL running). The L2C handover with its CL search and the
-  pull-in after either handover have not run at the top (`make uc4-long`).
+- The handovers run through pull-in at the top level only in `make uc4-long`, one seed
+  a band. The L2C run simulates 521 ms and takes about four hours, because the CL
+  search waits 32 dumps of 10 ms after the handover.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded. The top-level CL tests run
   about 3 ms and compare three dumps each.
@@ -145,6 +143,12 @@ Tests listed as known failures:
   discriminator misses the use case 3 bound (0.153 against 0.125 of the wide peak). The
   passing runs average each ray over the sample interval to stand in for the front-end
   filter, so the use case 3 figure depends on that choice of signal model.
+- `top_uc4_l2` (`make uc4-long`): the aided L2C handover, the CL search and the pull-in
+  pass every check on the generator's truth, but the target's last loop status record
+  still comes from the CL search (routine 3, phase lock flag clear), so two checks of
+  that record fail. The list runs 60 ms after the switch to CL tracking to keep the run
+  near four hours, and no status record of the channel came in that time. A longer
+  settling time has not been run.
 - `top_uc5_tone`: the notch takes a 30 dB tone down by 33.4 dB and lock holds, but the
   Costas phase error is 15.7 degrees RMS against a bound of 12.2. A notch inside the
   main lobe turns the carrier phase by about 16 degrees for this tone, and the loop has
@@ -170,10 +174,8 @@ Measured gaps and weaknesses:
   (half an hour once coverage and formal join). The test runs alone take well over
   2,500 s of CPU time, so a two-core machine cannot meet the aim, and a two-core run was
   not finished.
-- The long runs `make loop-top-long` (pull-in from 100 Hz), `make uc4-long` (the L5
-  and L2C handovers through pull-in and the CL phase search at the top level) and `make
-  uc5-long` were not run, so use case 4's second part has no passing end-to-end run and
-  the handovers are shown only on the loop bench and in the first 15 ms of the L5 case.
+- The long runs `make loop-top-long` (pull-in from 100 Hz) and `make uc5-long` were
+  not run.
 - In `top_uc5_xcorr` the pulled channel is flagged in 3 of 4 status records, but its
   mean C/N0 of 4.6 dB-Hz is lower than the 25 dB-Hz the measured -22.2 dB line should
   give, because the noise correlator two chips off lands on another line. The flag may
