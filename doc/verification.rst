@@ -1064,6 +1064,9 @@ within 5 dB. On L2C the last CL request must name the true CL phase at its CM ep
 run simulates 215 ms and takes about 100 minutes. From 30 to 60 ms after the handover
 its phase error was still 32 degrees RMS while the PLL pulled in from the bin's
 frequency, so the list sets a settling time of 200 ms and the check covers 100 to 200 ms.
+The L2C run simulates 521 ms and takes about four hours. It runs 60 ms after the switch to
+CL tracking, and in that time no loop status record of the target came, so its two checks
+of the last record fail on a record from the CL search. It is listed as known.
 
 Aided acquisition at the top level: ``top_acq_aided_l5`` and ``top_acq_aided_cm``
 post an aided job while channels track, compare the record with the model run on the
