@@ -3285,7 +3285,10 @@ Ring r (0 dump, 1 measurement, 2 acquisition) occupies 0x400 + 32r.
 
 R_ADDR and R_SIZE return SLVERR on a write while the ring is enabled, and enabling a ring
 with R_SIZE below 2 or with R_READ at R_SIZE or above returns SLVERR. Enabling a ring sets R_WRITE to R_READ. R_READ
-written with a value of R_SIZE or above returns SLVERR and is ignored.
+written with a value of R_SIZE or above returns SLVERR and is ignored. A ring that is
+disabled while records are in flight still commits them, so R_SIZE also returns SLVERR
+and keeps its value until every record admitted before the disable has its response.
+Software can repeat the write once R_WRITE has stopped moving.
 
 Record k of a ring is written at R_ADDR + 64k. The level is (R_WRITE - R_READ) mod R_SIZE.
 A record is admitted only while the level plus the records in flight is below
@@ -3298,7 +3301,9 @@ the error bit and response are recorded and interrupt bit 3+r is set. The failed
 itself is not counted as a drop. Records in flight after it are not committed and count as
 drops, and later records are dropped and counted. Clearing the enable bit and setting it
 again restarts the ring at R_WRITE = R_READ. Records still in flight from before the
-restart are counted as drops when their responses arrive.
+restart are counted as drops when their responses arrive. This includes a response that
+reaches the ring in the cycle of the enable write, which commits nothing and, if it is an
+error response, neither halts the ring nor sets the error bit.
 
 Records reach a ring in the order they are produced within one source. The dump ring
 takes the three bands' dumps, and their interleaving across bands is free. Only dumps of

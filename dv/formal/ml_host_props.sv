@@ -68,11 +68,10 @@ module ml_host_ring_props (
   // ENVIRONMENT
   // The manager decides at most every other cycle, on the open and room
   // flags of the cycle before, and keeps at most eight records in flight.
-  // Responses come only for records in flight. Software frees only records
-  // that were committed, and does not rewrite R_SIZE while a disabled ring
-  // waits for a live record, because the write index would then wrap at the
-  // old size. Register writes carry values below 8, so rings hold at most
-  // seven records.
+  // Responses come only for records in flight, in any cycle, also in the
+  // cycle of a restart. Software frees only records that were committed, and
+  // it may write R_SIZE at any time. Register writes carry values below 8, so
+  // rings hold at most seven records.
   reg initialized = 1'b0;
   reg access_q;
   reg decision_q;
@@ -108,23 +107,26 @@ module ml_host_ring_props (
     assume (!admit || (accepting_q && {1'b0, live} + {1'b0, dead} < 5'd8));
     assume (!response_valid || live != 4'd0 || dead != 4'd0);
     assume (!(read_write && ring_enable) || freed_span <= committed_span);
-    assume (!(size_write && live != 4'd0));
   end
 
   // MODEL
   // Records admitted since the last enable or fault are live. Records that
   // were in flight at a fault or a restart, or admitted while halted, are
-  // dead and count as drops when their responses come back. The failed
-  // record itself is not a drop.
+  // dead and count as drops when their responses come back, and so does a
+  // response in the cycle of a restart. The failed record itself is not a
+  // drop. R_SIZE takes a write only while the ring is disabled with no live
+  // record.
   reg halted;
   reg [15:0] model_write;
   reg [15:0] model_alloc;
   reg [31:0] model_drops;
+  reg [15:0] model_size;
 
   wire enable_write = access_valid && access_write && access_address[4:2] == 3'd4 &&
       access_data[0] && !ring_enable && ring_size >= 16'd2 && ring_read < ring_size;
-  wire response_dead = response_valid && dead != 4'd0;
-  wire response_live = response_valid && dead == 4'd0;
+  wire response_dead = response_valid && (dead != 4'd0 || enable_write);
+  wire response_live = response_valid && dead == 4'd0 && !enable_write;
+  wire size_taken = size_write && !ring_enable && live == 4'd0;
   wire response_okay = response_live && !response_code[1];
   wire response_fault = response_live && response_code[1];
   wire [15:0] size_last = ring_size - 16'd1;
@@ -142,8 +144,10 @@ module ml_host_ring_props (
       model_write <= 16'd0;
       model_alloc <= 16'd0;
       model_drops <= 32'd0;
+      model_size <= 16'd0;
     end else begin
       model_drops <= drops_sum[32] ? 32'hFFFF_FFFF : drops_sum[31:0];
+      if (size_taken) model_size <= access_data[15:0];
 
       if (enable_write) begin
         live   <= 4'd0;
@@ -183,6 +187,7 @@ module ml_host_ring_props (
       write_index : assert (ring_write == model_write);
       drop_count : assert (ring_drops == model_drops);
       halted_state : assert (ring_halted == halted);
+      size_locked : assert (ring_size == model_size);
     end
   end
 

@@ -7,15 +7,19 @@ unexpected=()
 
 # JOB FILES
 # The job file gets its file list here, so the paths hold in any checkout.
-# A file of the same name in $out_dir/broken replaces the product file.
+# A file of the same name in $out_dir/broken replaces the product file, and a
+# listed include file replaces the one of rtl/include.
 write_job() {
-  local name=$1 job=$2
+  local name=$1 job=$2 file
   shift 2
   {
     cat "dv/formal/$name.sby"
     echo
     echo "[files]"
-    for file in rtl/include/*.vh "$@"; do
+    for file in rtl/include/*.vh; do
+      [[ " $* " == *"/$(basename "$file") "* ]] || echo "$PWD/$file"
+    done
+    for file in "$@"; do
       echo "$PWD/$file"
     done
   } >"$job"
@@ -87,6 +91,23 @@ run "$out_dir/ml_host_props.sby" axim PASS
 break_copy rtl/host/ml_host_ring.v \
   "ring_size_last <= ring_size - 1'b1;" \
   "ring_size_last <= ring_size;"
+write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
+  "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
+run "$out_dir/broken/ml_host_props.sby" ring FAIL
+
+# Without the lock a disabled ring takes a new R_SIZE under a live record.
+break_copy rtl/host/ml_host_ring.v \
+  "(ring_inflight != {COUNT_BITS{1'b0}} && ring_register == RING_SIZE);" \
+  "(1'b0 && ring_register == RING_SIZE);"
+write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
+  "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
+run "$out_dir/broken/ml_host_props.sby" ring FAIL
+
+# A response in the cycle of a restart that counts as live is neither
+# committed nor dropped.
+break_copy rtl/host/ml_host_ring.v \
+  "(ring_discard != {COUNT_BITS{1'b0}} || ring_enable_rise);" \
+  "ring_discard != {COUNT_BITS{1'b0}};"
 write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
   "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
 run "$out_dir/broken/ml_host_props.sby" ring FAIL

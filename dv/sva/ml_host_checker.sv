@@ -327,7 +327,9 @@ module ml_host_ring_account_checker (
   // MODEL
   // Records admitted since the last enable or fault are live. Records in
   // flight at a fault or a restart, or admitted while halted, are dead and
-  // become drops when their responses arrive. The failed record is not a drop.
+  // become drops when their responses arrive, as does a response in the cycle
+  // of a restart. The failed record is not a drop. R_SIZE takes a write only
+  // while the ring is disabled with no live record.
   logic access_to_ring;
   logic enable_write;
   logic size_write;
@@ -341,7 +343,8 @@ module ml_host_ring_account_checker (
   logic [15:0] model_write;
   logic [15:0] model_alloc;
   logic [31:0] model_drops;
-  logic index_settled;  // R_SIZE not rewritten under a live record since the last enable
+  logic size_taken;
+  logic [15:0] model_size;
   int level;
 
   assign access_to_ring = host_access_valid_s2 && host_access_write_s2 && host_select_ring_s2;
@@ -349,8 +352,9 @@ module ml_host_ring_account_checker (
       host_access_data_s2[RING_ENABLE_BIT] && !ring_enable && ring_size >= 16'(RING_SIZE_MIN) &&
       ring_read < ring_size;
   assign size_write = access_to_ring && host_access_address_s2[4:2] == RING_SIZE_OFFSET[4:2];
-  assign response_dead = ring_response_valid && dead != 0;
-  assign response_live = ring_response_valid && dead == 0;
+  assign size_taken = size_write && !ring_enable && live == 0;
+  assign response_dead = ring_response_valid && (dead != 0 || enable_write);
+  assign response_live = ring_response_valid && dead == 0 && !enable_write;
   assign response_okay = response_live && !ring_response_code[1];
   assign response_fault = response_live && ring_response_code[1];
   assign level = ring_write >= ring_read ? int'(ring_write) - int'(ring_read) :
@@ -368,8 +372,9 @@ module ml_host_ring_account_checker (
       model_write <= '0;
       model_alloc <= '0;
       model_drops <= '0;
-      index_settled <= 1'b1;
+      model_size <= '0;
     end else begin
+      if (size_taken) model_size <= host_access_data_s2[15:0];
       model_drops <= model_drops == 32'hFFFF_FFFF ? model_drops : model_drops +
           32'(ring_refuse) + 32'(ring_intake_drop) + 32'(response_dead);
       if (enable_write) begin
@@ -378,7 +383,6 @@ module ml_host_ring_account_checker (
         halted <= 1'b0;
         model_write <= ring_read;
         model_alloc <= ring_read;
-        index_settled <= 1'b1;
       end else begin
         if (response_fault) begin
           dead   <= live - 1 + int'(ring_admit);
@@ -393,7 +397,6 @@ module ml_host_ring_account_checker (
         end
         if (response_okay && !halted) model_write <= next_index(model_write, ring_size);
         if (ring_admit) model_alloc <= next_index(model_alloc, ring_size);
-        if (size_write && live != 0) index_settled <= 1'b0;
       end
     end
   end
@@ -404,10 +407,13 @@ module ml_host_ring_account_checker (
   assert property (ring_admit && !halted |-> level + live < int'(ring_size) - 1);
 
   ring_admit_index :
-  assert property (ring_admit && index_settled |-> ring_alloc == model_alloc);
+  assert property (ring_admit |-> ring_alloc == model_alloc);
 
   ring_write_index :
-  assert property (index_settled |-> ring_write == model_write);
+  assert property (ring_write == model_write);
+
+  ring_size_locked :
+  assert property (ring_size == model_size);
 
   ring_drop_count :
   assert property (ring_drops == model_drops);

@@ -102,8 +102,11 @@ module ml_host_ring (
   assign ring_hit = host_access_valid_s2 && host_select_ring_s2;
   assign ring_write_hit = ring_hit && host_access_write_s2;
 
-  assign ring_config_locked = ring_enable &&
-      (ring_register == RING_ADDR || ring_register == RING_SIZE);
+  // R_SIZE stays locked after a disable until the records admitted before it
+  // have committed, because their commits wrap R_WRITE at the size.
+  assign ring_config_locked = (ring_enable &&
+      (ring_register == RING_ADDR || ring_register == RING_SIZE)) ||
+      (ring_inflight != {COUNT_BITS{1'b0}} && ring_register == RING_SIZE);
   assign ring_read_bad = ring_register == RING_READ &&
       (host_access_data_s2[31:INDEX_BITS] != 16'd0 ||
        host_access_data_s2[INDEX_BITS-1:0] >= ring_size);
@@ -188,8 +191,12 @@ module ml_host_ring (
   wire [COUNT_BITS-1:0] inflight_after;
   wire [COUNT_BITS-1:0] discard_after;
 
-  assign response_dead = ring_response_valid && ring_discard != {COUNT_BITS{1'b0}};
-  assign response_live = ring_response_valid && ring_discard == {COUNT_BITS{1'b0}};
+  // A response in the cycle of a restart belongs to a record from before it,
+  // so it counts as a drop and leaves R_WRITE and the error state alone.
+  assign response_dead = ring_response_valid &&
+      (ring_discard != {COUNT_BITS{1'b0}} || ring_enable_rise);
+  assign response_live = ring_response_valid && ring_discard == {COUNT_BITS{1'b0}} &&
+      !ring_enable_rise;
   assign response_okay = response_live && !ring_response_code[1];
   assign response_fault = response_live && ring_response_code[1];
   // A record admitted in the cycle after a fault was decided while the ring was

@@ -1564,6 +1564,103 @@ module ml_host_tb;
     s_axil_rready = 0;
   endtask
 
+  // A ring disabled with records in flight refuses a new R_SIZE until they
+  // have committed, because their commits wrap R_WRITE at the size.
+  task automatic test_size_in_flight();
+    logic [511:0] record;
+    logic [511:0] kept[$];
+    logic [31:0] base = 32'h0020_0000;
+
+    memory.delete();
+    error_address = 32'hFFFF_FFC0;
+    configure_ring(0, base, 8, 100);
+    response_hold = 1;
+    for (int index = 0; index < 2; index++) begin
+      send_record(0, 1, record);
+      kept.push_back(record);
+    end
+    while (response_queue.size() < 2) @(posedge clk);
+    axil_write(ring_address(0, R_CTRL), 0);
+    axil_write(ring_address(0, R_SIZE), 4, SLVERR);
+    expect_read(ring_address(0, R_SIZE), 8);
+    axil_write(ring_address(0, R_ADDR), base);
+    response_hold = 0;
+    wait_idle_memory();
+    expect_read(ring_address(0, R_WRITE), 2);
+    for (int index = 0; index < 2; index++) begin
+      check(memory_record(base + 64 * index) == kept[index], $sformatf(
+            "record %0d committed while disabled", index));
+    end
+    axil_write(ring_address(0, R_SIZE), 4);
+    expect_read(ring_address(0, R_SIZE), 4);
+  endtask
+
+  // A response that reaches the ring in the cycle of a restart belongs to a
+  // record from before the restart, so it is a drop and records no error. The
+  // failing response is released at growing offsets from the enable write
+  // until one trial puts both in the same cycle.
+  int restart_cycle = -1;
+  int response_cycle = -1;
+
+  always @(posedge clk) begin
+    if (u_dut.g_ring[0].u_ring.host_access_valid_s2 &&
+        u_dut.g_ring[0].u_ring.host_access_write_s2 &&
+        u_dut.g_ring[0].u_ring.host_select_ring_s2 &&
+        u_dut.g_ring[0].u_ring.host_access_address_s2[4:0] == 5'(R_CTRL) &&
+        u_dut.g_ring[0].u_ring.host_access_data_s2[0]) begin
+      restart_cycle <= cycle;
+    end
+    if (u_dut.g_ring[0].u_ring.ring_response_valid) response_cycle <= cycle;
+  end
+
+  task automatic test_restart_response();
+    logic [511:0] record;
+    logic [31:0] base = 32'h0030_0000;
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    logic [31:0] status;
+    int met = 0;
+
+    memory.delete();
+    error_address = base;
+    error_code = SLVERR;
+    for (int offset = 0; offset < 16; offset++) begin
+      configure_ring(0, base, 8, 100);
+      axil_write(ring_address(0, R_STATUS), 32'h2);
+      response_hold = 1;
+      send_record(0, 1, record);
+      while (response_queue.size() < 1) @(posedge clk);
+      wait_cycles(8);
+      axil_write(ring_address(0, R_CTRL), 0);
+      axil_read(ring_address(0, R_DROPS), drops_before);
+      fork
+        axil_write(ring_address(0, R_CTRL), 1);
+        begin
+          wait_cycles(offset);
+          response_hold = 0;
+        end
+      join
+      wait_idle_memory();
+      axil_read(ring_address(0, R_DROPS), drops_after);
+      axil_read(ring_address(0, R_STATUS), status);
+      expect_read(ring_address(0, R_WRITE), 0);
+      if (response_cycle < restart_cycle) begin
+        check(drops_after == drops_before && status[1],
+              $sformatf("offset %0d: error before the restart, drops %0d to %0d, status 0x%x",
+                        offset, drops_before, drops_after, status));
+      end else begin
+        check(drops_after == drops_before + 1 && !status[1] && !status[0],
+              $sformatf("offset %0d: response at or after the restart, drops %0d to %0d, status 0x%x",
+                        offset, drops_before, drops_after, status));
+      end
+      if (response_cycle == restart_cycle) met++;
+    end
+    check(met > 0, "no response arrived in the cycle of a restart");
+    error_address = 32'hFFFF_FFC0;
+    axil_write(ring_address(0, R_CTRL), 0);
+    axil_write(ring_address(0, R_STATUS), 32'h2);
+  endtask
+
   // MAIN
   initial begin
     for (int band = 0; band < BANDS; band++) sched_stall[band] = 0;
@@ -1606,6 +1703,10 @@ module ml_host_tb;
     $display("cycle %0d: test_random_traffic done, %0d errors", cycle, errors);
     test_software_header();
     $display("cycle %0d: test_software_header done, %0d errors", cycle, errors);
+    test_size_in_flight();
+    $display("cycle %0d: test_size_in_flight done, %0d errors", cycle, errors);
+    test_restart_response();
+    $display("cycle %0d: test_restart_response done, %0d errors", cycle, errors);
     wait_cycles(20);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED (%0d checks)", checks);
