@@ -161,7 +161,14 @@ can still be admitted in the cycle after the fault. It joins the discard count t
 ``make formal`` proves that every record offered is written or counted as a drop.
 Enabling a ring sets R_WRITE and the allocation index to
 R_READ, clears the halt and also moves records still in flight to the discard count, so
-a late response of an earlier run can never advance the new one.
+a late response of an earlier run can never advance the new one. A response that arrives
+in the cycle of the enable write is treated as one of those late responses. It is counted
+as a drop and does not halt the ring or set the error bit, even when it is an error.
+
+A ring that is disabled but not halted keeps committing the records it admitted before
+the disable, and each commit wraps R_WRITE at R_SIZE. R_SIZE therefore stays locked, with
+SLVERR on a write, while the in-flight count is not zero. R_ADDR is free again at the
+disable, because the addresses of those records are already in the issue queue.
 
 The watermark compare uses the level formed over two stages after the commit and sets
 interrupt bit r when it is at or above R_MARK.

@@ -262,6 +262,48 @@ order in every slot, one slot per channel in each pass and at most 40 overhead c
 slot. It also asserts that no command executes and no generation event leaves in the
 first 32 cycles after reset.
 
+The stream checker ``ml_sched_stream_checker`` states the first invariant of the
+requirements for every scheduler in every test that binds it. It keeps its own copy of
+each kept block, taken from ``track_sample`` by the buffer rule (block b in half b mod 2,
+dropped when its first sample finds the half held), and asserts the following:
+
+- a block is dropped exactly when its half is still held,
+- the front end writes only the half of the block it receives, never the half of the
+  running pass, and the engine reads only the half of its pass, never the one being
+  written,
+- passes run over the kept blocks in order, each once and only when complete,
+- every slot streams all samples of its pass's block in order, and every sample equals
+  the copy,
+- a channel has one slot in each pass while it stays active, its first slot after
+  activation carries ``eng_activate`` and no other does, and a block dropped while it
+  was active sets ``eng_overrun`` at its next slot,
+- a ready channel becomes active at the first pass over a block b with
+  (b - S) mod 2^16 below 2^15, and no channel becomes active at another time.
+
+``make formal`` proves the same properties with SymbiYosys on ``ml_sched_buffer``,
+``ml_sched_seq`` and ``ml_sched_chan`` at a reduced size: two channels and blocks of
+eight samples (a copy of ``ml_sizes.vh`` with ``ML_CHANNELS`` = 2,
+``ML_BLOCK_SAMPLES`` = 8 and the buffer sizes to match, so the RTL is read unchanged).
+The proof replaces ``ml_ram_sp`` by a model with the same timing that keeps its words
+in one vector, so that the invariants can name them. Its environment is free within the
+rules of the interfaces:
+
+- samples at least two cycles apart with consecutive indices and free values, so gap
+  and blank codes and every cadence from the front end's 26 cycles up are covered,
+- ``eng_drained``, ``eng_promoted``, ``sched_hold`` and resets in any cycle, which
+  covers overruns by a held engine,
+- ENABLE, DISABLE, PARK, INIT, SLEW, START with any start block and NCO, offered in
+  every cycle and started as the command processor starts them (in a window cycle, with
+  the run state accepted by the command table and the slew engine free for INIT and
+  SLEW), and the end of a slew in any later cycle.
+
+Instead of a counting stream the proof watches one sample index chosen by the solver and
+compares the value that reaches the engine with the value that arrived. The proof is
+unbounded, by k-induction of depth 3 over a set of invariants that tie its helper
+registers to the scheduler state. A cover run shows two channels in one pass, a
+channel's slots in consecutive passes, a start block still ahead at a pass, a reported
+drop and the watched sample reaching the engine, all within 52 cycles.
+
 The unit testbench ``ml_sched_tb`` drives the front end with a known sample sequence and
 holds a behavioural engine and slew engine. It keeps its own model of the run states from
 the command table and a shadow of every context lane written since reset, and it checks

@@ -1,9 +1,15 @@
 [tasks]
 stream
+reach
+broken
 
 [options]
-mode prove
-depth 3
+stream: mode prove
+stream: depth 3
+reach: mode cover
+reach: depth 56
+broken: mode bmc
+broken: depth 24
 
 [engines]
 smtbmc yices

@@ -518,51 +518,79 @@ module ml_sched_stream_props (
   wire [ML_CHANNELS-1:0] slot_channel = eng_slot_start ? {{(ML_CHANNELS - 1) {1'b0}}, 1'b1} <<
       eng_channel : {ML_CHANNELS{1'b0}};
 
+  // Every consumed sample is the one the front end delivered at its index.
+  wire sample_value_ok = !(eng_sample_valid && consumed_index == watch_index) ||
+      (watch_seen && eng_sample_data == watch_data);
+
+  // A block is dropped exactly when its half is still held.
+  wire drop_when_held_ok = !first_sample || buf_drop == half_held[sample_half];
+
+  // The front end writes only the half of the block it receives, and the
+  // engine reads only the half of its pass, never the one being written.
+  wire write_receiving_half_ok = !buf_write || (receiving && write_half == receiving_half);
+  wire write_not_pass_half_ok = !(buf_write && pass_running && write_half == pass_block[0]);
+  wire read_pass_half_ok = !buffer_read || (pass_running && read_half == pass_block[0]);
+  wire read_not_written_ok = !(buffer_read && receiving && read_half == receiving_half);
+
+  // Passes run over the kept blocks in order, each once and complete.
+  wire pass_in_order_ok = !pass_accept || (queue_count != 2'd0 && !head_receiving &&
+                                           buf_pass_block[BLOCK_NUMBER_BITS-1:0] == queue_first);
+  wire pass_release_once_ok = !pass_release || pass_running;
+
+  // Every slot streams all samples of the pass's block in order.
+  wire slot_in_running_pass_ok = !eng_slot_start || (pass_running && !slot_open);
+  wire slot_sample_order_ok = !eng_sample_valid || (slot_open &&
+      eng_block[BLOCK_NUMBER_BITS-1:0] == pass_block && {1'b0, eng_sample_index} == slot_samples);
+  wire slot_complete_ok = !eng_store_request || slot_samples == ML_BLOCK_SAMPLES[BLOCK_BITS:0];
+
+  // An active channel has one slot in each pass, the first after its
+  // activation flagged, and it reports a drop at its next slot.
+  wire slot_active_ok = !eng_slot_start || (chan_active & slot_channel) != 0;
+  wire slot_once_ok = (slot_in_pass & slot_channel) == 0;
+  wire slot_every_pass_ok = !pass_accept || (running & ~slot_in_pass) == 0;
+  wire slot_activate_flag_ok = !eng_slot_start ||
+      eng_activate == ((running & slot_channel) == 0);
+  wire slot_overrun_flag_ok = !eng_slot_start || !slot_owed || eng_overrun;
+
+  // A ready channel becomes active at the first pass at or after its
+  // start block, and at no other time.
+  wire activation_start_ok = (start_checked & (chan_active ^ start_expected)) == 0;
+  wire activation_at_pass_ok = activate_q || (chan_active & ~active_q) == 0;
+
   always @(*) begin
     if (initialized && rst_n) begin
-      // Every consumed sample is the one the front end delivered at its index.
-      sample_value :
-      assert (!(eng_sample_valid && consumed_index == watch_index) ||
-              (watch_seen && eng_sample_data == watch_data));
+      sample_value : assert (sample_value_ok);
+      drop_when_held : assert (drop_when_held_ok);
+      write_receiving_half : assert (write_receiving_half_ok);
+      write_not_pass_half : assert (write_not_pass_half_ok);
+      read_pass_half : assert (read_pass_half_ok);
+      read_not_written : assert (read_not_written_ok);
+      pass_in_order : assert (pass_in_order_ok);
+      pass_release_once : assert (pass_release_once_ok);
+      slot_in_running_pass : assert (slot_in_running_pass_ok);
+      slot_sample_order : assert (slot_sample_order_ok);
+      slot_complete : assert (slot_complete_ok);
+      slot_active : assert (slot_active_ok);
+      slot_once : assert (slot_once_ok);
+      slot_every_pass : assert (slot_every_pass_ok);
+      slot_activate_flag : assert (slot_activate_flag_ok);
+      slot_overrun_flag : assert (slot_overrun_flag_ok);
+      activation_start : assert (activation_start_ok);
+      activation_at_pass : assert (activation_at_pass_ok);
+    end
+  end
 
-      // A block is dropped exactly when its half is still held.
-      drop_when_held : assert (!first_sample || buf_drop == half_held[sample_half]);
-
-      // The front end writes only the half of the block it receives, and the
-      // engine reads only the half of its pass, never the one being written.
-      write_receiving_half :
-      assert (!buf_write || (receiving && write_half == receiving_half));
-      write_not_pass_half : assert (!(buf_write && pass_running && write_half == pass_block[0]));
-      read_pass_half : assert (!buffer_read || (pass_running && read_half == pass_block[0]));
-      read_not_written : assert (!(buffer_read && receiving && read_half == receiving_half));
-
-      // Passes run over the kept blocks in order, each once and complete.
-      pass_in_order :
-      assert (!pass_accept || (queue_count != 2'd0 && !head_receiving &&
-                               buf_pass_block[BLOCK_NUMBER_BITS-1:0] == queue_first));
-      pass_release_once : assert (!pass_release || pass_running);
-
-      // Every slot streams all samples of the pass's block in order.
-      slot_in_running_pass : assert (!eng_slot_start || (pass_running && !slot_open));
-      slot_sample_order :
-      assert (!eng_sample_valid || (slot_open && eng_block[BLOCK_NUMBER_BITS-1:0] == pass_block &&
-                                    {1'b0, eng_sample_index} == slot_samples));
-      slot_complete :
-      assert (!eng_store_request || slot_samples == ML_BLOCK_SAMPLES[BLOCK_BITS:0]);
-
-      // An active channel has one slot in each pass, the first after its
-      // activation flagged, and it reports a drop at its next slot.
-      slot_active : assert (!eng_slot_start || (chan_active & slot_channel) != 0);
-      slot_once : assert ((slot_in_pass & slot_channel) == 0);
-      slot_every_pass : assert (!pass_accept || (running & ~slot_in_pass) == 0);
-      slot_activate_flag :
-      assert (!eng_slot_start || eng_activate == ((running & slot_channel) == 0));
-      slot_overrun_flag : assert (!eng_slot_start || !slot_owed || eng_overrun);
-
-      // A ready channel becomes active at the first pass at or after its
-      // start block, and at no other time.
-      activation_start : assert ((start_checked & (chan_active ^ start_expected)) == 0);
-      activation_at_pass : assert (activate_q || (chan_active & ~active_q) == 0);
+  // COVER POINTS
+  // They show that the proof reaches two channels in one pass, a channel's
+  // slot in consecutive passes, a start block still ahead at a pass, a block
+  // dropped under an active channel and reported, and the watched sample.
+  always @(*) begin
+    if (initialized && rst_n) begin
+      cover (eng_slot_start && eng_channel == 5'd1 && slot_in_pass[0]);
+      cover (eng_slot_start && (running & slot_channel) != 0);
+      cover (start_checked != 0 && (start_checked & ~start_expected) != 0);
+      cover (eng_slot_start && slot_owed && (running & slot_channel) != 0);
+      cover (eng_sample_valid && consumed_index == watch_index);
     end
   end
 

@@ -82,6 +82,42 @@ write_job ml_sched_props "$out_dir/broken/ml_sched_props.sby" \
 sed -i 's/^cl: depth 4$/cl: depth 12/' "$out_dir/broken/ml_sched_props.sby"
 run "$out_dir/broken/ml_sched_props.sby" cl FAIL
 
+# SAMPLE STREAM
+# The stream proof reads the scheduler at two channels and eight-sample
+# blocks, through a copy of ml_sizes.vh with those sizes.
+mkdir -p "$out_dir/reduced"
+sed -e 's/ML_CHANNELS = 24;/ML_CHANNELS = 2;/' \
+  -e 's/ML_BLOCK_SAMPLES = 512;/ML_BLOCK_SAMPLES = 8;/' \
+  -e 's/ML_BLOCK_SAMPLE_BITS = 9;/ML_BLOCK_SAMPLE_BITS = 3;/' \
+  -e 's/ML_BUFFER_WORDS = 256;/ML_BUFFER_WORDS = 4;/' \
+  -e 's/ML_BUFFER_ADDR_BITS = 8;/ML_BUFFER_ADDR_BITS = 2;/' \
+  rtl/include/ml_sizes.vh >"$out_dir/reduced/ml_sizes.vh"
+if (($(diff rtl/include/ml_sizes.vh "$out_dir/reduced/ml_sizes.vh" | grep -c '^>') != 5)); then
+  echo "formal: the reduced sizes no longer apply to rtl/include/ml_sizes.vh"
+  unexpected+=(reduced_sizes)
+fi
+stream_files=("$out_dir/reduced/ml_sizes.vh" dv/formal/ml_ram_sp_flat.v rtl/sched/ml_sched_buffer.v
+  rtl/sched/ml_sched_seq.v rtl/sched/ml_sched_chan.v dv/formal/ml_sched_stream_props.sv)
+write_job ml_sched_stream "$out_dir/ml_sched_stream.sby" "${stream_files[@]}"
+run "$out_dir/ml_sched_stream.sby" stream PASS
+run "$out_dir/ml_sched_stream.sby" reach PASS
+
+# A ready block number one too high sends the pass over the wrong block.
+break_copy rtl/sched/ml_sched_buffer.v \
+  "sched_buf_ready_block <= sched_buf_block;" \
+  "sched_buf_ready_block <= sched_buf_block + 1'b1;"
+write_job ml_sched_stream "$out_dir/broken/ml_sched_stream.sby" \
+  "${stream_files[@]/rtl\/sched\/ml_sched_buffer.v/$out_dir/broken/ml_sched_buffer.v}"
+run "$out_dir/broken/ml_sched_stream.sby" broken FAIL
+
+# An inverted start compare activates a channel before its start block.
+break_copy rtl/sched/ml_sched_chan.v \
+  "state == RUN_READY && !start_distance[ML_BLOCK_TAG_BITS-1]" \
+  "state == RUN_READY && start_distance[ML_BLOCK_TAG_BITS-1]"
+write_job ml_sched_stream "$out_dir/broken/ml_sched_stream.sby" \
+  "${stream_files[@]/rtl\/sched\/ml_sched_chan.v/$out_dir/broken/ml_sched_chan.v}"
+run "$out_dir/broken/ml_sched_stream.sby" broken FAIL
+
 # RINGS
 write_job ml_host_props "$out_dir/ml_host_props.sby" "${host_files[@]}"
 run "$out_dir/ml_host_props.sby" ring PASS

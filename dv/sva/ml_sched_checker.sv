@@ -527,3 +527,265 @@ module ml_sched_cl_checker (
 endmodule
 
 bind ml_sched_slew ml_sched_cl_checker u_ml_sched_cl_checker (.*);
+
+// Every active channel consumes each kept sample once and in order.
+module ml_sched_stream_checker (
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    track_valid,
+    input logic [                             7:0] track_sample,
+    input logic [                            31:0] track_index,
+    input logic                                    buffer_drop,
+    input logic                                    buffer_write,
+    input logic [                             7:0] buffer_write_address,
+    input logic                                    buffer_read,
+    input logic [                             7:0] buffer_read_address,
+    input logic                                    pass_accept,
+    input logic                                    pass_release,
+    input logic [                            31:0] pass_request_block,
+    input logic                                    pass_activate,
+    input logic                                    seq_select,
+    input logic [                             4:0] seq_select_channel,
+    input logic                                    eng_slot_start,
+    input logic [                             4:0] eng_channel,
+    input logic [                            31:0] eng_block,
+    input logic                                    eng_activate,
+    input logic                                    eng_overrun,
+    input logic                                    eng_sample_valid,
+    input logic [                             7:0] eng_sample_data,
+    input logic [                             8:0] eng_sample_index,
+    input logic                                    eng_store_request,
+    input logic                                    store_done,
+    input logic [                            23:0] chan_active,
+    input logic [                            71:0] chan_states,
+    input logic                                    cmd_commit,
+    input logic [                             3:0] cmd_op,
+    input logic [                             4:0] cmd_channel,
+    input logic [                            15:0] cmd_start_block
+);
+
+  `include "ml_sizes.vh"
+  `include "ml_cmd.vh"
+
+  localparam int BLOCK_BITS = ML_BLOCK_SAMPLE_BITS;
+  localparam int HALF_BIT = ML_BUFFER_ADDR_BITS - 1;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // BUFFER MODEL
+  // A block whose first sample finds its half free is kept and its samples
+  // are copied here. It holds the half until the end of its pass. Kept
+  // blocks wait in order for their pass.
+  logic [7:0] shadow[2][ML_BLOCK_SAMPLES];
+  logic [31:0] shadow_block[2];
+  logic [1:0] half_held;
+  logic receiving;
+  logic receiving_half;
+  logic [31:0] receiving_block;
+  logic [31:0] pass_queue[$];
+  logic pass_running;
+  logic [31:0] pass_block;
+  logic first_sample;
+  logic keep;
+  logic sample_half;
+  logic [31:0] sample_block;
+  logic receive_end;
+
+  assign first_sample = track_valid && track_index[BLOCK_BITS-1:0] == '0;
+  assign sample_half = track_index[BLOCK_BITS];
+  assign sample_block = track_index >> BLOCK_BITS;
+  assign keep = first_sample && !half_held[sample_half];
+  assign receive_end = buffer_write && receiving &&
+      buffer_write_address == {receiving_half, {HALF_BIT{1'b1}}};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_held <= '0;
+      receiving <= 1'b0;
+      pass_running <= 1'b0;
+      pass_queue.delete();
+    end else begin
+      if (pass_release) half_held[pass_block[0]] <= 1'b0;
+      if (keep) half_held[sample_half] <= 1'b1;
+      if (keep) begin
+        receiving <= 1'b1;
+        receiving_half <= sample_half;
+        receiving_block <= sample_block;
+        shadow_block[sample_half] <= sample_block;
+      end else if (receive_end) begin
+        receiving <= 1'b0;
+      end
+      if (track_valid && (keep || (receiving && !first_sample))) begin
+        shadow[sample_half][track_index[BLOCK_BITS-1:0]] <= track_sample;
+      end
+      if (pass_accept && pass_queue.size() != 0) void'(pass_queue.pop_front());
+      if (keep) pass_queue.push_back(sample_block);
+      if (pass_accept) begin
+        pass_running <= 1'b1;
+        pass_block <= pass_request_block;
+      end else if (pass_release) begin
+        pass_running <= 1'b0;
+      end
+    end
+  end
+
+  // CHANNEL MODEL
+  // A channel runs from its first slot after becoming active until it leaves
+  // the active state. A drop while a channel is active is owed to its next
+  // slot.
+  logic [ML_CHANNELS-1:0] run;
+  logic [ML_CHANNELS-1:0] running;
+  logic [ML_CHANNELS-1:0] slot_in_pass;
+  logic [ML_CHANNELS-1:0] owed;
+  logic [ML_CHANNELS-1:0] start_checked;
+  logic [ML_CHANNELS-1:0] start_expected;
+  logic [15:0] start_block[ML_CHANNELS];
+  logic slot_owed;
+  logic slot_open;
+  logic [BLOCK_BITS:0] slot_samples;
+
+  assign running = run & chan_active;
+
+  function automatic logic start_reached(input logic [15:0] tag, input logic [15:0] start);
+    logic [15:0] distance;
+    distance = tag - start;
+    return !distance[15];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run <= '0;
+      slot_in_pass <= '0;
+      owed <= '0;
+      start_checked <= '0;
+      slot_owed <= 1'b0;
+      slot_open <= 1'b0;
+      slot_samples <= '0;
+    end else begin
+      if (seq_select) slot_owed <= owed[seq_select_channel];
+      for (int channel = 0; channel < ML_CHANNELS; channel++) begin
+        if (!chan_active[channel]) run[channel] <= 1'b0;
+        else if (eng_slot_start && int'(eng_channel) == channel) run[channel] <= 1'b1;
+        if (pass_accept) slot_in_pass[channel] <= 1'b0;
+        else if (eng_slot_start && int'(eng_channel) == channel) slot_in_pass[channel] <= 1'b1;
+        if (buffer_drop && chan_active[channel]) owed[channel] <= 1'b1;
+        else if (!chan_active[channel] || (seq_select && int'(seq_select_channel) == channel))
+          owed[channel] <= 1'b0;
+        if (cmd_commit && cmd_op == CMD_START && int'(cmd_channel) == channel)
+          start_block[channel] <= cmd_start_block;
+        start_checked[channel] <= pass_activate &&
+            chan_states[RUN_STATE_BITS*channel+:RUN_STATE_BITS] == RUN_READY &&
+            !(cmd_commit && int'(cmd_channel) == channel);
+        start_expected[channel] <= start_reached(16'(pass_block), start_block[channel]);
+      end
+      if (eng_slot_start) begin
+        slot_open <= 1'b1;
+        slot_samples <= '0;
+      end else begin
+        if (eng_sample_valid) slot_samples <= slot_samples + 1'b1;
+        if (store_done) slot_open <= 1'b0;
+      end
+    end
+  end
+
+  // PROPERTIES
+  stream_sample_value :
+  assert property (eng_sample_valid |->
+      shadow_block[pass_block[0]] == eng_block &&
+      eng_sample_data == shadow[pass_block[0]][eng_sample_index]);
+
+  stream_drop_when_held :
+  assert property (first_sample |-> buffer_drop == half_held[sample_half]);
+
+  stream_write_receiving_half :
+  assert property (buffer_write |->
+      receiving && buffer_write_address[HALF_BIT] == receiving_half);
+
+  stream_write_not_pass_half :
+  assert property (buffer_write |->
+      !(pass_running && buffer_write_address[HALF_BIT] == pass_block[0]));
+
+  stream_read_pass_half :
+  assert property (buffer_read |-> pass_running && buffer_read_address[HALF_BIT] == pass_block[0]);
+
+  stream_read_not_written :
+  assert property (buffer_read |-> !(receiving && buffer_read_address[HALF_BIT] == receiving_half));
+
+  stream_pass_in_order :
+  assert property (pass_accept |->
+      pass_queue.size() != 0 && pass_request_block == pass_queue[0] &&
+      !(receiving && receiving_block == pass_queue[0]));
+
+  stream_pass_release_once :
+  assert property (pass_release |-> pass_running);
+
+  stream_slot_in_running_pass :
+  assert property (eng_slot_start |-> pass_running && !slot_open);
+
+  stream_slot_block :
+  assert property (eng_sample_valid |->
+      slot_open && eng_block == pass_block && {1'b0, eng_sample_index} == slot_samples);
+
+  stream_slot_complete :
+  assert property (eng_store_request |-> int'(slot_samples) == ML_BLOCK_SAMPLES);
+
+  stream_slot_active :
+  assert property (eng_slot_start |-> chan_active[eng_channel]);
+
+  stream_slot_once :
+  assert property (eng_slot_start |-> !slot_in_pass[eng_channel]);
+
+  stream_slot_every_pass :
+  assert property (pass_accept |-> (running & ~slot_in_pass) == '0);
+
+  stream_slot_activate_flag :
+  assert property (eng_slot_start |-> eng_activate == !running[eng_channel]);
+
+  stream_slot_overrun_flag :
+  assert property (eng_slot_start && slot_owed |-> eng_overrun);
+
+  stream_activation_start :
+  assert property ((start_checked & (chan_active ^ start_expected)) == '0);
+
+  stream_activation_at_pass :
+  assert property ((chan_active & ~$past(chan_active)) != '0 |-> $past(pass_activate));
+
+endmodule
+
+bind ml_sched ml_sched_stream_checker u_ml_sched_stream_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .track_valid         (track_valid),
+    .track_sample        (track_sample),
+    .track_index         (track_index),
+    .buffer_drop         (sched_buf_drop),
+    .buffer_write        (u_buffer.sched_buf_write),
+    .buffer_write_address(u_buffer.sched_buf_write_address),
+    .buffer_read         (sched_seq_buffer_read),
+    .buffer_read_address (sched_seq_buffer_address),
+    .pass_accept         (sched_seq_pass_accept),
+    .pass_release        (sched_seq_pass_release),
+    .pass_request_block  (sched_buf_pass_block),
+    .pass_activate       (sched_seq_activate),
+    .seq_select          (sched_seq_select),
+    .seq_select_channel  (sched_seq_select_channel),
+    .eng_slot_start      (eng_slot_start),
+    .eng_channel         (eng_channel),
+    .eng_block           (eng_block),
+    .eng_activate        (eng_activate),
+    .eng_overrun         (eng_overrun),
+    .eng_sample_valid    (eng_sample_valid),
+    .eng_sample_data     (eng_sample_data),
+    .eng_sample_index    (eng_sample_index),
+    .eng_store_request   (eng_store_request),
+    .store_done          (sched_seq_store_done),
+    .chan_active         (sched_chan_active),
+    .chan_states         (u_chan.sched_chan_states),
+    .cmd_commit          (sched_cmd_commit),
+    .cmd_op              (sched_cmd_op),
+    .cmd_channel         (sched_cmd_channel),
+    .cmd_start_block     (sched_cmd_start_block)
+);
