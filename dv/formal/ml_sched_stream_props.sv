@@ -260,8 +260,7 @@ module ml_sched_stream_props (
       CMD_ENABLE: command_legal = command_disabled;
       CMD_DISABLE, CMD_NCO: command_legal = !command_disabled;
       CMD_PARK:
-      command_legal = command_parked || command_state == RUN_READY ||
-          command_state == RUN_ACTIVE;
+      command_legal = command_parked || command_state == RUN_READY || command_state == RUN_ACTIVE;
       CMD_INIT, CMD_SLEW: command_legal = command_parked && !slew_owned;
       CMD_START: command_legal = command_parked;
       default: command_legal = 1'b0;
@@ -286,7 +285,7 @@ module ml_sched_stream_props (
     initialized <= 1'b1;
     if (!rst_n) begin
       late_valid <= 1'b0;
-      late_age <= 2'd0;
+      late_age   <= 2'd0;
       slew_owned <= 1'b0;
     end else begin
       if (command_start_now && command_late) begin
@@ -396,7 +395,7 @@ module ml_sched_stream_props (
 
       if (pass_accept) begin
         pass_running <= 1'b1;
-        pass_block <= queue_first;
+        pass_block   <= queue_first;
       end else if (pass_release) begin
         pass_running <= 1'b0;
       end
@@ -548,8 +547,7 @@ module ml_sched_stream_props (
   wire slot_active_ok = !eng_slot_start || (chan_active & slot_channel) != 0;
   wire slot_once_ok = (slot_in_pass & slot_channel) == 0;
   wire slot_every_pass_ok = !pass_accept || (running & ~slot_in_pass) == 0;
-  wire slot_activate_flag_ok = !eng_slot_start ||
-      eng_activate == ((running & slot_channel) == 0);
+  wire slot_activate_flag_ok = !eng_slot_start || eng_activate == ((running & slot_channel) == 0);
   wire slot_overrun_flag_ok = !eng_slot_start || !slot_owed || eng_overrun;
 
   // A ready channel becomes active at the first pass at or after its
@@ -729,8 +727,7 @@ module ml_sched_stream_props (
       assert (!(buf_ready && queue_first == watch_block) || watch_held);
       assert (!watch_held || receiving_watch || pass_watch ||
               (buf_ready && queue_first == watch_block));
-      assert (!receiving_watch ||
-              watch_seen == (position_q >= watch_index[BLOCK_BITS-1:0]));
+      assert (!receiving_watch || watch_seen == (position_q >= watch_index[BLOCK_BITS-1:0]));
       assert (!watch_held || receiving_watch || watch_seen);
       assert (!(receiving_watch && word_q == watch_word && index_q[1:0] >= watch_lane) ||
               hold_watch == watch_data);

@@ -530,38 +530,38 @@ bind ml_sched_slew ml_sched_cl_checker u_ml_sched_cl_checker (.*);
 
 // Every active channel consumes each kept sample once and in order.
 module ml_sched_stream_checker (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    track_valid,
-    input logic [                             7:0] track_sample,
-    input logic [                            31:0] track_index,
-    input logic                                    buffer_drop,
-    input logic                                    buffer_write,
-    input logic [                             7:0] buffer_write_address,
-    input logic                                    buffer_read,
-    input logic [                             7:0] buffer_read_address,
-    input logic                                    pass_accept,
-    input logic                                    pass_release,
-    input logic [                            31:0] pass_request_block,
-    input logic                                    pass_activate,
-    input logic                                    seq_select,
-    input logic [                             4:0] seq_select_channel,
-    input logic                                    eng_slot_start,
-    input logic [                             4:0] eng_channel,
-    input logic [                            31:0] eng_block,
-    input logic                                    eng_activate,
-    input logic                                    eng_overrun,
-    input logic                                    eng_sample_valid,
-    input logic [                             7:0] eng_sample_data,
-    input logic [                             8:0] eng_sample_index,
-    input logic                                    eng_store_request,
-    input logic                                    store_done,
-    input logic [                            23:0] chan_active,
-    input logic [                            71:0] chan_states,
-    input logic                                    cmd_commit,
-    input logic [                             3:0] cmd_op,
-    input logic [                             4:0] cmd_channel,
-    input logic [                            15:0] cmd_start_block
+    input logic        clk,
+    input logic        rst_n,
+    input logic        track_valid,
+    input logic [ 7:0] track_sample,
+    input logic [31:0] track_index,
+    input logic        buffer_drop,
+    input logic        buffer_write,
+    input logic [ 7:0] buffer_write_address,
+    input logic        buffer_read,
+    input logic [ 7:0] buffer_read_address,
+    input logic        pass_accept,
+    input logic        pass_release,
+    input logic [31:0] pass_request_block,
+    input logic        pass_activate,
+    input logic        seq_select,
+    input logic [ 4:0] seq_select_channel,
+    input logic        eng_slot_start,
+    input logic [ 4:0] eng_channel,
+    input logic [31:0] eng_block,
+    input logic        eng_activate,
+    input logic        eng_overrun,
+    input logic        eng_sample_valid,
+    input logic [ 7:0] eng_sample_data,
+    input logic [ 8:0] eng_sample_index,
+    input logic        eng_store_request,
+    input logic        store_done,
+    input logic [23:0] chan_active,
+    input logic [71:0] chan_states,
+    input logic        cmd_commit,
+    input logic [ 3:0] cmd_op,
+    input logic [ 4:0] cmd_channel,
+    input logic [15:0] cmd_start_block
 );
 
   `include "ml_sizes.vh"
@@ -625,7 +625,7 @@ module ml_sched_stream_checker (
       if (keep) pass_queue.push_back(sample_block);
       if (pass_accept) begin
         pass_running <= 1'b1;
-        pass_block <= pass_request_block;
+        pass_block   <= pass_request_block;
       end else if (pass_release) begin
         pass_running <= 1'b0;
       end
@@ -701,8 +701,7 @@ module ml_sched_stream_checker (
   assert property (first_sample |-> buffer_drop == half_held[sample_half]);
 
   stream_write_receiving_half :
-  assert property (buffer_write |->
-      receiving && buffer_write_address[HALF_BIT] == receiving_half);
+  assert property (buffer_write |-> receiving && buffer_write_address[HALF_BIT] == receiving_half);
 
   stream_write_not_pass_half :
   assert property (buffer_write |->

@@ -1645,13 +1645,21 @@ module ml_host_tb;
       axil_read(ring_address(0, R_STATUS), status);
       expect_read(ring_address(0, R_WRITE), 0);
       if (response_cycle < restart_cycle) begin
-        check(drops_after == drops_before && status[1],
-              $sformatf("offset %0d: error before the restart, drops %0d to %0d, status 0x%x",
-                        offset, drops_before, drops_after, status));
+        check(drops_after == drops_before && status[1], $sformatf(
+              "offset %0d: error before the restart, drops %0d to %0d, status 0x%x",
+              offset,
+              drops_before,
+              drops_after,
+              status
+              ));
       end else begin
-        check(drops_after == drops_before + 1 && !status[1] && !status[0],
-              $sformatf("offset %0d: response at or after the restart, drops %0d to %0d, status 0x%x",
-                        offset, drops_before, drops_after, status));
+        check(drops_after == drops_before + 1 && !status[1] && !status[0], $sformatf(
+              "offset %0d: response at or after the restart, drops %0d to %0d, status 0x%x",
+              offset,
+              drops_before,
+              drops_after,
+              status
+              ));
       end
       if (response_cycle == restart_cycle) met++;
     end
