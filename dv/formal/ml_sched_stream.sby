@@ -1,15 +1,15 @@
 [tasks]
 stream
 reach
-broken
+bounded
 
 [options]
 stream: mode prove
 stream: depth 3
 reach: mode cover
 reach: depth 56
-broken: mode bmc
-broken: depth 24
+bounded: mode bmc
+bounded: depth 24
 
 [engines]
 smtbmc yices

@@ -42,6 +42,18 @@ run() {
   fi
 }
 
+# run_together runs two jobs at once, each given as JOB TASK EXPECTED.
+run_together() {
+  local file
+  run "$1" "$2" "$3" >"$out_dir/first.txt" &
+  run "$4" "$5" "$6" >"$out_dir/second.txt" &
+  wait
+  for file in "$out_dir/first.txt" "$out_dir/second.txt"; do
+    cat "$file"
+    grep -q "(as expected)$" "$file" || unexpected+=("$(cut -d' ' -f2 "$file")")
+  done
+}
+
 # BROKEN COPIES
 # break_copy FILE OLD NEW copies an RTL file to $out_dir/broken with one change.
 break_copy() {
@@ -99,24 +111,23 @@ fi
 stream_files=("$out_dir/reduced/ml_sizes.vh" dv/formal/ml_ram_sp_flat.v rtl/sched/ml_sched_buffer.v
   rtl/sched/ml_sched_seq.v rtl/sched/ml_sched_chan.v dv/formal/ml_sched_stream_props.sv)
 write_job ml_sched_stream "$out_dir/ml_sched_stream.sby" "${stream_files[@]}"
-run "$out_dir/ml_sched_stream.sby" stream PASS
-run "$out_dir/ml_sched_stream.sby" reach PASS
+run_together "$out_dir/ml_sched_stream.sby" stream PASS "$out_dir/ml_sched_stream.sby" reach PASS
 
-# A ready block number one too high sends the pass over the wrong block.
+# A ready block number one too high sends the pass over the wrong block, and
+# an inverted start compare activates a channel before its start block. Both
+# fail at the first pass, near step 18.
 break_copy rtl/sched/ml_sched_buffer.v \
   "sched_buf_ready_block <= sched_buf_block;" \
   "sched_buf_ready_block <= sched_buf_block + 1'b1;"
-write_job ml_sched_stream "$out_dir/broken/ml_sched_stream.sby" \
+write_job ml_sched_stream "$out_dir/broken/ml_sched_stream_block.sby" \
   "${stream_files[@]/rtl\/sched\/ml_sched_buffer.v/$out_dir/broken/ml_sched_buffer.v}"
-run "$out_dir/broken/ml_sched_stream.sby" broken FAIL
-
-# An inverted start compare activates a channel before its start block.
 break_copy rtl/sched/ml_sched_chan.v \
   "state == RUN_READY && !start_distance[ML_BLOCK_TAG_BITS-1]" \
   "state == RUN_READY && start_distance[ML_BLOCK_TAG_BITS-1]"
-write_job ml_sched_stream "$out_dir/broken/ml_sched_stream.sby" \
+write_job ml_sched_stream "$out_dir/broken/ml_sched_stream_start.sby" \
   "${stream_files[@]/rtl\/sched\/ml_sched_chan.v/$out_dir/broken/ml_sched_chan.v}"
-run "$out_dir/broken/ml_sched_stream.sby" broken FAIL
+run_together "$out_dir/broken/ml_sched_stream_block.sby" bounded FAIL \
+  "$out_dir/broken/ml_sched_stream_start.sby" bounded FAIL
 
 # RINGS
 write_job ml_host_props "$out_dir/ml_host_props.sby" "${host_files[@]}"
