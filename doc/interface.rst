@@ -383,9 +383,7 @@ dropped block is never processed. Within the budget this cannot happen.
 
 A channel that stays active is processed in every pass, once, over samples 0 to 511 of
 the pass's block in order. It therefore consumes every sample of every block that is not
-dropped exactly once and in order, across block boundaries, holds and overruns. A channel
-made ready by START with start block S is first processed in the first pass over a
-block b with (b - S) mod 2^16 below 2^15.
+dropped exactly once and in order, across block boundaries, holds and overruns.
 
 Channels
 --------
