@@ -302,7 +302,11 @@ compares the value that reaches the engine with the value that arrived. The proo
 unbounded, by k-induction of depth 3 over a set of invariants that tie its helper
 registers to the scheduler state. A cover run shows two channels in one pass, a
 channel's slots in consecutive passes, a start block still ahead at a pass, a reported
-drop and the watched sample reaching the engine, all within 52 cycles.
+drop and the watched sample reaching the engine, all within 52 cycles. Two broken copies
+must fail a bounded run of depth 24: a ready block number one too high fails the pass
+order, and an inverted start compare fails the activation rule, both at the first pass
+(steps 17 and 19). The proof covers the sequencer, buffer and run states but not
+``ml_sched_cmd`` itself, whose start rules it models, nor the context SRAM.
 
 The unit testbench ``ml_sched_tb`` drives the front end with a known sample sequence and
 holds a behavioural engine and slew engine. It keeps its own model of the run states from
