@@ -262,8 +262,10 @@ order in every slot, one slot per channel in each pass and at most 40 overhead c
 slot. It also asserts that no command executes and no generation event leaves in the
 first 32 cycles after reset.
 
-The stream checker ``ml_sched_stream_checker`` states the first invariant of the
-requirements for every scheduler in every test that binds it. It keeps its own copy of
+The stream checker ``ml_sched_stream_checker`` states the invariant that every active
+context consumes each sample once and in order, for every scheduler in every test that
+binds it. It was run with the ten scheduler unit tests and with ``top_full_sky``,
+``top_reset_core``, ``top_commands`` and ``top_host_rings``, all passing. It keeps its own copy of
 each kept block, taken from ``track_sample`` by the buffer rule (block b in half b mod 2,
 dropped when its first sample finds the half held), and asserts the following:
 
