@@ -2481,6 +2481,32 @@ A finished symbol is handled in this order: its sign bit while the result is unc
 then the decoder step if it completes a pair, the decoded bit of that step, and last the
 window end.
 
+Confirmed bits
+~~~~~~~~~~~~~~
+
+A decoded bit is confirmed once the message window that holds its decoder step has
+passed, because only then is its pair phase known to be right. The rule is counted in
+steps. Let D be the number of decoder steps the channel has made since its last window
+end, or since its state was reset if no window has ended since, including the step that
+outputs the bit. D is not limited to 256. The bit is confirmed when D is below 32 and
+unconfirmed otherwise. A failed window restarts the decoder, so a bit with D below 32
+always comes from a window that passed.
+
+A window that passes confirms every bit collected for the next decoded record. Within a
+record the confirmed bits therefore come first, and the record gives the number U of its
+bits that are still unconfirmed when it is made (0 to 32). Record bits 0 to 31 - U are
+confirmed and bits 32 - U to 31 are not. C/A bits and symbol signs do not depend on the
+pair phase and always have U = 0. A decoded bit that ends a window is output before the
+window decides, so a record made in that step still counts it as unconfirmed, and the
+message detection record that follows decides it.
+
+Every unconfirmed bit of a channel belongs to its open window. The message detection
+record that ends that window has its passed bit set when the bits are confirmed. When it
+is clear they were decoded in the wrong pair phase or from an uncoded message, and
+software must drop them. A reset of the state (a new generation, mode or short flag, or
+a distance above ``SYM_GAP_MAX``) ends the open window without a record, and its
+unconfirmed bits are never confirmed.
+
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2513,6 +2539,8 @@ the symbol or of the decoder step.
      - bit count (32)
    * - 42:41
      - source: 0 C/A bits, 1 symbol signs, 2 Viterbi decoder
+   * - 53:48
+     - unconfirmed bits U (0 to 32), the last U bits of the record
    * - 95:64
      - bits, the first at bit 64
 
@@ -2530,6 +2558,8 @@ Detection records use type 7 (``REC_DETECTION``).
        1 coded, 2 uncoded
    * - 24
      - pair phase after the window (message)
+   * - 25
+     - passed: the window passed and confirms the open window's bits (message)
    * - 47:32
      - epoch of the value that ended the window
    * - 95:64
