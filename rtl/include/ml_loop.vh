@@ -8,8 +8,10 @@ localparam integer LOOP_DATA_ADDR_BITS = 11;
 localparam integer LOOP_RAM_WIDTH = 39;  // macro width, bits 38:32 unused
 localparam integer LOOP_REGS = 32;
 localparam integer LOOP_REG_BITS = 5;
+localparam integer LOOP_PAGE_OFFSET_BITS = 8;  // byte offset within the register page
 localparam integer LOOP_REGFILE_WIDTH = 46;  // macro width, bits 45:32 unused
 localparam integer LOOP_WORD_BITS = 32;
+localparam integer LOOP_SHIFT_BITS = 5;  // shift amount within a word
 localparam integer LOOP_CHANNEL_WORDS = 16;  // data RAM words a channel
 localparam integer LOOP_DUMP_WORDS = 16;
 localparam integer LOOP_MAILBOX_DEPTH = 256;  // rows of one band, {channel, beat}
@@ -32,7 +34,8 @@ localparam integer LOOP_ACQ_WORDS = 5;  // result words written to the data RAM
 localparam [10:0] LOOP_ACQ_BASE = 11'h780;  // + 8 x (job mod 16)
 
 // INSTRUCTION FIELDS
-localparam integer INS_OP_LSB = 26;  // 6 bits
+localparam integer INS_OP_LSB = 26;
+localparam integer INS_OP_BITS = 6;
 localparam integer INS_RD_LSB = 21;  // 5 bits
 localparam integer INS_RS_LSB = 16;  // 5 bits
 localparam integer INS_RT_LSB = 11;  // 5 bits
@@ -40,6 +43,7 @@ localparam integer INS_IMM11_BITS = 11;
 localparam integer INS_IMM16_BITS = 16;
 localparam integer INS_EXT_POS_LSB = 0;  // 5 bits
 localparam integer INS_EXT_LEN_LSB = 5;  // 5 bits, 0 for 32
+localparam integer INS_EXT_FIELD_BITS = 5;  // position and length
 localparam integer INS_EXT_SIGNED_BIT = 10;
 localparam integer INS_CMD_OP_LSB = 0;  // 4 bits
 localparam integer INS_CMD_LANE_LSB = 4;  // 6 bits
@@ -100,6 +104,7 @@ localparam [5:0] OP_BA = 6'h3D;
 localparam [5:0] OP_BNA = 6'h3E;
 
 // SPECIAL REGISTERS
+localparam integer LOOP_SR_BITS = 5;
 localparam [4:0] SR_CHANNEL = 5'd0;  // channel 4:0, band 6:5, generation 11:8
 localparam [4:0] SR_EFFBLOCK = 5'd1;
 localparam [4:0] SR_EPOCH = 5'd2;

@@ -76,38 +76,38 @@ module ml_loop (
   output wire loop_stale_event;
 
   // REGISTER PAGE
-  wire        loop_run;
-  wire [15:0] loop_limit;
-  wire [11:0] loop_prog_size;
-  wire        loop_busy;
-  wire        loop_halt_event;
-  wire [ 1:0] loop_halt_cause;
-  wire [10:0] loop_halt_pc;
-  wire        loop_host_cs_enable;
-  wire        loop_host_cs_write;
-  wire [10:0] loop_host_cs_address;
-  wire [31:0] loop_host_cs_write_data;
-  wire [31:0] loop_cs_read_data;
-  wire        loop_host_request;
-  wire        loop_host_write;
-  wire [10:0] loop_host_address;
-  wire [31:0] loop_host_write_data;
-  wire        loop_host_grant;
-  wire [31:0] loop_dram_read_data;
-  wire        loop_dispatch_event;
-  wire        loop_abort_event;
-  wire [ 1:0] loop_drop_count;
-  wire        loop_refusal_event;
-  wire        loop_finish_event;
-  wire [15:0] loop_finish_cycles;
-  wire [ 7:0] loop_queue_level;
-  wire        loop_serve_valid;
-  wire [ 1:0] loop_serve_band;
-  wire [ 4:0] loop_serve_channel;
-  wire [ 1:0] loop_result_error_count;
+  wire                           loop_run;
+  wire [    LOOP_CYCLE_BITS-1:0] loop_limit;
+  wire [         LOOP_PC_BITS:0] loop_prog_size;
+  wire                           loop_busy;
+  wire                           loop_halt_event;
+  wire [                    1:0] loop_halt_cause;
+  wire [       LOOP_PC_BITS-1:0] loop_halt_pc;
+  wire                           loop_host_cs_enable;
+  wire                           loop_host_cs_write;
+  wire [       LOOP_PC_BITS-1:0] loop_host_cs_address;
+  wire [     LOOP_WORD_BITS-1:0] loop_host_cs_write_data;
+  wire [     LOOP_WORD_BITS-1:0] loop_cs_read_data;
+  wire                           loop_host_request;
+  wire                           loop_host_write;
+  wire [LOOP_DATA_ADDR_BITS-1:0] loop_host_address;
+  wire [     LOOP_WORD_BITS-1:0] loop_host_write_data;
+  wire                           loop_host_grant;
+  wire [     LOOP_WORD_BITS-1:0] loop_dram_read_data;
+  wire                           loop_dispatch_event;
+  wire                           loop_abort_event;
+  wire [                    1:0] loop_drop_count;
+  wire                           loop_refusal_event;
+  wire                           loop_finish_event;
+  wire [    LOOP_CYCLE_BITS-1:0] loop_finish_cycles;
+  wire [                    7:0] loop_queue_level;
+  wire                           loop_serve_valid;
+  wire [                    1:0] loop_serve_band;
+  wire [                    4:0] loop_serve_channel;
+  wire [                    1:0] loop_result_error_count;
 
   // Results other than OK are only counted.
-  wire [ 2:0] loop_result_error;
+  wire [                    2:0] loop_result_error;
 
   genvar band;
   generate
@@ -165,25 +165,25 @@ module ml_loop (
   );
 
   // MAILBOX
-  wire         loop_release;
-  wire         loop_stale_found;
-  wire         loop_queue_pop;
-  wire         loop_queue_ready;
-  wire         loop_pop_valid;
-  wire [  1:0] loop_pop_band;
-  wire [  4:0] loop_pop_channel;
-  wire         loop_pop_full;
-  wire         loop_generation_read;
-  wire [  3:0] loop_present_generation;
-  wire         loop_header_read;
-  wire [  6:0] loop_header_row;
-  wire         loop_core_mb_read;
-  wire [  6:0] loop_core_mb_row;
-  wire [  1:0] loop_core_mb_lane;
-  wire         loop_mb_grant;
-  wire [127:0] loop_mb_row_data;
-  wire [ 31:0] loop_mb_word;
-  wire         loop_drop_event;
+  wire                    loop_release;
+  wire                    loop_stale_found;
+  wire                    loop_queue_pop;
+  wire                    loop_queue_ready;
+  wire                    loop_pop_valid;
+  wire [             1:0] loop_pop_band;
+  wire [             4:0] loop_pop_channel;
+  wire                    loop_pop_full;
+  wire                    loop_generation_read;
+  wire [             3:0] loop_present_generation;
+  wire                    loop_header_read;
+  wire [             6:0] loop_header_row;
+  wire                    loop_core_mb_read;
+  wire [             6:0] loop_core_mb_row;
+  wire [             1:0] loop_core_mb_lane;
+  wire                    loop_mb_grant;
+  wire [ML_BEAT_BITS-1:0] loop_mb_row_data;
+  wire [            31:0] loop_mb_word;
+  wire                    loop_drop_event;
 
   ml_loop_mailbox u_mailbox (
       .clk                  (clk),
@@ -221,20 +221,20 @@ module ml_loop (
   );
 
   // DISPATCH
-  wire        loop_mode_request;
-  wire        loop_mode_write;
-  wire [10:0] loop_mode_address;
-  wire [31:0] loop_mode_write_data;
-  wire        loop_user_grant;
-  wire [ 3:0] loop_serve_generation;
-  wire [15:0] loop_effblock;
-  wire [15:0] loop_epoch;
-  wire [31:0] loop_mode_word;
-  wire [15:0] loop_cycles;
-  wire        loop_start;
-  wire [ 3:0] loop_entry;
-  wire        loop_abort;
-  wire        loop_end_event;
+  wire                           loop_mode_request;
+  wire                           loop_mode_write;
+  wire [LOOP_DATA_ADDR_BITS-1:0] loop_mode_address;
+  wire [     LOOP_WORD_BITS-1:0] loop_mode_write_data;
+  wire                           loop_user_grant;
+  wire [                    3:0] loop_serve_generation;
+  wire [  ML_BLOCK_TAG_BITS-1:0] loop_effblock;
+  wire [      ML_EPOCH_BITS-1:0] loop_epoch;
+  wire [     LOOP_WORD_BITS-1:0] loop_mode_word;
+  wire [    LOOP_CYCLE_BITS-1:0] loop_cycles;
+  wire                           loop_start;
+  wire [                    3:0] loop_entry;
+  wire                           loop_abort;
+  wire                           loop_end_event;
 
   ml_loop_dispatch u_dispatch (
       .clk                    (clk),
@@ -284,10 +284,10 @@ module ml_loop (
   // DATA RAM
   // The dispatcher uses the data RAM only while no routine runs, so it
   // shares the user port with the pipeline.
-  wire        loop_core_dram_request;
-  wire        loop_core_dram_write;
-  wire [10:0] loop_core_dram_address;
-  wire [31:0] loop_core_dram_write_data;
+  wire                           loop_core_dram_request;
+  wire                           loop_core_dram_write;
+  wire [LOOP_DATA_ADDR_BITS-1:0] loop_core_dram_address;
+  wire [     LOOP_WORD_BITS-1:0] loop_core_dram_write_data;
 
   ml_loop_dram u_dram (
       .clk                 (clk),
@@ -308,21 +308,21 @@ module ml_loop (
   );
 
   // MULTIPLIER AND CORDIC
-  wire        loop_mul_issue;
-  wire [ 1:0] loop_mul_kind;
-  wire [17:0] loop_mul_a;
-  wire [17:0] loop_mul_b;
-  wire        loop_mul_busy;
-  wire [47:0] loop_mul_product;
-  wire        loop_cordic_start;
-  wire [ 1:0] loop_cordic_kind;
-  wire [31:0] loop_cordic_x;
-  wire [31:0] loop_cordic_y;
-  wire        loop_cordic_z_write;
-  wire        loop_cordic_busy;
-  wire [31:0] loop_cordic_cx;
-  wire [31:0] loop_cordic_cy;
-  wire [31:0] loop_cordic_cz;
+  wire                         loop_mul_issue;
+  wire [                  1:0] loop_mul_kind;
+  wire [    LOOP_MUL_BITS-1:0] loop_mul_a;
+  wire [    LOOP_MUL_BITS-1:0] loop_mul_b;
+  wire                         loop_mul_busy;
+  wire [LOOP_PRODUCT_BITS-1:0] loop_mul_product;
+  wire                         loop_cordic_start;
+  wire [                  1:0] loop_cordic_kind;
+  wire [   LOOP_WORD_BITS-1:0] loop_cordic_x;
+  wire [   LOOP_WORD_BITS-1:0] loop_cordic_y;
+  wire                         loop_cordic_z_write;
+  wire                         loop_cordic_busy;
+  wire [   LOOP_WORD_BITS-1:0] loop_cordic_cx;
+  wire [   LOOP_WORD_BITS-1:0] loop_cordic_cy;
+  wire [   LOOP_WORD_BITS-1:0] loop_cordic_cz;
 
   ml_loop_mul u_mul (
       .clk             (clk),

@@ -24,19 +24,19 @@ module ml_loop_alu (
       {loop_alu_b[WORD_BITS-1], loop_alu_b};
   wire loop_alu_less = loop_alu_difference[WORD_BITS];
   wire loop_alu_less_unsigned = loop_alu_a < loop_alu_b;
-  wire [4:0] loop_alu_shift = loop_alu_b[4:0];
+  wire [LOOP_SHIFT_BITS-1:0] loop_alu_shift = loop_alu_b[4:0];
   wire [WORD_BITS-1:0] loop_alu_negated = {WORD_BITS{1'b0}} - loop_alu_a;
 
   // FIELD EXTRACT
   // The field starts at bit p of {b, a} and is n bits long, n = 0 standing
   // for 32, so the sign bit sits at n - 1 modulo 32.
-  wire [4:0] loop_ext_position = loop_alu_field[INS_EXT_POS_LSB+:5];
-  wire [4:0] loop_ext_length = loop_alu_field[INS_EXT_LEN_LSB+:5];
+  wire [INS_EXT_FIELD_BITS-1:0] loop_ext_position = loop_alu_field[INS_EXT_POS_LSB+:5];
+  wire [INS_EXT_FIELD_BITS-1:0] loop_ext_length = loop_alu_field[INS_EXT_LEN_LSB+:5];
   wire loop_ext_signed = loop_alu_field[INS_EXT_SIGNED_BIT];
   wire [2*WORD_BITS-1:0] loop_ext_shifted = {loop_alu_b, loop_alu_a} >> loop_ext_position;
   wire [WORD_BITS-1:0] loop_ext_mask = loop_ext_length == 5'd0 ? {WORD_BITS{1'b1}} :
       ~({WORD_BITS{1'b1}} << loop_ext_length);
-  wire [4:0] loop_ext_sign_index = loop_ext_length - 1'b1;
+  wire [INS_EXT_FIELD_BITS-1:0] loop_ext_sign_index = loop_ext_length - 1'b1;
   wire loop_ext_sign = loop_ext_signed && loop_ext_shifted[{1'b0, loop_ext_sign_index}];
   wire [WORD_BITS-1:0] loop_ext_value = (loop_ext_shifted[WORD_BITS-1:0] & loop_ext_mask) |
       ({WORD_BITS{loop_ext_sign}} & ~loop_ext_mask);

@@ -47,7 +47,7 @@ module ml_loop_cordic (
   reg [QUOTIENT_BITS-1:0] loop_cordic_quotient;
   reg loop_cordic_negate;
   reg [STEP_BITS-1:0] loop_cordic_step;
-  reg [1:0] loop_cordic_mode;
+  reg [CORDIC_KIND_BITS-1:0] loop_cordic_mode;
   reg loop_cordic_active;
 
   // START VALUES
@@ -75,7 +75,7 @@ module ml_loop_cordic (
       (loop_cordic_flip ? loop_cordic_cz ^ HALF_TURN : loop_cordic_cz);
 
   // ITERATION
-  wire [4:0] loop_cordic_index = loop_cordic_step[4:0];
+  wire [LOOP_SHIFT_BITS-1:0] loop_cordic_index = loop_cordic_step[4:0];
   wire [WORD_BITS-1:0] loop_cordic_angle = LOOP_ATAN_TABLE[WORD_BITS*loop_cordic_index+:WORD_BITS];
   wire signed [WIDE_BITS-1:0] loop_cordic_x_shifted = loop_cordic_x_reg >>> loop_cordic_index;
   wire signed [WIDE_BITS-1:0] loop_cordic_y_shifted = loop_cordic_y_reg >>> loop_cordic_index;

@@ -373,7 +373,7 @@ module ml_loop_core (
   reg [W*JOB_WORDS-1:0] loop_job_words;
   reg [W-1:0] loop_special;
 
-  wire [4:0] loop_sr_s3 = loop_imm11_s3[4:0];
+  wire [LOOP_SR_BITS-1:0] loop_sr_s3 = loop_imm11_s3[4:0];
 
   always @(*) begin
     case (loop_sr_s3)
@@ -424,10 +424,10 @@ module ml_loop_core (
   endgenerate
 
   // PRODUCT READ
-  wire [63:0] loop_product_extended = {
+  wire [2*W-1:0] loop_product_extended = {
     {16{loop_mul_product[LOOP_PRODUCT_BITS-1]}}, loop_mul_product
   };
-  wire [63:0] loop_product_shifted = $signed(loop_product_extended) >>> loop_imm11_s3[5:0];
+  wire [2*W-1:0] loop_product_shifted = $signed(loop_product_extended) >>> loop_imm11_s3[5:0];
 
   wire unused_product_bits = |loop_product_shifted[63:W];
 

@@ -95,31 +95,34 @@ module ml_loop_decode (
   localparam integer PC_BITS = LOOP_PC_BITS;
 
   // BRANCH KINDS
-  localparam [3:0] BR_NONE = 4'd0;
-  localparam [3:0] BR_EQ = 4'd1;
-  localparam [3:0] BR_NE = 4'd2;
-  localparam [3:0] BR_LT = 4'd3;
-  localparam [3:0] BR_GE = 4'd4;
-  localparam [3:0] BR_ALWAYS = 4'd5;
-  localparam [3:0] BR_REGISTER = 4'd6;
-  localparam [3:0] BR_ACCEPTED = 4'd7;
-  localparam [3:0] BR_REFUSED = 4'd8;
+  localparam integer BRANCH_KIND_BITS = 4;
+  localparam [BRANCH_KIND_BITS-1:0] BR_NONE = 4'd0;
+  localparam [BRANCH_KIND_BITS-1:0] BR_EQ = 4'd1;
+  localparam [BRANCH_KIND_BITS-1:0] BR_NE = 4'd2;
+  localparam [BRANCH_KIND_BITS-1:0] BR_LT = 4'd3;
+  localparam [BRANCH_KIND_BITS-1:0] BR_GE = 4'd4;
+  localparam [BRANCH_KIND_BITS-1:0] BR_ALWAYS = 4'd5;
+  localparam [BRANCH_KIND_BITS-1:0] BR_REGISTER = 4'd6;
+  localparam [BRANCH_KIND_BITS-1:0] BR_ACCEPTED = 4'd7;
+  localparam [BRANCH_KIND_BITS-1:0] BR_REFUSED = 4'd8;
 
   // UNIT KINDS
-  localparam [2:0] UNIT_NONE = 3'd0;
-  localparam [2:0] UNIT_CMD = 3'd1;
-  localparam [2:0] UNIT_NCO = 3'd2;
-  localparam [2:0] UNIT_JOB = 3'd3;
-  localparam [2:0] UNIT_SOFT = 3'd4;
-  localparam [2:0] UNIT_REC = 3'd5;
+  localparam integer UNIT_KIND_BITS = 3;
+  localparam [UNIT_KIND_BITS-1:0] UNIT_NONE = 3'd0;
+  localparam [UNIT_KIND_BITS-1:0] UNIT_CMD = 3'd1;
+  localparam [UNIT_KIND_BITS-1:0] UNIT_NCO = 3'd2;
+  localparam [UNIT_KIND_BITS-1:0] UNIT_JOB = 3'd3;
+  localparam [UNIT_KIND_BITS-1:0] UNIT_SOFT = 3'd4;
+  localparam [UNIT_KIND_BITS-1:0] UNIT_REC = 3'd5;
 
   // MEMORY KINDS
-  localparam [2:0] MEM_NONE = 3'd0;
-  localparam [2:0] MEM_LOAD = 3'd1;
-  localparam [2:0] MEM_STORE = 3'd2;
-  localparam [2:0] MEM_LOAD_CHANNEL = 3'd3;
-  localparam [2:0] MEM_STORE_CHANNEL = 3'd4;
-  localparam [2:0] MEM_DUMP = 3'd5;
+  localparam integer MEMORY_KIND_BITS = 3;
+  localparam [MEMORY_KIND_BITS-1:0] MEM_NONE = 3'd0;
+  localparam [MEMORY_KIND_BITS-1:0] MEM_LOAD = 3'd1;
+  localparam [MEMORY_KIND_BITS-1:0] MEM_STORE = 3'd2;
+  localparam [MEMORY_KIND_BITS-1:0] MEM_LOAD_CHANNEL = 3'd3;
+  localparam [MEMORY_KIND_BITS-1:0] MEM_STORE_CHANNEL = 3'd4;
+  localparam [MEMORY_KIND_BITS-1:0] MEM_DUMP = 3'd5;
 
   // DECODED CONTROLS
   reg [ALU_FUNCTION_BITS-1:0] loop_function_d;
@@ -158,7 +161,7 @@ module ml_loop_decode (
   wire loop_branch_refused_d;
 
   // FIELDS
-  wire [5:0] loop_op_s2 = loop_ir_s2[INS_OP_LSB+:6];
+  wire [INS_OP_BITS-1:0] loop_op_s2 = loop_ir_s2[INS_OP_LSB+:6];
   wire [LOOP_REG_BITS-1:0] loop_rd_s2 = loop_ir_s2[INS_RD_LSB+:LOOP_REG_BITS];
   wire [INS_IMM16_BITS-1:0] loop_imm16_s2 = loop_ir_s2[INS_IMM16_BITS-1:0];
   wire [W-1:0] loop_imm_signed_s2 = {
@@ -168,9 +171,9 @@ module ml_loop_decode (
   wire [W-1:0] loop_imm_shift_s2 = {{(W - 5) {1'b0}}, loop_imm16_s2[4:0]};
   wire [W-1:0] loop_link_s2 = {{(W - PC_BITS) {1'b0}}, loop_pc_s2 + 1'b1};
 
-  reg [2:0] memory_kind;
-  reg [2:0] unit_kind;
-  reg [3:0] branch_kind;
+  reg [MEMORY_KIND_BITS-1:0] memory_kind;
+  reg [UNIT_KIND_BITS-1:0] unit_kind;
+  reg [BRANCH_KIND_BITS-1:0] branch_kind;
 
   always @(*) begin
     loop_function_d = ALU_PASS;

@@ -109,11 +109,11 @@ module ml_loop_dispatch (
 
   reg [STATE_BITS-1:0] loop_state;
   reg loop_first;
-  reg [31:0] loop_flag_word;
+  reg [LOOP_WORD_BITS-1:0] loop_flag_word;
 
   wire                  loop_limit_hit = loop_state == ST_RUN && !loop_first &&
       loop_limit != {CYCLE_BITS{1'b0}} && loop_cycles == loop_limit;
-  wire [10:0] loop_mode_base = {loop_serve_band, loop_serve_channel, 4'd0};
+  wire [LOOP_DATA_ADDR_BITS-1:0] loop_mode_base = {loop_serve_band, loop_serve_channel, 4'd0};
 
   wire unused_header_bits = ^{loop_header_data[127:DUMP_SAMPLE_LSB],
                               loop_header_data[DUMP_EPOCH_LSB-1:REC_GENERATION_LSB+4],

@@ -78,6 +78,7 @@ module ml_loop_mailbox (
   localparam integer QUEUE_BITS = LOOP_QUEUE_ADDR_BITS;
   localparam integer LEVEL_BITS = 8;
   localparam integer BACKLOG_BITS = 8;
+  localparam integer STALE_NEW_BITS = 3;  // up to four stale entries a cycle
   localparam integer REF_BITS = ML_BAND_BITS + CH_BITS;
 
   localparam integer ENTRIES = ML_BANDS * CHANNELS;
@@ -412,11 +413,11 @@ module ml_loop_mailbox (
   assign loop_drop_count = {1'b0, loop_mb_drop[0]} + {1'b0, loop_mb_drop[1]} +
       {1'b0, loop_mb_drop[2]};
 
-  wire [2:0] loop_stale_new = {2'd0, loop_mb_event_stale[0]} + {2'd0, loop_mb_event_stale[1]} +
+  wire [STALE_NEW_BITS-1:0] loop_stale_new = {2'd0, loop_mb_event_stale[0]} + {2'd0, loop_mb_event_stale[1]} +
       {2'd0, loop_mb_event_stale[2]} + {2'd0, loop_stale_found};
 
   wire [BACKLOG_BITS-1:0] loop_stale_total = loop_stale_backlog +
-      {{(BACKLOG_BITS - 3) {1'b0}}, loop_stale_new};
+      {{(BACKLOG_BITS - STALE_NEW_BITS) {1'b0}}, loop_stale_new};
   wire loop_stale_emit = loop_stale_total != {BACKLOG_BITS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin

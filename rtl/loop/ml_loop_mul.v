@@ -64,7 +64,7 @@ module ml_loop_mul (
   );
 
   reg loop_mul_valid_s2;
-  reg [1:0] loop_mul_kind_s2;
+  reg [MUL_KIND_BITS-1:0] loop_mul_kind_s2;
   reg signed [PARTIAL_BITS-1:0] loop_mul_low_s2;
   reg signed [PARTIAL_BITS-1:0] loop_mul_high_s2;
 
@@ -95,7 +95,7 @@ module ml_loop_mul (
       loop_mul_low_wide;
 
   reg loop_mul_valid_s3;
-  reg [1:0] loop_mul_kind_s3;
+  reg [MUL_KIND_BITS-1:0] loop_mul_kind_s3;
   reg signed [FULL_BITS-1:0] loop_mul_full_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -119,7 +119,7 @@ module ml_loop_mul (
   reg [P_HALF-1:0] loop_mul_p_low;
   reg [P_HALF-1:0] loop_mul_p_high;
   reg loop_mul_valid_s4;
-  reg [1:0] loop_mul_kind_s4;
+  reg [MUL_KIND_BITS-1:0] loop_mul_kind_s4;
   reg loop_mul_carry_s4;
   reg [P_HALF-1:0] loop_mul_addend_high_s4;
 

@@ -109,7 +109,7 @@ module ml_loop_ports (
   // STATUS RECORD
   // Beat 0 leaves in the executing cycle and the zero beats 1 to 3 follow.
   reg [ML_BEAT_BITS-1:0] loop_record_head;
-  reg [1:0] loop_record_left;
+  reg [ML_RECORD_BEAT_BITS-1:0] loop_record_left;
 
   always @(*) begin
     loop_record_head = {ML_BEAT_BITS{1'b0}};

@@ -85,7 +85,7 @@ module ml_loop_regs (
   localparam integer W = LOOP_WORD_BITS;
   localparam integer C = LOOP_COUNTER_BITS;
   localparam integer ADDR_BITS = LOOP_DATA_ADDR_BITS;
-  localparam [11:0] PROG_SIZE_MAX = LOOP_CS_WORDS[11:0];
+  localparam [LOOP_PC_BITS:0] PROG_SIZE_MAX = LOOP_CS_WORDS[LOOP_PC_BITS:0];
 
   localparam [1:0] ACC_IDLE = 2'd0;
   localparam [1:0] ACC_CS = 2'd1;
@@ -158,7 +158,7 @@ module ml_loop_regs (
   // REQUEST
   // A request is taken into S1 and answered from there, at once for a plain
   // register and after the RAM read for a window.
-  wire [7:0] loop_offset = loop_address_s1[7:0];
+  wire [LOOP_PAGE_OFFSET_BITS-1:0] loop_offset = loop_address_s1[LOOP_PAGE_OFFSET_BITS-1:0];
   wire loop_known = loop_offset <= REG_LOOP_QUEUE[7:0] && loop_offset[1:0] == 2'b00;
   wire loop_cs_hit = loop_offset == REG_LOOP_CS_DATA[7:0];
   wire loop_data_hit = loop_offset == REG_LOOP_DATA_DATA[7:0];
