@@ -2484,28 +2484,26 @@ window end.
 Confirmed bits
 ~~~~~~~~~~~~~~
 
-A decoded bit is confirmed once the message window that holds its decoder step has
-passed, because only then is its pair phase known to be right. The rule is counted in
-steps. Let D be the number of decoder steps the channel has made since its last window
-end, or since its state was reset if no window has ended since, including the step that
-outputs the bit. D is not limited to 256. The bit is confirmed when D is below 32 and
-unconfirmed otherwise. A failed window restarts the decoder, so a bit with D below 32
-always comes from a window that passed.
+A decoded bit is confirmed once the message window in which it leaves the decoder has
+passed. The traceback that gives the bit runs through the decisions of the 31 steps
+after its own step, so the bit depends on the pair phase of every step up to the one
+that outputs it. A window decides the pair phase of its own steps only, and the window
+end of a step comes after the decoded bit of that step, so every decoder bit is
+unconfirmed when it leaves the decoder.
 
-A window that passes confirms every bit collected for the next decoded record. Within a
-record the confirmed bits therefore come first, and the record gives the number U of its
-bits that are still unconfirmed when it is made (0 to 32). Record bits 0 to 31 - U are
-confirmed and bits 32 - U to 31 are not. C/A bits and symbol signs do not depend on the
-pair phase and always have U = 0. A decoded bit that ends a window is output before the
-window decides, so a record made in that step still counts it as unconfirmed, and the
-message detection record that follows decides it.
+A window that passes confirms every bit collected for the next decoded record, and a
+window that fails discards them. A decoded record gives the number U (0 to 32) of its
+bits that left the decoder after the last window end of the channel, or after its state
+was reset if no window has ended since. These are its last U bits. Record bits 0 to
+31 - U are confirmed and bits 32 - U to 31 are not. C/A bits and symbol signs do not
+depend on the pair phase and always have U = 0.
 
-Every unconfirmed bit of a channel belongs to its open window. The message detection
-record that ends that window has its passed bit set when the bits are confirmed. When it
-is clear they were decoded in the wrong pair phase or from an uncoded message, and
-software must drop them. A reset of the state (a new generation, mode or short flag, or
-a distance above ``SYM_GAP_MAX``) ends the open window without a record, and its
-unconfirmed bits are never confirmed.
+Every unconfirmed bit of a channel left the decoder in its open window. The message
+detection record that ends that window has its passed bit set when the bits are
+confirmed. When it is clear they were decoded in the wrong pair phase or from an uncoded
+message, and software must drop them. A reset of the state (a new generation, mode or
+short flag, or a distance above ``SYM_GAP_MAX``) ends the open window without a record,
+and its unconfirmed bits are never confirmed.
 
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
