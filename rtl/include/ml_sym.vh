@@ -10,6 +10,7 @@ localparam [15:0] REG_SYM_STATUS = 16'h0718;
 localparam [15:0] REG_SYM_COUNTER_BASE = 16'h0720;  // + 4 x counter
 localparam integer SYM_COUNTERS = 8;
 localparam integer SYM_COUNTER_BITS = 16;
+localparam integer SYM_COUNTER_INDEX_BITS = 3;
 localparam integer SYM_COUNT_ACCEPTED = 0;
 localparam integer SYM_COUNT_STALE = 1;
 localparam integer SYM_COUNT_ERASED = 2;
@@ -53,20 +54,20 @@ localparam integer SYM_SOURCE_BITS = 2;  // source of a decoded-bit record
 
 // MODES
 localparam integer SYM_MODE_BITS = 3;
-localparam [2:0] SYM_MODE_OFF = 3'd0;
-localparam [2:0] SYM_MODE_CA = 3'd1;
-localparam [2:0] SYM_MODE_CM = 3'd2;
-localparam [2:0] SYM_MODE_L5 = 3'd3;
-localparam [2:0] SYM_MODE_DETECT = 3'd4;
+localparam [SYM_MODE_BITS-1:0] SYM_MODE_OFF = 3'd0;
+localparam [SYM_MODE_BITS-1:0] SYM_MODE_CA = 3'd1;
+localparam [SYM_MODE_BITS-1:0] SYM_MODE_CM = 3'd2;
+localparam [SYM_MODE_BITS-1:0] SYM_MODE_L5 = 3'd3;
+localparam [SYM_MODE_BITS-1:0] SYM_MODE_DETECT = 3'd4;
 
 // RESULTS
-localparam [1:0] SYM_L2_NONE = 2'd0;
-localparam [1:0] SYM_L2_L2C = 2'd1;
-localparam [1:0] SYM_L2_CA = 2'd2;
-localparam [1:0] SYM_L2_UNDECIDED = 2'd3;
-localparam [1:0] SYM_MESSAGE_UNKNOWN = 2'd0;
-localparam [1:0] SYM_MESSAGE_CODED = 2'd1;
-localparam [1:0] SYM_MESSAGE_UNCODED = 2'd2;
+localparam [STATUS_L2_BITS-1:0] SYM_L2_NONE = 2'd0;
+localparam [STATUS_L2_BITS-1:0] SYM_L2_L2C = 2'd1;
+localparam [STATUS_L2_BITS-1:0] SYM_L2_CA = 2'd2;
+localparam [STATUS_L2_BITS-1:0] SYM_L2_UNDECIDED = 2'd3;
+localparam [STATUS_MESSAGE_BITS-1:0] SYM_MESSAGE_UNKNOWN = 2'd0;
+localparam [STATUS_MESSAGE_BITS-1:0] SYM_MESSAGE_CODED = 2'd1;
+localparam [STATUS_MESSAGE_BITS-1:0] SYM_MESSAGE_UNCODED = 2'd2;
 
 // LIMITS
 localparam integer SYM_GAP_MAX = 8;
@@ -76,6 +77,8 @@ localparam integer SYM_BIT_VALUES = 20;  // 1 ms values a C/A bit
 localparam integer SYM_L5_VALUES = 10;  // 1 ms values an L5 symbol
 localparam integer SYM_CLEAR_CYCLES = 136;
 localparam integer SYM_CHANNEL_INDEX_BITS = 7;  // 32 x band + channel
+localparam integer SYM_VALUE_BITS = 16;  // soft value field
+localparam integer SYM_KIND_BITS = 2;  // soft kind field
 localparam integer SYM_SLOT_BITS = 6;  // decoder slot, L5 flag and channel
 localparam integer SYM_BIN_BITS = 6;
 localparam integer SYM_BIN_MAX = 63;
@@ -102,20 +105,23 @@ localparam integer VIT_TRACE_MOVES = 31;
 localparam [3:0] REC_DETECTION = 4'd7;
 localparam integer SYM_RECORD_BITS = 32;
 localparam integer DECODED_EPOCH_LSB = 16;
-localparam integer DECODED_COUNT_LSB = 32;  // 9 bits
+localparam integer DECODED_COUNT_LSB = 32;
+localparam integer DECODED_COUNT_BITS = 9;
 localparam integer DECODED_SOURCE_LSB = 41;  // 2 bits
 localparam integer DECODED_BITS_LSB = 64;
-localparam [1:0] SYM_SOURCE_CA = 2'd0;
-localparam [1:0] SYM_SOURCE_SIGNS = 2'd1;
-localparam [1:0] SYM_SOURCE_VITERBI = 2'd2;
-localparam integer DETECTION_KIND_LSB = 16;  // 2 bits
-localparam integer DETECTION_RESULT_LSB = 20;  // 2 bits
+localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_CA = 2'd0;
+localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_SIGNS = 2'd1;
+localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_VITERBI = 2'd2;
+localparam integer DETECTION_KIND_LSB = 16;
+localparam integer DETECTION_KIND_BITS = 2;
+localparam integer DETECTION_RESULT_LSB = 20;
+localparam integer DETECTION_RESULT_BITS = 2;
 localparam integer DETECTION_PAIR_BIT = 24;
 localparam integer DETECTION_EPOCH_LSB = 32;  // 16 bits
 localparam integer DETECTION_FIRST_LSB = 64;  // 32 bits
 localparam integer DETECTION_SECOND_LSB = 96;  // 32 bits
-localparam [1:0] SYM_DETECTION_L2 = 2'd1;
-localparam [1:0] SYM_DETECTION_MESSAGE = 2'd2;
+localparam [DETECTION_KIND_BITS-1:0] SYM_DETECTION_L2 = 2'd1;
+localparam [DETECTION_KIND_BITS-1:0] SYM_DETECTION_MESSAGE = 2'd2;
 
 // INTERRUPT EVENTS
 localparam integer SYM_IRQ_DETECTION = 0;
@@ -128,21 +134,26 @@ localparam integer W0_MODE_LSB = 4;  // 3 bits
 localparam integer W0_SHORT_BIT = 7;
 localparam integer W0_STARTED_BIT = 8;
 localparam integer W0_EPOCH_LSB = 9;  // 16 bits, next expected epoch
-localparam integer W0_PHASE_LSB = 25;  // 5 bits
+localparam integer W0_PHASE_LSB = 25;
+localparam integer W0_PHASE_BITS = 5;
 localparam integer W0_SYNC_BIT = 30;
 localparam integer W0_HISTORY_LSB = 31;  // 10 bits, newest sign in bit 31
-localparam integer W0_MATCH_LSB = 41;  // 2 bits
+localparam integer W0_MATCH_LSB = 41;
+localparam integer W0_MATCH_BITS = 2;
 localparam integer W0_SUM_LSB = 43;  // 21 bits, history length before L5 sync
+localparam integer W0_LENGTH_BITS = 4;  // history length in the low sum bits
 localparam integer W0_PREVIOUS_VALID_BIT = 32;  // C/A before sync, sign in bit 31
 
 // CHANNEL STATE, WORD 1
 localparam integer W1_BUFFER_LSB = 0;  // 32 bits
-localparam integer W1_COUNT_LSB = 32;  // 5 bits
+localparam integer W1_COUNT_LSB = 32;
+localparam integer W1_COUNT_BITS = 5;
 localparam integer W1_EPOCH_LSB = 37;  // 16 bits
 localparam integer W1_SLOT_BIT = 53;  // first symbol of a pair held
 localparam integer W1_HELD_SIGN_BIT = 54;
 localparam integer W1_HELD_MAGNITUDE_LSB = 55;  // 3 bits
-localparam integer W1_STEPS_LSB = 58;  // 5 bits, saturating at 31
+localparam integer W1_STEPS_LSB = 58;  // saturating at 31
+localparam integer W1_STEPS_BITS = 5;
 
 // CHANNEL STATE, WORD 2 (DECODER) OR WORDS 2 AND 3 (HISTOGRAM)
 localparam integer W2_NORM_LSB = 0;  // 8 bits

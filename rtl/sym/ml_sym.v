@@ -51,11 +51,11 @@ module ml_sym (
   // GENERATIONS
   // A value is looked up in the cycle it is taken, so its check sees an event
   // of that cycle. A status read waits while the value has the port.
-  wire [6:0] reg_select;
-  wire [3:0] gen_read_generation;
+  wire [SELECT_BITS-1:0] reg_select;
+  wire [ML_GENERATION_BITS-1:0] gen_read_generation;
   wire reg_generation_read;
   wire job_generation_read = soft_valid && soft_ready;
-  wire [6:0] soft_index = {
+  wire [SYM_CHANNEL_INDEX_BITS-1:0] soft_index = {
     soft_data[SOFT_BAND_LSB+:ML_BAND_BITS], soft_data[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS]
   };
 
@@ -71,20 +71,20 @@ module ml_sym (
   );
 
   // REGISTERS
-  wire [6:0] set_g1;
-  wire [6:0] set_g2;
-  wire [5:0] set_threshold;
-  wire [9:0] set_secondary;
-  wire [7:0] set_power_dumps;
-  wire [7:0] set_message_steps;
-  wire [2:0] set_coded_shift;
-  wire [7:0] job_count;
+  wire [SYM_POLY_BITS-1:0] set_g1;
+  wire [SYM_POLY_BITS-1:0] set_g2;
+  wire [SYNC_THRESHOLD_BITS-1:0] set_threshold;
+  wire [SYM_SECONDARY_CHIPS-1:0] set_secondary;
+  wire [DETECT_WINDOW_BITS-1:0] set_power_dumps;
+  wire [DETECT_WINDOW_BITS-1:0] set_message_steps;
+  wire [DETECT_SHIFT_BITS-1:0] set_coded_shift;
+  wire [SYM_COUNTERS-1:0] job_count;
   wire job_config_read;
-  wire [6:0] job_config_channel;
-  wire [7:0] job_config_data;
+  wire [SYM_CHANNEL_INDEX_BITS-1:0] job_config_channel;
+  wire [CONFIG_BITS-1:0] job_config_data;
   wire job_status_write;
-  wire [6:0] job_status_channel;
-  wire [11:0] job_status_data;
+  wire [SYM_CHANNEL_INDEX_BITS-1:0] job_status_channel;
+  wire [STATUS_BITS+ML_GENERATION_BITS-1:0] job_status_data;
 
   ml_sym_regs u_regs (
       .clk                  (clk),
@@ -118,20 +118,20 @@ module ml_sym (
 
   // SEQUENCER
   wire vit_start;
-  wire [5:0] vit_slot;
-  wire [4:0] vit_pointer;
+  wire [SYM_SLOT_BITS-1:0] vit_slot;
+  wire [VIT_DEPTH_BITS-1:0] vit_pointer;
   wire vit_first;
-  wire [7:0] vit_norm;
+  wire [VIT_METRIC_BITS-1:0] vit_norm;
   wire vit_trace;
   wire vit_sign1;
-  wire [2:0] vit_magnitude1;
+  wire [SYM_MAGNITUDE_BITS-1:0] vit_magnitude1;
   wire vit_sign2;
-  wire [2:0] vit_magnitude2;
-  wire [6:0] vit_g1;
-  wire [6:0] vit_g2;
+  wire [SYM_MAGNITUDE_BITS-1:0] vit_magnitude2;
+  wire [SYM_POLY_BITS-1:0] vit_g1;
+  wire [SYM_POLY_BITS-1:0] vit_g2;
   wire vit_done;
-  wire [7:0] vit_norm_next;
-  wire [5:0] vit_best;
+  wire [VIT_METRIC_BITS-1:0] vit_norm_next;
+  wire [VIT_STATE_BITS-1:0] vit_best;
   wire vit_bit;
 
   ml_sym_job u_job (

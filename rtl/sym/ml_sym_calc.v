@@ -116,56 +116,56 @@ module ml_sym_calc (
   output wire [STATUS_BITS+ML_GENERATION_BITS-1:0] status_data;
 
   localparam integer BIN_ALL_BITS = HISTOGRAM_WORD_BINS * SYM_BIN_BITS;
-  localparam [4:0] CHANNEL_LIMIT = ML_CHANNELS[4:0];
-  localparam [15:0] GAP_LIMIT = SYM_GAP_MAX[15:0];
+  localparam [ML_CHANNEL_BITS-1:0] CHANNEL_LIMIT = ML_CHANNELS[ML_CHANNEL_BITS-1:0];
+  localparam [ML_EPOCH_BITS-1:0] GAP_LIMIT = SYM_GAP_MAX[ML_EPOCH_BITS-1:0];
   localparam [SYM_BIN_BITS-1:0] BIN_FULL = SYM_BIN_MAX[SYM_BIN_BITS-1:0];
-  localparam [4:0] BIT_PHASE_LAST = SYM_BIT_VALUES[4:0] - 1'b1;
-  localparam [4:0] L5_PHASE_LAST = SYM_L5_VALUES[4:0] - 1'b1;
-  localparam [3:0] HISTORY_FULL = SYM_SECONDARY_CHIPS[3:0];
-  localparam [1:0] MATCH_CONFIRM = SYM_SECONDARY_CONFIRM[1:0];
+  localparam [W0_PHASE_BITS-1:0] BIT_PHASE_LAST = SYM_BIT_VALUES[W0_PHASE_BITS-1:0] - 1'b1;
+  localparam [W0_PHASE_BITS-1:0] L5_PHASE_LAST = SYM_L5_VALUES[W0_PHASE_BITS-1:0] - 1'b1;
+  localparam [W0_LENGTH_BITS-1:0] HISTORY_FULL = SYM_SECONDARY_CHIPS[W0_LENGTH_BITS-1:0];
+  localparam [W0_MATCH_BITS-1:0] MATCH_CONFIRM = SYM_SECONDARY_CONFIRM[W0_MATCH_BITS-1:0];
 
   // FIELDS
-  wire [15:0] soft_value = job_soft[SOFT_VALUE_LSB+:16];
-  wire [15:0] soft_epoch = job_soft[SOFT_EPOCH_LSB+:16];
-  wire [3:0] soft_generation = job_soft[SOFT_GENERATION_LSB+:ML_GENERATION_BITS];
-  wire [4:0] soft_channel = job_soft[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS];
-  wire [1:0] soft_band = job_soft[SOFT_BAND_LSB+:ML_BAND_BITS];
-  wire [1:0] soft_kind = job_soft[SOFT_KIND_LSB+:2];
+  wire [SYM_VALUE_BITS-1:0] soft_value = job_soft[SOFT_VALUE_LSB+:SYM_VALUE_BITS];
+  wire [ML_EPOCH_BITS-1:0] soft_epoch = job_soft[SOFT_EPOCH_LSB+:ML_EPOCH_BITS];
+  wire [ML_GENERATION_BITS-1:0] soft_generation = job_soft[SOFT_GENERATION_LSB+:ML_GENERATION_BITS];
+  wire [ML_CHANNEL_BITS-1:0] soft_channel = job_soft[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS];
+  wire [ML_BAND_BITS-1:0] soft_band = job_soft[SOFT_BAND_LSB+:ML_BAND_BITS];
+  wire [SYM_KIND_BITS-1:0] soft_kind = job_soft[SOFT_KIND_LSB+:SYM_KIND_BITS];
 
-  wire [2:0] cfg_mode = job_config[CONFIG_MODE_LSB+:SYM_MODE_BITS];
+  wire [SYM_MODE_BITS-1:0] cfg_mode = job_config[CONFIG_MODE_LSB+:SYM_MODE_BITS];
   wire cfg_short = job_config[CONFIG_SHORT_BIT];
-  wire [3:0] cfg_shift = job_config[CONFIG_SHIFT_LSB+:SYM_SHIFT_BITS];
+  wire [SYM_SHIFT_BITS-1:0] cfg_shift = job_config[CONFIG_SHIFT_LSB+:SYM_SHIFT_BITS];
 
-  wire [3:0] w0_generation = w0[W0_GENERATION_LSB+:ML_GENERATION_BITS];
-  wire [2:0] w0_mode = w0[W0_MODE_LSB+:SYM_MODE_BITS];
+  wire [ML_GENERATION_BITS-1:0] w0_generation = w0[W0_GENERATION_LSB+:ML_GENERATION_BITS];
+  wire [SYM_MODE_BITS-1:0] w0_mode = w0[W0_MODE_LSB+:SYM_MODE_BITS];
   wire w0_short = w0[W0_SHORT_BIT];
   wire w0_started = w0[W0_STARTED_BIT];
-  wire [15:0] w0_epoch = w0[W0_EPOCH_LSB+:16];
-  wire [4:0] w0_phase = w0[W0_PHASE_LSB+:5];
+  wire [ML_EPOCH_BITS-1:0] w0_epoch = w0[W0_EPOCH_LSB+:ML_EPOCH_BITS];
+  wire [W0_PHASE_BITS-1:0] w0_phase = w0[W0_PHASE_LSB+:W0_PHASE_BITS];
   wire w0_sync = w0[W0_SYNC_BIT];
-  wire [9:0] w0_history = w0[W0_HISTORY_LSB+:SYM_SECONDARY_CHIPS];
+  wire [SYM_SECONDARY_CHIPS-1:0] w0_history = w0[W0_HISTORY_LSB+:SYM_SECONDARY_CHIPS];
   wire w0_previous_sign = w0[W0_HISTORY_LSB];
   wire w0_previous_valid = w0[W0_PREVIOUS_VALID_BIT];
-  wire [1:0] w0_match = w0[W0_MATCH_LSB+:2];
+  wire [W0_MATCH_BITS-1:0] w0_match = w0[W0_MATCH_LSB+:W0_MATCH_BITS];
   wire [SYM_SUM_BITS-1:0] w0_sum = w0[W0_SUM_LSB+:SYM_SUM_BITS];
-  wire [3:0] w0_length = w0[W0_SUM_LSB+:4];
+  wire [W0_LENGTH_BITS-1:0] w0_length = w0[W0_SUM_LSB+:W0_LENGTH_BITS];
 
-  wire [31:0] w1_buffer = w1[W1_BUFFER_LSB+:SYM_RECORD_BITS];
-  wire [4:0] w1_count = w1[W1_COUNT_LSB+:5];
-  wire [15:0] w1_epoch = w1[W1_EPOCH_LSB+:16];
-  wire [2:0] w1_held_magnitude = w1[W1_HELD_MAGNITUDE_LSB+:SYM_MAGNITUDE_BITS];
+  wire [SYM_RECORD_BITS-1:0] w1_buffer = w1[W1_BUFFER_LSB+:SYM_RECORD_BITS];
+  wire [W1_COUNT_BITS-1:0] w1_count = w1[W1_COUNT_LSB+:W1_COUNT_BITS];
+  wire [ML_EPOCH_BITS-1:0] w1_epoch = w1[W1_EPOCH_LSB+:ML_EPOCH_BITS];
+  wire [SYM_MAGNITUDE_BITS-1:0] w1_held_magnitude = w1[W1_HELD_MAGNITUDE_LSB+:SYM_MAGNITUDE_BITS];
 
-  wire [7:0] w2_norm = w2[W2_NORM_LSB+:VIT_METRIC_BITS];
-  wire [7:0] w2_window = w2[W2_WINDOW_LSB+:DETECT_WINDOW_BITS];
-  wire [11:0] w2_growth = w2[W2_GROWTH_LSB+:SYM_STAT_BITS];
-  wire [11:0] w2_magnitude = w2[W2_MAGNITUDE_LSB+:SYM_STAT_BITS];
-  wire [1:0] w2_message = w2[W2_MESSAGE_LSB+:2];
+  wire [VIT_METRIC_BITS-1:0] w2_norm = w2[W2_NORM_LSB+:VIT_METRIC_BITS];
+  wire [DETECT_WINDOW_BITS-1:0] w2_window = w2[W2_WINDOW_LSB+:DETECT_WINDOW_BITS];
+  wire [SYM_STAT_BITS-1:0] w2_growth = w2[W2_GROWTH_LSB+:SYM_STAT_BITS];
+  wire [SYM_STAT_BITS-1:0] w2_magnitude = w2[W2_MAGNITUDE_LSB+:SYM_STAT_BITS];
+  wire [STATUS_MESSAGE_BITS-1:0] w2_message = w2[W2_MESSAGE_LSB+:STATUS_MESSAGE_BITS];
   wire w2_fail = w2[W2_FAIL_BIT];
   wire w2_pair = w2[W2_PAIR_BIT];
 
-  wire [23:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
-  wire [23:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
-  wire [1:0] w3_result = w3[W3_RESULT_LSB+:2];
+  wire [SYM_POWER_BITS-1:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
+  wire [SYM_POWER_BITS-1:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
+  wire [STATUS_L2_BITS-1:0] w3_result = w3[W3_RESULT_LSB+:STATUS_L2_BITS];
 
   // STATUS
   // Words 2 and 3 hold the C/A histogram, so their fields count only in their own modes.
@@ -192,7 +192,7 @@ module ml_sym_calc (
   assign state_fresh = !w0_started || w0_generation != soft_generation || w0_mode != cfg_mode ||
       w0_short != cfg_short;
   assign state_stale = w0_started && w0_generation != soft_generation;
-  wire [15:0] epoch_distance = soft_epoch - w0_epoch;
+  wire [ML_EPOCH_BITS-1:0] epoch_distance = soft_epoch - w0_epoch;
   assign distance_late = epoch_distance[15];
   assign distance_far = !distance_late && epoch_distance > GAP_LIMIT;
   assign w0_reset = {
@@ -201,10 +201,10 @@ module ml_sym_calc (
 
   // PLACEMENT
   assign place_zero = job_gap != {GAP_BITS{1'b0}};
-  wire [15:0] place_value = place_zero ? 16'd0 : soft_value;
+  wire [SYM_VALUE_BITS-1:0] place_value = place_zero ? 16'd0 : soft_value;
   wire [SYM_SUM_BITS-1:0] place_wide = {{(SYM_SUM_BITS - 16) {place_value[15]}}, place_value};
   wire place_sign = place_value[15];
-  wire [5:0] threshold = set_threshold == 6'd0 ? 6'd1 : set_threshold;
+  wire [SYNC_THRESHOLD_BITS-1:0] threshold = set_threshold == 6'd0 ? 6'd1 : set_threshold;
 
   // C/A histogram bin of the current phase
   wire [2*BIN_ALL_BITS-1:0] histogram = {w3[BIN_ALL_BITS-1:0], w2[BIN_ALL_BITS-1:0]};
@@ -220,16 +220,16 @@ module ml_sym_calc (
   end
 
   // C/A bit and L5 symbol sums
-  wire [4:0] phase_last = w0_mode == SYM_MODE_CA ? BIT_PHASE_LAST : L5_PHASE_LAST;
-  wire [4:0] phase_next = w0_phase == phase_last ? 5'd0 : w0_phase + 1'b1;
+  wire [W0_PHASE_BITS-1:0] phase_last = w0_mode == SYM_MODE_CA ? BIT_PHASE_LAST : L5_PHASE_LAST;
+  wire [W0_PHASE_BITS-1:0] phase_next = w0_phase == phase_last ? 5'd0 : w0_phase + 1'b1;
   wire chip = set_secondary[w0_phase[3:0]];
   wire [SYM_SUM_BITS-1:0] term = w0_mode == SYM_MODE_L5 && chip ? -place_wide : place_wide;
   wire [SYM_SUM_BITS-1:0] sum_next = w0_phase == 5'd0 ? term : w0_sum + term;
 
   // L5 secondary code match
-  wire [9:0] history_next = {w0_history[8:0], place_sign};
-  wire [3:0] length_next = w0_length >= HISTORY_FULL ? HISTORY_FULL : w0_length + 1'b1;
-  reg [9:0] secondary_reversed;
+  wire [SYM_SECONDARY_CHIPS-1:0] history_next = {w0_history[8:0], place_sign};
+  wire [W0_LENGTH_BITS-1:0] length_next = w0_length >= HISTORY_FULL ? HISTORY_FULL : w0_length + 1'b1;
+  reg [SYM_SECONDARY_CHIPS-1:0] secondary_reversed;
   integer chip_index;
 
   always @(*) begin
@@ -241,7 +241,7 @@ module ml_sym_calc (
   wire secondary_matched = !place_zero && length_next == HISTORY_FULL &&
       (history_next == secondary_reversed || history_next == ~secondary_reversed);
   wire match_tenth = w0_match != 2'd0 && w0_phase == L5_PHASE_LAST;
-  wire [1:0] match_next = match_tenth ? w0_match + 1'b1 : 2'd1;
+  wire [W0_MATCH_BITS-1:0] match_next = match_tenth ? w0_match + 1'b1 : 2'd1;
 
   // SYMBOL
   wire [SYM_SUM_BITS-1:0] sym_shifted = sym_value >> cfg_shift;
@@ -252,7 +252,7 @@ module ml_sym_calc (
       SYM_MAGNITUDE_MAX[SYM_MAGNITUDE_BITS-1:0] : sym_shifted[SYM_MAGNITUDE_BITS-1:0];
 
   // DECODER STATISTICS
-  wire [7:0] norm_used = step_first ? 8'd0 : w2_norm;
+  wire [VIT_METRIC_BITS-1:0] norm_used = step_first ? 8'd0 : w2_norm;
   assign growth_next = w2_growth + {4'd0, norm_used};
   assign magnitude_next = w2_magnitude +
       {{(SYM_STAT_BITS - 4) {1'b0}}, {1'b0, w1_held_magnitude} + {1'b0, sym_magnitude}};
@@ -282,7 +282,7 @@ module ml_sym_calc (
     place_w2 = w2;
     place_w3 = w3;
     place_w0[W0_STARTED_BIT] = 1'b1;
-    place_w0[W0_EPOCH_LSB+:16] = w0_epoch + 1'b1;
+    place_w0[W0_EPOCH_LSB+:ML_EPOCH_BITS] = w0_epoch + 1'b1;
     place_append = 1'b0;
     place_symbol = 1'b0;
     place_sync = 1'b0;
@@ -304,17 +304,17 @@ module ml_sym_calc (
             place_w0[W0_HISTORY_LSB] = place_sign;
             place_w0[W0_PREVIOUS_VALID_BIT] = 1'b1;
           end
-          place_w0[W0_PHASE_LSB+:5] = phase_next;
+          place_w0[W0_PHASE_LSB+:W0_PHASE_BITS] = phase_next;
         end else begin
           // The value that completes a bin starts the first bit.
           if (bit_sync_found) begin
             place_w0[W0_SYNC_BIT] = 1'b1;
             place_sync = 1'b1;
             place_w0[W0_SUM_LSB+:SYM_SUM_BITS] = place_wide;
-            place_w0[W0_PHASE_LSB+:5] = 5'd1;
+            place_w0[W0_PHASE_LSB+:W0_PHASE_BITS] = 5'd1;
           end else begin
             place_w0[W0_SUM_LSB+:SYM_SUM_BITS] = sum_next;
-            place_w0[W0_PHASE_LSB+:5] = phase_next;
+            place_w0[W0_PHASE_LSB+:W0_PHASE_BITS] = phase_next;
             if (w0_phase == BIT_PHASE_LAST) begin
               place_append_bit = sum_next[SYM_SUM_BITS-1];
               place_append_span = SYM_BIT_VALUES[SPAN_BITS-1:0];
@@ -329,27 +329,27 @@ module ml_sym_calc (
           place_symbol = 1'b1;
         end else if (!w0_sync) begin
           if (place_zero) begin
-            place_w0[W0_SUM_LSB+:4] = 4'd0;
+            place_w0[W0_SUM_LSB+:W0_LENGTH_BITS] = 4'd0;
           end else begin
             place_w0[W0_HISTORY_LSB+:SYM_SECONDARY_CHIPS] = history_next;
-            place_w0[W0_SUM_LSB+:4] = length_next;
+            place_w0[W0_SUM_LSB+:W0_LENGTH_BITS] = length_next;
           end
           if (secondary_matched) begin
-            place_w0[W0_MATCH_LSB+:2] = match_next;
-            place_w0[W0_PHASE_LSB+:5] = 5'd0;
+            place_w0[W0_MATCH_LSB+:W0_MATCH_BITS] = match_next;
+            place_w0[W0_PHASE_LSB+:W0_PHASE_BITS] = 5'd0;
             if (match_next == MATCH_CONFIRM) begin
               place_w0[W0_SYNC_BIT] = 1'b1;
               place_sync = 1'b1;
             end
           end else begin
             if (match_tenth) begin
-              place_w0[W0_MATCH_LSB+:2] = 2'd0;
+              place_w0[W0_MATCH_LSB+:W0_MATCH_BITS] = 2'd0;
             end
-            place_w0[W0_PHASE_LSB+:5] = phase_next;
+            place_w0[W0_PHASE_LSB+:W0_PHASE_BITS] = phase_next;
           end
         end else begin
           place_w0[W0_SUM_LSB+:SYM_SUM_BITS] = sum_next;
-          place_w0[W0_PHASE_LSB+:5] = phase_next;
+          place_w0[W0_PHASE_LSB+:W0_PHASE_BITS] = phase_next;
           if (w0_phase == L5_PHASE_LAST) begin
             place_sym_value = sum_next;
             place_symbol = 1'b1;
@@ -371,23 +371,23 @@ module ml_sym_calc (
     record_payload[REC_GENERATION_LSB+:ML_GENERATION_BITS] = w0_generation;
     if (!record_message && !record_power) begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DECODED;
-      record_payload[DECODED_EPOCH_LSB+:16] = w1_epoch;
-      record_payload[DECODED_COUNT_LSB+:9] = SYM_RECORD_BITS[8:0];
-      record_payload[DECODED_SOURCE_LSB+:2] = record_source;
+      record_payload[DECODED_EPOCH_LSB+:ML_EPOCH_BITS] = w1_epoch;
+      record_payload[DECODED_COUNT_LSB+:DECODED_COUNT_BITS] = SYM_RECORD_BITS[8:0];
+      record_payload[DECODED_SOURCE_LSB+:SYM_SOURCE_BITS] = record_source;
       record_payload[DECODED_BITS_LSB+:SYM_RECORD_BITS] = w1_buffer;
     end else if (record_message) begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DETECTION;
-      record_payload[DETECTION_KIND_LSB+:2] = SYM_DETECTION_MESSAGE;
-      record_payload[DETECTION_RESULT_LSB+:2] = w2_message;
+      record_payload[DETECTION_KIND_LSB+:DETECTION_KIND_BITS] = SYM_DETECTION_MESSAGE;
+      record_payload[DETECTION_RESULT_LSB+:DETECTION_RESULT_BITS] = w2_message;
       record_payload[DETECTION_PAIR_BIT] = w2_pair;
-      record_payload[DETECTION_EPOCH_LSB+:16] = place_epoch;
+      record_payload[DETECTION_EPOCH_LSB+:ML_EPOCH_BITS] = place_epoch;
       record_payload[DETECTION_FIRST_LSB+:SYM_STAT_BITS] = w2_growth;
       record_payload[DETECTION_SECOND_LSB+:SYM_STAT_BITS] = w2_magnitude;
     end else begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DETECTION;
-      record_payload[DETECTION_KIND_LSB+:2] = SYM_DETECTION_L2;
-      record_payload[DETECTION_RESULT_LSB+:2] = w3_result;
-      record_payload[DETECTION_EPOCH_LSB+:16] = place_epoch;
+      record_payload[DETECTION_KIND_LSB+:DETECTION_KIND_BITS] = SYM_DETECTION_L2;
+      record_payload[DETECTION_RESULT_LSB+:DETECTION_RESULT_BITS] = w3_result;
+      record_payload[DETECTION_EPOCH_LSB+:ML_EPOCH_BITS] = place_epoch;
       record_payload[DETECTION_FIRST_LSB+:SYM_POWER_BITS] = w3_data;
       record_payload[DETECTION_SECOND_LSB+:SYM_POWER_BITS] = w3_pilot;
     end

@@ -90,50 +90,52 @@ module ml_sym_job (
   output reg sym_stale_event;
 
   localparam integer CLEAR_BITS = SYM_CHANNEL_INDEX_BITS + 1;
-  localparam [4:0] STEPS_FULL = VIT_TRACE_MOVES[4:0];
-  localparam [4:0] COUNT_LAST = SYM_RECORD_BITS[4:0] - 1'b1;
+  localparam [W1_STEPS_BITS-1:0] STEPS_FULL = VIT_TRACE_MOVES[W1_STEPS_BITS-1:0];
+  localparam [W1_COUNT_BITS-1:0] COUNT_LAST = SYM_RECORD_BITS[W1_COUNT_BITS-1:0] - 1'b1;
 
   // SEQUENCER STATES
-  localparam [4:0] STATE_CLEAR = 5'd0;
-  localparam [4:0] STATE_IDLE = 5'd1;
-  localparam [4:0] STATE_CHECK = 5'd2;
-  localparam [4:0] STATE_LOAD0 = 5'd3;
-  localparam [4:0] STATE_LOAD1 = 5'd4;
-  localparam [4:0] STATE_PREP = 5'd5;
-  localparam [4:0] STATE_PLACE = 5'd6;
-  localparam [4:0] STATE_SYMBOL = 5'd7;
-  localparam [4:0] STATE_QUANT = 5'd8;
-  localparam [4:0] STATE_PAIR = 5'd9;
-  localparam [4:0] STATE_STEP = 5'd10;
-  localparam [4:0] STATE_WINDOW = 5'd11;
-  localparam [4:0] STATE_APPEND = 5'd12;
-  localparam [4:0] STATE_RECORD = 5'd13;
-  localparam [4:0] STATE_NEXT = 5'd14;
-  localparam [4:0] STATE_POWER = 5'd15;
-  localparam [4:0] STATE_DECIDE = 5'd16;
-  localparam [4:0] STATE_WRITE0 = 5'd17;
-  localparam [4:0] STATE_WRITE1 = 5'd18;
+  localparam integer STATE_BITS = 5;
+  localparam [STATE_BITS-1:0] STATE_CLEAR = 5'd0;
+  localparam [STATE_BITS-1:0] STATE_IDLE = 5'd1;
+  localparam [STATE_BITS-1:0] STATE_CHECK = 5'd2;
+  localparam [STATE_BITS-1:0] STATE_LOAD0 = 5'd3;
+  localparam [STATE_BITS-1:0] STATE_LOAD1 = 5'd4;
+  localparam [STATE_BITS-1:0] STATE_PREP = 5'd5;
+  localparam [STATE_BITS-1:0] STATE_PLACE = 5'd6;
+  localparam [STATE_BITS-1:0] STATE_SYMBOL = 5'd7;
+  localparam [STATE_BITS-1:0] STATE_QUANT = 5'd8;
+  localparam [STATE_BITS-1:0] STATE_PAIR = 5'd9;
+  localparam [STATE_BITS-1:0] STATE_STEP = 5'd10;
+  localparam [STATE_BITS-1:0] STATE_WINDOW = 5'd11;
+  localparam [STATE_BITS-1:0] STATE_APPEND = 5'd12;
+  localparam [STATE_BITS-1:0] STATE_RECORD = 5'd13;
+  localparam [STATE_BITS-1:0] STATE_NEXT = 5'd14;
+  localparam [STATE_BITS-1:0] STATE_POWER = 5'd15;
+  localparam [STATE_BITS-1:0] STATE_DECIDE = 5'd16;
+  localparam [STATE_BITS-1:0] STATE_WRITE0 = 5'd17;
+  localparam [STATE_BITS-1:0] STATE_WRITE1 = 5'd18;
 
-  localparam [1:0] RECORD_DECODED = 2'd0;
-  localparam [1:0] RECORD_MESSAGE = 2'd1;
-  localparam [1:0] RECORD_POWER = 2'd2;
+  localparam integer RECORD_KIND_BITS = 2;
+  localparam [RECORD_KIND_BITS-1:0] RECORD_DECODED = 2'd0;
+  localparam [RECORD_KIND_BITS-1:0] RECORD_MESSAGE = 2'd1;
+  localparam [RECORD_KIND_BITS-1:0] RECORD_POWER = 2'd2;
 
-  reg [4:0] job_state;
+  reg [STATE_BITS-1:0] job_state;
   reg [CLEAR_BITS-1:0] job_clear_count;
 
   // INPUT REGISTER
   reg [SOFT_BITS-1:0] job_soft;
-  wire [15:0] soft_value = job_soft[SOFT_VALUE_LSB+:16];
-  wire [15:0] soft_epoch = job_soft[SOFT_EPOCH_LSB+:16];
-  wire [4:0] soft_channel = job_soft[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS];
-  wire [1:0] soft_band = job_soft[SOFT_BAND_LSB+:ML_BAND_BITS];
-  wire [1:0] soft_kind = job_soft[SOFT_KIND_LSB+:2];
-  wire [6:0] job_channel = {soft_band, soft_channel};
+  wire [SYM_VALUE_BITS-1:0] soft_value = job_soft[SOFT_VALUE_LSB+:SYM_VALUE_BITS];
+  wire [ML_EPOCH_BITS-1:0] soft_epoch = job_soft[SOFT_EPOCH_LSB+:ML_EPOCH_BITS];
+  wire [ML_CHANNEL_BITS-1:0] soft_channel = job_soft[SOFT_CHANNEL_LSB+:ML_CHANNEL_BITS];
+  wire [ML_BAND_BITS-1:0] soft_band = job_soft[SOFT_BAND_LSB+:ML_BAND_BITS];
+  wire [SYM_KIND_BITS-1:0] soft_kind = job_soft[SOFT_KIND_LSB+:SYM_KIND_BITS];
+  wire [SYM_CHANNEL_INDEX_BITS-1:0] job_channel = {soft_band, soft_channel};
 
   assign soft_ready = job_state == STATE_IDLE;
 
   // CHANNEL CONFIGURATION
-  reg [7:0] job_config;
+  reg [CONFIG_BITS-1:0] job_config;
 
   assign job_config_read = job_state == STATE_CHECK;
   assign job_config_channel = job_channel;
@@ -144,29 +146,29 @@ module ml_sym_job (
   reg [SYM_WORD_BITS-1:0] w2;
   reg [SYM_WORD_BITS-1:0] w3;
 
-  wire [15:0] w0_epoch = w0[W0_EPOCH_LSB+:16];
+  wire [ML_EPOCH_BITS-1:0] w0_epoch = w0[W0_EPOCH_LSB+:ML_EPOCH_BITS];
 
-  wire [4:0] w1_count = w1[W1_COUNT_LSB+:5];
+  wire [W1_COUNT_BITS-1:0] w1_count = w1[W1_COUNT_LSB+:W1_COUNT_BITS];
   wire w1_slot = w1[W1_SLOT_BIT];
   wire w1_held_sign = w1[W1_HELD_SIGN_BIT];
-  wire [2:0] w1_held_magnitude = w1[W1_HELD_MAGNITUDE_LSB+:SYM_MAGNITUDE_BITS];
-  wire [4:0] w1_steps = w1[W1_STEPS_LSB+:5];
+  wire [SYM_MAGNITUDE_BITS-1:0] w1_held_magnitude = w1[W1_HELD_MAGNITUDE_LSB+:SYM_MAGNITUDE_BITS];
+  wire [W1_STEPS_BITS-1:0] w1_steps = w1[W1_STEPS_LSB+:W1_STEPS_BITS];
 
-  wire [7:0] w2_norm = w2[W2_NORM_LSB+:VIT_METRIC_BITS];
-  wire [4:0] w2_pointer = w2[W2_POINTER_LSB+:VIT_DEPTH_BITS];
-  wire [7:0] w2_window = w2[W2_WINDOW_LSB+:DETECT_WINDOW_BITS];
-  wire [1:0] w2_message = w2[W2_MESSAGE_LSB+:2];
+  wire [VIT_METRIC_BITS-1:0] w2_norm = w2[W2_NORM_LSB+:VIT_METRIC_BITS];
+  wire [VIT_DEPTH_BITS-1:0] w2_pointer = w2[W2_POINTER_LSB+:VIT_DEPTH_BITS];
+  wire [DETECT_WINDOW_BITS-1:0] w2_window = w2[W2_WINDOW_LSB+:DETECT_WINDOW_BITS];
+  wire [STATUS_MESSAGE_BITS-1:0] w2_message = w2[W2_MESSAGE_LSB+:STATUS_MESSAGE_BITS];
 
-  wire [23:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
-  wire [23:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
+  wire [SYM_POWER_BITS-1:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
+  wire [SYM_POWER_BITS-1:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
   wire [SYM_POWER_BITS:0] data_sum = {1'b0, w3_data} + {9'd0, soft_value};
   wire [SYM_POWER_BITS:0] pilot_sum = {1'b0, w3_pilot} + {9'd0, soft_value};
   wire [SYM_POWER_BITS-1:0] data_next =
       data_sum[SYM_POWER_BITS] ? {SYM_POWER_BITS{1'b1}} : data_sum[SYM_POWER_BITS-1:0];
   wire [SYM_POWER_BITS-1:0] pilot_next =
       pilot_sum[SYM_POWER_BITS] ? {SYM_POWER_BITS{1'b1}} : pilot_sum[SYM_POWER_BITS-1:0];
-  wire [7:0] w3_count = w3[W3_COUNT_LSB+:DETECT_WINDOW_BITS];
-  wire [1:0] w3_result = w3[W3_RESULT_LSB+:2];
+  wire [DETECT_WINDOW_BITS-1:0] w3_count = w3[W3_COUNT_LSB+:DETECT_WINDOW_BITS];
+  wire [STATUS_L2_BITS-1:0] w3_result = w3[W3_RESULT_LSB+:STATUS_L2_BITS];
 
   // STATE RAMS
   wire [SYM_WORD_BITS-1:0] state_a_read;
@@ -198,18 +200,18 @@ module ml_sym_job (
   reg [GAP_BITS-1:0] job_gap;
   reg [SYM_SUM_BITS-1:0] sym_value;
   reg sym_sign;
-  reg [2:0] sym_magnitude;
+  reg [SYM_MAGNITUDE_BITS-1:0] sym_magnitude;
   reg step_first;
   reg step_trace;
   reg append_bit;
-  reg [1:0] append_source;
+  reg [SYM_SOURCE_BITS-1:0] append_source;
   reg [SPAN_BITS-1:0] append_span;
-  reg [4:0] append_return;
-  reg [15:0] place_epoch;
-  reg [1:0] record_kind;
-  reg [1:0] record_beat;
-  reg [4:0] record_return;
-  reg [1:0] record_source;
+  reg [STATE_BITS-1:0] append_return;
+  reg [ML_EPOCH_BITS-1:0] place_epoch;
+  reg [RECORD_KIND_BITS-1:0] record_kind;
+  reg [ML_RECORD_BEAT_BITS-1:0] record_beat;
+  reg [STATE_BITS-1:0] record_return;
+  reg [SYM_SOURCE_BITS-1:0] record_source;
 
   wire channel_invalid;
   wire value_stale;
@@ -238,10 +240,10 @@ module ml_sym_job (
   wire [SYM_STAT_BITS-1:0] magnitude_next;
   wire [DETECT_WINDOW_BITS-1:0] window_next;
   wire window_pass;
-  wire [1:0] message_after;
+  wire [STATUS_MESSAGE_BITS-1:0] message_after;
   wire pair_after;
-  wire [1:0] l2_after;
-  wire [15:0] append_epoch;
+  wire [STATUS_L2_BITS-1:0] l2_after;
+  wire [ML_EPOCH_BITS-1:0] append_epoch;
   wire [SYM_RECORD_BITS-1:0] buffer_next;
   wire [ML_BEAT_BITS-1:0] record_payload;
 
@@ -420,7 +422,7 @@ module ml_sym_job (
             if (mode_detect) begin
               job_state <= STATE_POWER;
             end else if (state_fresh) begin
-              w0[W0_EPOCH_LSB+:16] <= soft_epoch;
+              w0[W0_EPOCH_LSB+:ML_EPOCH_BITS] <= soft_epoch;
               job_state <= STATE_PLACE;
             end else if (distance_late) begin
               job_count[SYM_COUNT_LATE] <= 1'b1;
@@ -428,7 +430,7 @@ module ml_sym_job (
             end else if (distance_far) begin
               job_count[SYM_COUNT_RESYNCS] <= 1'b1;
               w0 <= w0_reset;
-              w0[W0_EPOCH_LSB+:16] <= soft_epoch;
+              w0[W0_EPOCH_LSB+:ML_EPOCH_BITS] <= soft_epoch;
               w1 <= {SYM_WORD_BITS{1'b0}};
               w2 <= {SYM_WORD_BITS{1'b0}};
               w3 <= {SYM_WORD_BITS{1'b0}};
@@ -501,7 +503,7 @@ module ml_sym_job (
             w2[W2_MAGNITUDE_LSB+:SYM_STAT_BITS] <= magnitude_next;
             w2[W2_WINDOW_LSB+:DETECT_WINDOW_BITS] <= window_next;
             if (w1_steps != STEPS_FULL) begin
-              w1[W1_STEPS_LSB+:5] <= w1_steps + 1'b1;
+              w1[W1_STEPS_LSB+:W1_STEPS_BITS] <= w1_steps + 1'b1;
             end
             job_count[SYM_COUNT_STEPS] <= 1'b1;
             append_bit <= vit_bit;
@@ -515,20 +517,20 @@ module ml_sym_job (
         STATE_WINDOW: begin
           job_state <= STATE_NEXT;
           if (w2_window == set_message_steps) begin
-            w2[W2_MESSAGE_LSB+:2] <= message_after;
+            w2[W2_MESSAGE_LSB+:STATUS_MESSAGE_BITS] <= message_after;
             w2[W2_FAIL_BIT] <= !window_pass;
             w2[W2_PAIR_BIT] <= pair_after;
             // A failed window restarts the decoder in the other pair phase.
             if (!window_pass) begin
-              w1[W1_STEPS_LSB+:5] <= 5'd0;
-              w1[W1_COUNT_LSB+:5] <= 5'd0;
+              w1[W1_STEPS_LSB+:W1_STEPS_BITS] <= 5'd0;
+              w1[W1_COUNT_LSB+:W1_COUNT_BITS] <= 5'd0;
               w1[W1_SLOT_BIT] <= 1'b1;
               w1[W1_HELD_SIGN_BIT] <= sym_sign;
               w1[W1_HELD_MAGNITUDE_LSB+:SYM_MAGNITUDE_BITS] <= sym_magnitude;
             end
             if (message_after != w2_message) begin
               sym_irq_event[SYM_IRQ_DETECTION] <= 1'b1;
-              w1[W1_COUNT_LSB+:5] <= 5'd0;
+              w1[W1_COUNT_LSB+:W1_COUNT_BITS]  <= 5'd0;
             end
             record_kind <= RECORD_MESSAGE;
             record_beat <= 2'd0;
@@ -540,9 +542,9 @@ module ml_sym_job (
         STATE_APPEND: begin
           w1[W1_BUFFER_LSB+:SYM_RECORD_BITS] <= w1_count == 5'd0 ?
               {31'd0, append_bit} : buffer_next;
-          w1[W1_COUNT_LSB+:5] <= w1_count + 1'b1;
+          w1[W1_COUNT_LSB+:W1_COUNT_BITS] <= w1_count + 1'b1;
           if (w1_count == 5'd0) begin
-            w1[W1_EPOCH_LSB+:16] <= append_epoch;
+            w1[W1_EPOCH_LSB+:ML_EPOCH_BITS] <= append_epoch;
           end
           job_state <= append_return;
           if (w1_count == COUNT_LAST) begin
@@ -599,7 +601,7 @@ module ml_sym_job (
         end
 
         STATE_DECIDE: begin
-          w3[W3_RESULT_LSB+:2] <= l2_after;
+          w3[W3_RESULT_LSB+:STATUS_L2_BITS] <= l2_after;
           if (l2_after != w3_result) begin
             sym_irq_event[SYM_IRQ_DETECTION] <= 1'b1;
           end

@@ -71,14 +71,15 @@ module ml_sym_regs (
   localparam integer ARRAY_WIDTH = 46;
   localparam integer ARRAY_DEPTH = 32;
   localparam integer STATUS_WORD_BITS = STATUS_BITS + ML_GENERATION_BITS;
-  localparam [4:0] CHANNEL_LIMIT = ML_CHANNELS[4:0];
-  localparam [1:0] BAND_L1 = ML_BAND_L1[1:0];
-  localparam [1:0] BAND_L2 = ML_BAND_L2[1:0];
-  localparam [1:0] BAND_L5 = ML_BAND_L5[1:0];
+  localparam [ML_CHANNEL_BITS-1:0] CHANNEL_LIMIT = ML_CHANNELS[ML_CHANNEL_BITS-1:0];
+  localparam [ML_BAND_BITS-1:0] BAND_L1 = ML_BAND_L1[ML_BAND_BITS-1:0];
+  localparam [ML_BAND_BITS-1:0] BAND_L2 = ML_BAND_L2[ML_BAND_BITS-1:0];
+  localparam [ML_BAND_BITS-1:0] BAND_L5 = ML_BAND_L5[ML_BAND_BITS-1:0];
 
-  localparam [1:0] STATE_IDLE = 2'd0;
-  localparam [1:0] STATE_DECODE = 2'd1;
-  localparam [1:0] STATE_READ = 2'd2;
+  localparam integer STATE_BITS = 2;
+  localparam [STATE_BITS-1:0] STATE_IDLE = 2'd0;
+  localparam [STATE_BITS-1:0] STATE_DECODE = 2'd1;
+  localparam [STATE_BITS-1:0] STATE_READ = 2'd2;
 
   // CLEAR AFTER RESET
   reg [ML_CHANNEL_BITS:0] reg_clear_count;
@@ -93,14 +94,14 @@ module ml_sym_regs (
   end
 
   // REQUEST
-  reg [1:0] reg_state;
+  reg [STATE_BITS-1:0] reg_state;
   reg reg_write_q;
-  reg [15:0] reg_address_q;
-  reg [31:0] reg_data_q;
+  reg [ML_AXIL_ADDR_BITS-1:0] reg_address_q;
+  reg [ML_AXIL_DATA_BITS-1:0] reg_data_q;
 
   wire select_valid = reg_select[6:5] != 2'd3 && reg_select[4:0] < CHANNEL_LIMIT;
-  wire [1:0] select_band = reg_select[6:5];
-  wire [2:0] write_mode = reg_data_q[CONFIG_MODE_LSB+:SYM_MODE_BITS];
+  wire [ML_BAND_BITS-1:0] select_band = reg_select[6:5];
+  wire [SYM_MODE_BITS-1:0] write_mode = reg_data_q[CONFIG_MODE_LSB+:SYM_MODE_BITS];
   wire write_short = reg_data_q[CONFIG_SHORT_BIT];
   reg config_legal;
 
@@ -125,7 +126,7 @@ module ml_sym_regs (
   wire is_config = reg_address_q == REG_SYM_CONFIG;
   wire is_status = reg_address_q == REG_SYM_STATUS;
   wire is_counter = reg_address_q[15:5] == REG_SYM_COUNTER_BASE[15:5];
-  wire [2:0] counter_index = reg_address_q[4:2];
+  wire [SYM_COUNTER_INDEX_BITS-1:0] counter_index = reg_address_q[4:2];
 
   // The job's configuration read has the port, so a host read waits a cycle.
   wire array_wait = reg_clearing || job_config_read;
@@ -139,9 +140,9 @@ module ml_sym_regs (
   // CONFIGURATION AND STATUS ARRAYS
   wire [ARRAY_WIDTH-1:0] config_read_data[0:ML_BANDS-1];
   wire [ARRAY_WIDTH-1:0] status_read_data[0:ML_BANDS-1];
-  wire [6:0] config_read_channel = job_config_read ? job_config_channel : reg_select;
-  reg [1:0] config_read_band_s1;
-  reg [1:0] status_read_band_s1;
+  wire [SYM_CHANNEL_INDEX_BITS-1:0] config_read_channel = job_config_read ? job_config_channel : reg_select;
+  reg [ML_BAND_BITS-1:0] config_read_band_s1;
+  reg [ML_BAND_BITS-1:0] status_read_band_s1;
 
   genvar band;
   generate
@@ -216,7 +217,7 @@ module ml_sym_regs (
   end
 
   // ANSWER
-  reg [31:0] read_value;
+  reg [ML_AXIL_DATA_BITS-1:0] read_value;
 
   always @(*) begin
     read_value = 32'd0;

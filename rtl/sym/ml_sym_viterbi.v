@@ -50,23 +50,26 @@ module ml_sym_viterbi (
   localparam integer WORD_BITS = 3;
   localparam integer BRANCH_BITS = 4;
   localparam integer BUTTERFLIES = 4;
+  localparam integer MACRO_BITS = 2;  // bank and slot bit 5
+  localparam integer CODE_BITS = 2;  // c1 and c2
   localparam integer CANDIDATE_BITS = VIT_METRIC_BITS + VIT_STATE_BITS;
   localparam [VIT_DEPTH_BITS:0] TRACE_MOVES = VIT_TRACE_MOVES[VIT_DEPTH_BITS:0];
 
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_ACS = 3'd1;
-  localparam [2:0] STATE_DRAIN = 3'd2;
-  localparam [2:0] STATE_TRACE = 3'd3;
-  localparam [2:0] STATE_FINISH = 3'd4;
+  localparam integer STATE_BITS = 3;
+  localparam [STATE_BITS-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_BITS-1:0] STATE_ACS = 3'd1;
+  localparam [STATE_BITS-1:0] STATE_DRAIN = 3'd2;
+  localparam [STATE_BITS-1:0] STATE_TRACE = 3'd3;
+  localparam [STATE_BITS-1:0] STATE_FINISH = 3'd4;
 
-  reg [2:0] vit_state;
-  reg [5:0] vit_slot_q;
-  reg [4:0] vit_pointer_q;
+  reg [STATE_BITS-1:0] vit_state;
+  reg [SYM_SLOT_BITS-1:0] vit_slot_q;
+  reg [VIT_DEPTH_BITS-1:0] vit_pointer_q;
   reg vit_first_q;
-  reg [7:0] vit_norm_q;
+  reg [VIT_METRIC_BITS-1:0] vit_norm_q;
   reg vit_trace_q;
-  reg [6:0] vit_g1_q;
-  reg [6:0] vit_g2_q;
+  reg [SYM_POLY_BITS-1:0] vit_g1_q;
+  reg [SYM_POLY_BITS-1:0] vit_g2_q;
   reg [BRANCH_BITS-1:0] vit_branch[0:3];  // by c1, c2
 
   // READ ISSUE
@@ -97,8 +100,8 @@ module ml_sym_viterbi (
     vit_slot_q[4:0], vit_read_count[WORD_BITS-1:0]
   };
   wire [METRIC_ADDRESS_BITS-1:0] vit_write_address = {vit_slot_q[4:0], vit_write_word};
-  wire [1:0] vit_read_macro = {vit_parity, vit_slot_q[5]};
-  wire [1:0] vit_write_macro = {!vit_parity, vit_slot_q[5]};
+  wire [MACRO_BITS-1:0] vit_read_macro = {vit_parity, vit_slot_q[5]};
+  wire [MACRO_BITS-1:0] vit_write_macro = {!vit_parity, vit_slot_q[5]};
 
   genvar macro;
   generate
@@ -122,7 +125,7 @@ module ml_sym_viterbi (
 
   // DECISION RAMS
   reg [VIT_STATES-1:0] vit_decisions;
-  wire [4:0] vit_trace_index = vit_pointer_q - vit_trace_count[VIT_DEPTH_BITS-1:0];
+  wire [VIT_DEPTH_BITS-1:0] vit_trace_index = vit_pointer_q - vit_trace_count[VIT_DEPTH_BITS-1:0];
   wire [DECISION_ADDRESS_BITS-1:0] vit_decision_address = vit_decision_write ?
       {vit_slot_q, vit_pointer_q} : {vit_slot_q, vit_trace_index};
   wire [DECISION_RAM_WIDTH-1:0] vit_decision_low;
@@ -157,7 +160,7 @@ module ml_sym_viterbi (
   );
 
   // SRAM OUTPUT REGISTER
-  reg [1:0] vit_read_macro_s1;
+  reg [MACRO_BITS-1:0] vit_read_macro_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,15 +202,15 @@ module ml_sym_viterbi (
 
   integer butterfly;
   integer high;
-  reg [5:0] acs_state;
-  reg [6:0] acs_register;
-  reg [7:0] acs_old0;
-  reg [7:0] acs_old1;
-  reg [7:0] acs_sum0;
-  reg [7:0] acs_sum1;
-  reg [7:0] acs_best;
-  reg [1:0] acs_code0;
-  reg [1:0] acs_code1;
+  reg [VIT_STATE_BITS-1:0] acs_state;
+  reg [SYM_POLY_BITS-1:0] acs_register;
+  reg [VIT_METRIC_BITS-1:0] acs_old0;
+  reg [VIT_METRIC_BITS-1:0] acs_old1;
+  reg [VIT_METRIC_BITS-1:0] acs_sum0;
+  reg [VIT_METRIC_BITS-1:0] acs_sum1;
+  reg [VIT_METRIC_BITS-1:0] acs_best;
+  reg [CODE_BITS-1:0] acs_code0;
+  reg [CODE_BITS-1:0] acs_code1;
 
   always @(*) begin
     acs_metrics = {VIT_STATES{1'b0}};
@@ -352,7 +355,7 @@ module ml_sym_viterbi (
   end
 
   // SEQUENCE
-  reg [5:0] vit_trace_state;
+  reg [VIT_STATE_BITS-1:0] vit_trace_state;
   wire vit_trace_decision = vit_read_s2[vit_trace_state];
 
   always @(posedge clk or negedge rst_n) begin
