@@ -88,6 +88,23 @@ the state, so the reads are issued back to back and the state follows one cycle 
 the SRAM output register. A step takes 15 cycles from start to done without traceback
 and 50 with it.
 
+Confirmed bits
+--------------
+
+A decoded bit comes from a traceback through the 31 steps after its own, so it is only
+known to be right once the message window in which it leaves the decoder has passed.
+We mark such bits rather than hold them, because holding them would need up to a
+window of bits (256) per channel, far more than the channel state has room for. Every
+decoded record gives the number of its last bits that left the decoder since the last
+window end, and the message detection record that ends the window says whether it
+passed.
+
+The count lives in state word 2 next to the window fields. It restarts with the record
+buffer, grows by one for every decoder bit appended and goes to zero at every window
+end, because a pass confirms the whole buffer and a failure discards it. Symbol signs
+leave it at zero. In C/A mode the same bits hold the histogram, so C/A appends never
+touch it and C/A records carry zero.
+
 Memories
 --------
 
@@ -106,8 +123,8 @@ Memories
    * - state B
      - 256x64 single port
      - word (2, 3), channel index
-     - word 2: normalization, pointer, message window, result. Words 2 and 3: C/A
-       histogram. Word 3: L2 power sums
+     - word 2: normalization, pointer, message window, result, unconfirmed count.
+       Words 2 and 3: C/A histogram. Word 3: L2 power sums
    * - metrics
      - 4 x 256x64 single port
      - bank and slot bit 5 select the macro, slot bits 4:0 and word
@@ -192,8 +209,11 @@ Verification
 every record against ``ml_sym_model`` in order. The model is written from the
 specification with its own Viterbi decoder over all 64 states. The testbench also
 encodes its messages with an encoder of its own and checks the decoded bits against the
-message. Counters, interrupt events and stale events are compared at the end of every
-test.
+message. The model does not know the unconfirmed count of decoded records or the passed
+bit of message records, so the testbench checks them with a rule of its own written in
+epochs (a bit is confirmed when it left the decoder no later than the last message record
+of its channel) and compares the rest of each record with the model. Counters, interrupt
+events and stale events are compared at the end of every test.
 
 .. list-table::
    :header-rows: 1
@@ -227,18 +247,29 @@ test.
        in the first cycle after it
    * - ``sym_throughput``
      - the throughput figure above
+   * - ``sym_unconfirmed``
+     - coded channels started out of pair phase (CM and L5 with 1 ms dumps), a symbol
+       lost without a gap in the epochs just after a window, and a channel disabled in
+       the middle of a window, with windows of 63 steps so that one ends on the step that
+       fills a record. Every decoder record is checked bit by bit against the message:
+       a bit not marked unconfirmed must be right, and a record out of pair phase must be
+       unconfirmed throughout
 
 The bound checker ``ml_sym_checker`` covers the register bus (one done a request within
 64 cycles), the soft value handshake, record beats in order with zero tails, and the
-decoder's metric bound of 112 and its bank separation. It also asserts that the
-generation clear ends 24 cycles after reset and sees neither an event nor a read.
+decoder's metric bound of 112 and its bank separation. It keeps its own count of decoder
+steps for each channel since its last message record, and asserts that a decoder record
+marks exactly that many bits unconfirmed (all 32 from 32 steps on), that other records
+mark none, and that the passed bit of a message record follows from its sums. It also
+asserts that the generation clear ends 24 cycles after reset and sees neither an event
+nor a read.
 
 Limits
 ------
 
 * Only the started dump's value is missing from the epoch count, so the loop processor
   must not pass it. Its epoch field holds the start block.
-* The bits of the 31 decoder steps before a window decides are not marked, so a record
-  made while the pair phase is still wrong carries wrong bits.
+* A reset of the channel state (resync, new mode or short flag) drops the open message
+  window without a record, so its unconfirmed bits are never decided.
 * A tie between two transition bins is broken by arrival, because the first bin to reach
   the threshold wins.

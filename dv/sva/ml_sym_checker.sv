@@ -17,10 +17,15 @@ module ml_sym_checker (
     input logic         sym_stale_event,
     input logic [  2:0] chan_event_valid,
     input logic         gen_clearing,
-    input logic         gen_read
+    input logic         gen_read,
+    input logic         vit_done,
+    input logic [  6:0] job_channel,
+    input logic [  2:0] set_coded_shift
 );
 
   `include "ml_sizes.vh"
+  `include "ml_record.vh"
+  `include "ml_sym.vh"
 
   // UNIT REGISTER BUS
   int outstanding;
@@ -89,6 +94,58 @@ module ml_sym_checker (
   assert property (@(posedge clk) disable iff (!rst_n) sym_record_valid |-> !$isunknown(
       sym_record_data
   ));
+
+  // CONFIRMED BITS
+  // Decoder steps of each channel since its last message record. Every decoder bit
+  // leaves with a step, so a decoder record has exactly the bits of the steps since
+  // the last window end unconfirmed, all 32 once there are that many. A record after
+  // a failed window or a reset of the state needs 32 new bits and so 32 steps.
+  int steps_since_window[128];
+  wire record_head = sym_record_valid && sym_record_beat == 2'd0;
+  wire [6:0] record_channel = {
+    sym_record_data[REC_BAND_LSB+:ML_BAND_BITS], sym_record_data[REC_CHANNEL_LSB+:ML_CHANNEL_BITS]
+  };
+  wire record_decoded = record_head && sym_record_data[REC_TYPE_LSB+:REC_TYPE_BITS] == REC_DECODED;
+  wire record_message = record_head &&
+      sym_record_data[REC_TYPE_LSB+:REC_TYPE_BITS] == REC_DETECTION &&
+      sym_record_data[DETECTION_KIND_LSB+:DETECTION_KIND_BITS] == SYM_DETECTION_MESSAGE;
+  wire [1:0] record_source = sym_record_data[DECODED_SOURCE_LSB+:SYM_SOURCE_BITS];
+  wire [5:0] record_unconfirmed = sym_record_data[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS];
+  int record_steps;
+  assign record_steps = steps_since_window[record_channel];
+  wire [SYM_STAT_BITS+7:0] record_growth = {
+    8'd0, sym_record_data[DETECTION_FIRST_LSB+:SYM_STAT_BITS]
+  } << set_coded_shift;
+  wire [SYM_STAT_BITS+7:0] record_magnitude = {
+    8'd0, sym_record_data[DETECTION_SECOND_LSB+:SYM_STAT_BITS]
+  };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (steps_since_window[index]) steps_since_window[index] <= 0;
+    end else if (vit_done) begin
+      if (steps_since_window[job_channel] < SYM_RECORD_BITS)
+        steps_since_window[job_channel] <= steps_since_window[job_channel] + 1;
+    end else if (record_message) begin
+      steps_since_window[record_channel] <= 0;
+    end
+  end
+
+  unconfirmed_only_decoder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_decoded && record_source != SYM_SOURCE_VITERBI |-> record_unconfirmed == 6'd0);
+
+  unconfirmed_since_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_decoded && record_source == SYM_SOURCE_VITERBI |-> int'(record_unconfirmed) == record_steps);
+
+  passed_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_message |-> sym_record_data[DETECTION_PASS_BIT] == (record_growth < record_magnitude));
+
+  cover_sym_partly_confirmed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    record_decoded && record_unconfirmed != 6'd0 && record_unconfirmed != 6'd32);
 
   // GENERATION CLEAR
   // The clear owns the generation write ports. The schedulers send no event
@@ -167,7 +224,8 @@ endmodule
 bind ml_sym ml_sym_checker u_ml_sym_checker (
     .*,
     .gen_clearing(u_generations.gen_clearing),
-    .gen_read(u_generations.gen_read)
+    .gen_read(u_generations.gen_read),
+    .job_channel(u_job.job_channel)
 );
 
 bind ml_sym_viterbi ml_sym_viterbi_checker u_ml_sym_viterbi_checker (.*);

@@ -385,6 +385,7 @@ function automatic bit map_value(string name, output longint unsigned value);
     "ML_LOOP_CODE_LSB": value = 80;
     "ML_DECODED_EPOCH_LSB": value = 16;
     "ML_DECODED_COUNT_LSB": value = 32;
+    "ML_DECODED_UNCONFIRMED_LSB": value = 64'(DECODED_UNCONFIRMED_LSB);
     "ML_DECODED_BITS_LSB": value = 64;
     "ML_MEAS_E_BAND": value = 0;
     "ML_MEAS_E_CHANNEL": value = 2;

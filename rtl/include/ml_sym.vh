@@ -108,6 +108,8 @@ localparam integer DECODED_EPOCH_LSB = 16;
 localparam integer DECODED_COUNT_LSB = 32;
 localparam integer DECODED_COUNT_BITS = 9;
 localparam integer DECODED_SOURCE_LSB = 41;  // 2 bits
+localparam integer DECODED_UNCONFIRMED_LSB = 48;
+localparam integer SYM_UNCONFIRMED_BITS = 6;  // 0 to 32 unconfirmed bits
 localparam integer DECODED_BITS_LSB = 64;
 localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_CA = 2'd0;
 localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_SIGNS = 2'd1;
@@ -117,6 +119,7 @@ localparam integer DETECTION_KIND_BITS = 2;
 localparam integer DETECTION_RESULT_LSB = 20;
 localparam integer DETECTION_RESULT_BITS = 2;
 localparam integer DETECTION_PAIR_BIT = 24;
+localparam integer DETECTION_PASS_BIT = 25;
 localparam integer DETECTION_EPOCH_LSB = 32;  // 16 bits
 localparam integer DETECTION_FIRST_LSB = 64;  // 32 bits
 localparam integer DETECTION_SECOND_LSB = 96;  // 32 bits
@@ -165,6 +168,7 @@ localparam integer W2_MAGNITUDE_LSB = 39;  // 12 bits
 localparam integer W2_MESSAGE_LSB = 51;  // 2 bits
 localparam integer W2_FAIL_BIT = 53;
 localparam integer W2_PAIR_BIT = 54;
+localparam integer W2_UNCONFIRMED_LSB = 55;  // 6 bits, decoder bits since the window end
 localparam integer HISTOGRAM_WORD_BINS = 10;
 
 // CHANNEL STATE, WORD 3 (L2 DETECTION)

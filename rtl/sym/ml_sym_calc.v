@@ -15,6 +15,7 @@ module ml_sym_calc (
     sym_magnitude,
     step_first,
     append_bit,
+    append_decoded,
     append_span,
     place_epoch,
     record_message,
@@ -52,6 +53,7 @@ module ml_sym_calc (
     l2_after,
     append_epoch,
     buffer_next,
+    unconfirmed_next,
     record_payload,
     status_data
 );
@@ -75,6 +77,7 @@ module ml_sym_calc (
   input wire [SYM_MAGNITUDE_BITS-1:0] sym_magnitude;
   input wire step_first;
   input wire append_bit;
+  input wire append_decoded;
   input wire [SPAN_BITS-1:0] append_span;
   input wire [ML_EPOCH_BITS-1:0] place_epoch;
   input wire record_message;
@@ -112,6 +115,7 @@ module ml_sym_calc (
   output wire [STATUS_L2_BITS-1:0] l2_after;
   output wire [ML_EPOCH_BITS-1:0] append_epoch;
   output wire [SYM_RECORD_BITS-1:0] buffer_next;
+  output wire [SYM_UNCONFIRMED_BITS-1:0] unconfirmed_next;
   output reg [ML_BEAT_BITS-1:0] record_payload;
   output wire [STATUS_BITS+ML_GENERATION_BITS-1:0] status_data;
 
@@ -162,6 +166,7 @@ module ml_sym_calc (
   wire [STATUS_MESSAGE_BITS-1:0] w2_message = w2[W2_MESSAGE_LSB+:STATUS_MESSAGE_BITS];
   wire w2_fail = w2[W2_FAIL_BIT];
   wire w2_pair = w2[W2_PAIR_BIT];
+  wire [SYM_UNCONFIRMED_BITS-1:0] w2_unconfirmed = w2[W2_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS];
 
   wire [SYM_POWER_BITS-1:0] w3_data = w3[W3_DATA_LSB+:SYM_POWER_BITS];
   wire [SYM_POWER_BITS-1:0] w3_pilot = w3[W3_PILOT_LSB+:SYM_POWER_BITS];
@@ -271,6 +276,10 @@ module ml_sym_calc (
   assign l2_after = {1'b0, w3_pilot} > data_double ? SYM_L2_CA :
       {1'b0, w3_data} > pilot_double ? SYM_L2_L2C : SYM_L2_UNDECIDED;
 
+  // CONFIRMATION
+  assign unconfirmed_next = (w1_count == {W1_COUNT_BITS{1'b0}} ? {SYM_UNCONFIRMED_BITS{1'b0}} :
+      w2_unconfirmed) + {{(SYM_UNCONFIRMED_BITS - 1) {1'b0}}, append_decoded};
+
   // BIT APPEND
   assign append_epoch = place_epoch + 16'd1 - {{(16 - SPAN_BITS) {1'b0}}, append_span};
   assign buffer_next = w1_buffer | ({31'd0, append_bit} << w1_count);
@@ -372,14 +381,18 @@ module ml_sym_calc (
     if (!record_message && !record_power) begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DECODED;
       record_payload[DECODED_EPOCH_LSB+:ML_EPOCH_BITS] = w1_epoch;
-      record_payload[DECODED_COUNT_LSB+:DECODED_COUNT_BITS] = SYM_RECORD_BITS[8:0];
+      record_payload[DECODED_COUNT_LSB+:DECODED_COUNT_BITS] = SYM_RECORD_BITS[DECODED_COUNT_BITS-1:0];
       record_payload[DECODED_SOURCE_LSB+:SYM_SOURCE_BITS] = record_source;
+      if (record_source != SYM_SOURCE_CA) begin
+        record_payload[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] = w2_unconfirmed;
+      end
       record_payload[DECODED_BITS_LSB+:SYM_RECORD_BITS] = w1_buffer;
     end else if (record_message) begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DETECTION;
       record_payload[DETECTION_KIND_LSB+:DETECTION_KIND_BITS] = SYM_DETECTION_MESSAGE;
       record_payload[DETECTION_RESULT_LSB+:DETECTION_RESULT_BITS] = w2_message;
       record_payload[DETECTION_PAIR_BIT] = w2_pair;
+      record_payload[DETECTION_PASS_BIT] = !w2_fail;
       record_payload[DETECTION_EPOCH_LSB+:ML_EPOCH_BITS] = place_epoch;
       record_payload[DETECTION_FIRST_LSB+:SYM_STAT_BITS] = w2_growth;
       record_payload[DETECTION_SECOND_LSB+:SYM_STAT_BITS] = w2_magnitude;

@@ -245,6 +245,7 @@ module ml_sym_job (
   wire [STATUS_L2_BITS-1:0] l2_after;
   wire [ML_EPOCH_BITS-1:0] append_epoch;
   wire [SYM_RECORD_BITS-1:0] buffer_next;
+  wire [SYM_UNCONFIRMED_BITS-1:0] unconfirmed_next;
   wire [ML_BEAT_BITS-1:0] record_payload;
 
   ml_sym_calc u_calc (
@@ -263,6 +264,7 @@ module ml_sym_job (
       .sym_magnitude(sym_magnitude),
       .step_first(step_first),
       .append_bit(append_bit),
+      .append_decoded(append_source == SYM_SOURCE_VITERBI),
       .append_span(append_span),
       .place_epoch(place_epoch),
       .record_message(record_kind == RECORD_MESSAGE),
@@ -300,6 +302,7 @@ module ml_sym_job (
       .l2_after(l2_after),
       .append_epoch(append_epoch),
       .buffer_next(buffer_next),
+      .unconfirmed_next(unconfirmed_next),
       .record_payload(record_payload),
       .status_data(status_data)
   );
@@ -520,6 +523,8 @@ module ml_sym_job (
             w2[W2_MESSAGE_LSB+:STATUS_MESSAGE_BITS] <= message_after;
             w2[W2_FAIL_BIT] <= !window_pass;
             w2[W2_PAIR_BIT] <= pair_after;
+            // A pass confirms the record buffer and a failure discards it.
+            w2[W2_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] <= {SYM_UNCONFIRMED_BITS{1'b0}};
             // A failed window restarts the decoder in the other pair phase.
             if (!window_pass) begin
               w1[W1_STEPS_LSB+:W1_STEPS_BITS] <= 5'd0;
@@ -545,6 +550,10 @@ module ml_sym_job (
           w1[W1_COUNT_LSB+:W1_COUNT_BITS] <= w1_count + 1'b1;
           if (w1_count == 5'd0) begin
             w1[W1_EPOCH_LSB+:ML_EPOCH_BITS] <= append_epoch;
+          end
+          // Word 2 holds the histogram in C/A mode.
+          if (append_source != SYM_SOURCE_CA) begin
+            w2[W2_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] <= unconfirmed_next;
           end
           job_state <= append_return;
           if (w1_count == COUNT_LAST) begin
