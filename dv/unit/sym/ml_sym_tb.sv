@@ -59,6 +59,9 @@ module ml_sym_tb;
 
   // SCOREBOARD
   ml_sym_model model = new();
+  ml_sym_confirm confirm = new();
+  int unconfirmed_records = 0;
+  int passed_windows = 0;
   bit [31:0] pending_config;
   ml_sym_record_t got[$];
   ml_sym_record_t assembling;
@@ -125,12 +128,47 @@ module ml_sym_tb;
     end
   end
 
+  function automatic int values_per_symbol(int band, int channel);
+    ml_sym_channel ch = model.channels[band][channel];
+    return ch.state_mode == SYM_MODE_L5 && ch.state_short ? SYM_L5_VALUES : 1;
+  endfunction
+
+  // The model leaves the unconfirmed count and the passed bit at 0, so they are
+  // checked against the confirmation rule and then cleared for the comparison.
+  function automatic void check_confirmation(ref ml_sym_record_t from_design,
+                                             input ml_sym_record_t expected);
+    int band = expected[REC_BAND_LSB+:2];
+    int channel = expected[REC_CHANNEL_LSB+:5];
+    if (expected[REC_TYPE_LSB+:4] == REC_DECODED) begin
+      int want = confirm.unconfirmed(expected, values_per_symbol(band, channel));
+      int have = from_design[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS];
+      if (have != want)
+        fail($sformatf("record %0d: %0d unconfirmed bits, expected %0d", compared, have, want));
+      if (have != 0) unconfirmed_records++;
+      from_design[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] = '0;
+    end else if (expected[REC_TYPE_LSB+:4] == REC_DETECTION &&
+                 expected[DETECTION_KIND_LSB+:2] == SYM_DETECTION_MESSAGE) begin
+      bit want = ml_sym_confirm::passed(expected, model.coded_shift);
+      if (from_design[DETECTION_PASS_BIT] != want)
+        fail($sformatf(
+             "record %0d: passed bit %0d, expected %0d",
+             compared,
+             from_design[DETECTION_PASS_BIT],
+             want
+             ));
+      if (want) passed_windows++;
+      from_design[DETECTION_PASS_BIT] = 1'b0;
+      confirm.message(expected);
+    end
+  endfunction
+
   // Records are compared in order as soon as both sides have them.
   always @(negedge clk) begin
     while (got.size() > 0 && model.records.size() > 0) begin
       automatic ml_sym_record_t from_design = got.pop_front();
       automatic ml_sym_record_t expected = model.records.pop_front();
       compared++;
+      check_confirmation(from_design, expected);
       if (from_design !== expected)
         fail($sformatf(
              "record %0d differs\n  from_design   %h\n  expected %h",
@@ -304,6 +342,7 @@ module ml_sym_tb;
     soft_paired.delete();
     tick(3);
     model.reset();
+    confirm.clear();
     got.delete();
     foreach (generation[b, c]) generation[b][c] = '0;
     rst_n <= 1'b1;
@@ -807,6 +846,7 @@ module ml_sym_tb;
       soft_paired.delete();
       tick(2);
       model.reset();
+      confirm.clear();
       got.delete();
       foreach (generation[b, c]) generation[b][c] = '0;
       @(posedge clk);
@@ -884,6 +924,144 @@ module ml_sym_tb;
     for (int c = 0; c < 24; c++) check_bits(ML_BAND_L2, c, 2, 3, 1);
   endtask
 
+  // Decoder records of one channel and generation against the message sent. A bit
+  // that the record does not mark unconfirmed must be right, and a record decoded in
+  // the wrong pair phase must be unconfirmed throughout. Records from slip_epoch on
+  // sit on a grid one symbol earlier.
+  int wrong_phase_records = 0;
+  int partial_records = 0;
+  int confirmed_bits = 0;
+  int unconfirmed_bits = 0;
+  int unconfirmed_errors = 0;
+
+  function automatic void check_confirmed(int band, int channel, bit [3:0] record_generation,
+                                          int span, int min_records, int slip_epoch = -1);
+    int records = 0;
+    foreach (history[i]) begin
+      ml_sym_record_t r = history[i];
+      if (r[3:0] == REC_DECODED && r[5:4] == band && r[10:6] == channel &&
+          r[14:11] == record_generation && r[DECODED_SOURCE_LSB+:2] == SYM_SOURCE_VITERBI) begin
+        int unconfirmed = r[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS];
+        int origin = first_epoch[band][channel];
+        int start;
+        if (slip_epoch >= 0 && r[31:16] >= 16'(slip_epoch)) origin -= span / 2;
+        start = int'(16'(r[31:16] - 16'(origin)));
+        records++;
+        if (unconfirmed > 0 && unconfirmed < SYM_RECORD_BITS) partial_records++;
+        if (start % span != 0) begin
+          wrong_phase_records++;
+          if (unconfirmed != SYM_RECORD_BITS)
+            fail($sformatf(
+                 "channel %0d/%0d record at epoch %0d is out of pair phase with %0d unconfirmed bits",
+                 band,
+                 channel,
+                 r[31:16],
+                 unconfirmed
+                 ));
+          continue;
+        end
+        for (int k = 0; k < SYM_RECORD_BITS; k++) begin
+          int index = start / span + k;
+          bit right = index < message_bits[band][channel].size() &&
+              r[64+k] == message_bits[band][channel][index];
+          if (k < SYM_RECORD_BITS - unconfirmed) begin
+            confirmed_bits++;
+            if (!right)
+              fail($sformatf(
+                   "channel %0d/%0d record at epoch %0d: confirmed bit %0d is wrong",
+                   band,
+                   channel,
+                   r[31:16],
+                   k
+                   ));
+          end else begin
+            unconfirmed_bits++;
+            if (!right) unconfirmed_errors++;
+          end
+        end
+      end
+    end
+    if (records < min_records)
+      fail($sformatf(
+           "channel %0d/%0d: %0d decoder records, expected at least %0d",
+           band,
+           channel,
+           records,
+           min_records
+           ));
+  endfunction
+
+  // Coded channels started out of pair phase, slipping a symbol in mid-track and
+  // disabled in mid-window. A window of 63 steps ends on the step that fills the
+  // first record.
+  task automatic test_unconfirmed();
+    stream_t streams[$];
+    stream_t stream;
+    stream_t rest;
+    bit [3:0] old_generation;
+    int slip_epoch;
+    setup_common();
+    reg_write(REG_SYM_DETECT, {13'd0, 3'd5, 8'd63, 8'd32});
+
+    // out of pair phase from the first symbol
+    channel_event(ML_BAND_L2, 10);
+    configure(ML_BAND_L2, 10, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 10, 300, 900, 150, 0, 1, '0, g1, g2, 1, 1'b1, 1);
+    first_epoch[ML_BAND_L2][10] = 0;
+    streams.push_back(stream);
+
+    // L5 with 1 ms dumps, out of pair phase, so records span 640 values
+    stream.words.delete();
+    channel_event(ML_BAND_L5, 10);
+    configure(ML_BAND_L5, 10, SYM_MODE_L5, 1'b1, 10);
+    coded_stream(stream, ML_BAND_L5, 10, 200, 900, 150, 0, 10, nh10, g1, g2, 1, 1'b1, 1);
+    first_epoch[ML_BAND_L5][10] = 1 - SYM_L5_VALUES;
+    streams.push_back(stream);
+
+    // one symbol lost without a gap in the epochs, just after the second window
+    stream.words.delete();
+    channel_event(ML_BAND_L2, 12);
+    configure(ML_BAND_L2, 12, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 12, 400, 900, 150, 0, 1, '0, g1, g2, 1);
+    slip_epoch = 1 + 2 * 126 + 1;
+    stream.words.delete(slip_epoch - 1);
+    for (int k = slip_epoch - 1; k < stream.words.size(); k++)
+      stream.words[k][SOFT_EPOCH_LSB+:16] = stream.words[k][SOFT_EPOCH_LSB+:16] - 16'd1;
+    streams.push_back(stream);
+
+    // in phase, then disabled in the second window
+    stream.words.delete();
+    channel_event(ML_BAND_L2, 11);
+    configure(ML_BAND_L2, 11, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, 11, 300, 900, 150, 0, 1, '0, g1, g2, 1);
+    while (stream.words.size() > 200) rest.words.push_front(stream.words.pop_back());
+    streams.push_back(stream);
+
+    play(streams);
+    wait_idle();
+    old_generation = generation[ML_BAND_L2][11];
+    check_confirmed(ML_BAND_L2, 11, old_generation, 2, 2);
+    channel_event(ML_BAND_L2, 11);
+    streams.delete();
+    streams.push_back(rest);
+    stream.words.delete();
+    coded_stream(stream, ML_BAND_L2, 11, 300, 900, 150, 0, 1, '0, g1, g2, 1000);
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+
+    check_confirmed(ML_BAND_L2, 10, generation[ML_BAND_L2][10], 2, 6);
+    check_confirmed(ML_BAND_L5, 10, generation[ML_BAND_L5][10], 2 * SYM_L5_VALUES, 3);
+    check_confirmed(ML_BAND_L2, 12, generation[ML_BAND_L2][12], 2, 8, slip_epoch);
+    check_confirmed(ML_BAND_L2, 11, generation[ML_BAND_L2][11], 2, 6);
+    if (wrong_phase_records == 0) fail("no record out of pair phase");
+    if (partial_records == 0) fail("no record with both confirmed and unconfirmed bits");
+    $display("UNCONFIRMED: %0d records out of pair phase, %0d partly confirmed",
+             wrong_phase_records, partial_records);
+    $display("UNCONFIRMED: %0d confirmed bits right, %0d unconfirmed bits with %0d wrong",
+             confirmed_bits, unconfirmed_bits, unconfirmed_errors);
+  endtask
+
   // FINAL CHECKS
   task automatic finish_checks();
     bit [31:0] data;
@@ -926,6 +1104,7 @@ module ml_sym_tb;
       "stale": test_stale();
       "registers": test_registers();
       "throughput": test_throughput();
+      "unconfirmed": test_unconfirmed();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_checks();
@@ -934,6 +1113,8 @@ module ml_sym_tb;
         compared, ring_drops, bits_checked, bit_errors);
     $display("interrupt events %0d detection, %0d sync, stale events %0d", irq_seen[0],
              irq_seen[1], stale_seen);
+    $display("records with unconfirmed bits %0d, passed windows %0d", unconfirmed_records,
+             passed_windows);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -27,6 +27,54 @@ package ml_sym_tb_pkg;
     endfunction
   endclass
 
+  // Confirmation of decoded bits, kept by epochs and independent of the model. A
+  // decoder bit leaves with the step 31 after its own, so bit i of a record with epoch E
+  // leaves at the value E + 2v(i + 32) - 1 (v values a symbol). It is confirmed when the
+  // channel's last message record of the same generation ends at or after that value.
+  class ml_sym_confirm;
+    bit known[ML_BANDS][ML_CHANNELS];
+    bit [3:0] generation[ML_BANDS][ML_CHANNELS];
+    bit [15:0] window_end[ML_BANDS][ML_CHANNELS];
+
+    function void clear();
+      foreach (known[b, c]) known[b][c] = 1'b0;
+    endfunction
+
+    function new();
+      clear();
+    endfunction
+
+    function void message(bit [ML_RECORD_BITS-1:0] r);
+      int band = r[REC_BAND_LSB+:2];
+      int channel = r[REC_CHANNEL_LSB+:5];
+      known[band][channel] = 1'b1;
+      generation[band][channel] = r[REC_GENERATION_LSB+:4];
+      window_end[band][channel] = r[DETECTION_EPOCH_LSB+:16];
+    endfunction
+
+    function int unconfirmed(bit [ML_RECORD_BITS-1:0] r, int values_per_symbol);
+      int band = r[REC_BAND_LSB+:2];
+      int channel = r[REC_CHANNEL_LSB+:5];
+      int count = 0;
+      if (r[DECODED_SOURCE_LSB+:2] != SYM_SOURCE_VITERBI) return 0;
+      for (int i = 0; i < SYM_RECORD_BITS; i++) begin
+        bit [15:0] leaves = r[DECODED_EPOCH_LSB+:16] + 16'(2 * values_per_symbol * (i + 32) - 1);
+        if (!known[band][channel] || generation[band][channel] != r[REC_GENERATION_LSB+:4] ||
+            $signed(
+                leaves - window_end[band][channel]
+            ) > 0)
+          count++;
+      end
+      return count;
+    endfunction
+
+    static function bit passed(bit [ML_RECORD_BITS-1:0] r, int coded_shift);
+      longint growth = r[DETECTION_FIRST_LSB+:32];
+      longint magnitude = r[DETECTION_SECOND_LSB+:32];
+      return (growth << coded_shift) < magnitude;
+    endfunction
+  endclass
+
   // Gaussian noise from twelve uniform draws.
   function automatic int gauss(int sigma);
     int total = 0;
