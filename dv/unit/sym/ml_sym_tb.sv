@@ -1056,6 +1056,21 @@ module ml_sym_tb;
     check_confirmed(ML_BAND_L2, 11, generation[ML_BAND_L2][11], 2, 6);
     if (wrong_phase_records == 0) fail("no record out of pair phase");
     if (partial_records == 0) fail("no record with both confirmed and unconfirmed bits");
+    // A record whose last bit leaves on the step that ends a passing window
+    begin
+      int boundaries = 0;
+      for (int i = 0; i + 1 < history.size(); i++) begin
+        ml_sym_record_t r = history[i];
+        ml_sym_record_t next = history[i+1];
+        if (r[3:0] == REC_DECODED && r[DECODED_SOURCE_LSB+:2] == SYM_SOURCE_VITERBI &&
+            next[3:0] == REC_DETECTION && next[DETECTION_KIND_LSB+:2] == SYM_DETECTION_MESSAGE &&
+            next[DETECTION_PASS_BIT] && next[10:4] == r[10:4] &&
+            next[DETECTION_EPOCH_LSB+:16] == r[31:16] + 16'(2 * (SYM_RECORD_BITS + 31) - 1))
+          boundaries++;
+      end
+      if (boundaries == 0) fail("no window ended on the step that filled a record");
+      $display("UNCONFIRMED: %0d windows ended on the step that filled a record", boundaries);
+    end
     $display("UNCONFIRMED: %0d records out of pair phase, %0d partly confirmed",
              wrong_phase_records, partial_records);
     $display("UNCONFIRMED: %0d confirmed bits right, %0d unconfirmed bits with %0d wrong",
