@@ -2500,10 +2500,10 @@ depend on the pair phase and always have U = 0.
 
 Every unconfirmed bit of a channel left the decoder in its open window. The message
 detection record that ends that window has its passed bit set when the bits are
-confirmed. When it is clear they were decoded in the wrong pair phase or from an uncoded
-message, and software must drop them. A reset of the state (a new generation, mode or
-short flag, or a distance above ``SYM_GAP_MAX``) ends the open window without a record,
-and its unconfirmed bits are never confirmed.
+confirmed. When the bit is clear the window failed, and software must drop the bits,
+which may have been decoded in the wrong pair phase. A reset of the state (a new
+generation, mode or short flag, or a distance above ``SYM_GAP_MAX``) ends the open window
+without a record, and its unconfirmed bits are never confirmed.
 
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
