@@ -21,6 +21,23 @@ class ml_satellite;
   int unsigned symbol_chips                 = 0;
   ml_random    random;
 
+  // NAVIGATION DATA
+  // Off by default, when every symbol takes a random sign. A code symbol or bit 1 is sent
+  // as a negative sign, and the bits are drawn from the satellite's own generator.
+  bit          navigation                   = 0;
+  bit          coded                        = 0;
+  bit   [6:0]  generator         [2]        = '{7'o171, 7'o133};
+  bit          data_bits         [$];  // bits sent, oldest first
+  bit          symbols           [$];  // signs sent, oldest first, 1 for negative
+  bit   [5:0]  encoder                      = '0;  // previous six bits, newest in bit 5
+  bit          second_symbol                = 0;
+  longint unsigned chips_sent               = 0;
+
+  // Code change at the next millisecond start, such as C/A appearing on L2
+  bit          switch_pending               = 0;
+  ml_kind_e    switch_kind;
+  int          switch_prn;
+
   function new(ml_kind_e kind, int prn, int band, longint unsigned seed);
     bit [26:0] init[ML_LFSRS];
     ml_profile profile = new(kind);
@@ -36,9 +53,50 @@ class ml_satellite;
   endfunction
 
   function void next_chip();
+    if (switch_pending && code.ms_count == 0) switch_code();
     code.next_chip(references, ms_start);
-    if (symbol_chips == 0) data_sign = random.chance(50) ? 1 : -1;
+    if (symbol_chips == 0) data_sign = navigation ? next_symbol() : random.chance(50) ? 1 : -1;
     symbol_chips = (symbol_chips + 1) % chips_per_symbol;
+    chips_sent++;
+  endfunction
+
+  // Uncoded, each symbol is one bit. Coded, each bit u gives the symbols parity(r & G1)
+  // and parity(r & G2) of the register r = 64 u + state, in that order.
+  function int next_symbol();
+    bit value;
+    if (!coded) begin
+      value = random.chance(50);
+      data_bits.push_back(value);
+    end else if (symbols.size() % 2 == 0) begin
+      bit [6:0] register = {random.chance(50) ? 1'b1 : 1'b0, encoder};
+      data_bits.push_back(register[6]);
+      value = ^(register & generator[0]);
+      second_symbol = ^(register & generator[1]);
+      encoder = register[6:1];
+    end else begin
+      value = second_symbol;
+    end
+    symbols.push_back(value);
+    return value ? -1 : 1;
+  endfunction
+
+  // The new code starts at chip 0 of the millisecond and the symbol count restarts with it.
+  function void switch_code();
+    bit [26:0] init[ML_LFSRS];
+    ml_profile profile = new(switch_kind);
+    kind = switch_kind;
+    prn = switch_prn;
+    satellite_init(kind, prn, init);
+    code = new(profile, init);
+    chips_per_symbol = profile.ms_chips * (kind == KIND_L5 ? 10 : 20);
+    symbol_chips = 0;
+    switch_pending = 0;
+  endfunction
+
+  function void switch_at_next_ms(ml_kind_e kind, int prn);
+    switch_kind = kind;
+    switch_prn = prn;
+    switch_pending = 1;
   endfunction
 
   // Start later in the code, by whole chips
