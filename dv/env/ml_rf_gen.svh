@@ -23,7 +23,10 @@ class ml_satellite;
 
   // NAVIGATION DATA
   // Off by default, when every symbol takes a random sign. A code symbol or bit 1 is sent
-  // as a negative sign, and the bits are drawn from the satellite's own generator.
+  // as a negative sign, and the bits are drawn from the satellite's own generator. The FEC
+  // is rate 1/2 with constraint length 7 (The New L2 Civil Signal, section New Signal
+  // Availability). That document does not give the generators, so the customary pair of
+  // that code, 171 and 133 octal, is the default.
   bit          navigation                   = 0;
   bit          coded                        = 0;
   bit   [6:0]  generator         [2]        = '{7'o171, 7'o133};
