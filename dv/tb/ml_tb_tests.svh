@@ -86,6 +86,7 @@ endfunction
 `include "ml_tb_acq_tests.svh"
 `include "ml_tb_uc4_tests.svh"
 `include "ml_tb_hold_tests.svh"
+`include "ml_tb_full_sky.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -96,6 +97,7 @@ task automatic run_test(string name, int seed);
     "reset_sample": test_reset_sample(seed);
     "band_alignment": test_band_alignment(seed);
     "full_sky": test_full_sky(seed);
+    "full_sky_host": test_full_sky_host(seed);
     "dump_burst": test_dump_burst(seed);
     "commands": test_commands(seed);
     "cl_phase": test_cl_phase(seed);

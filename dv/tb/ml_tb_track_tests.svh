@@ -115,7 +115,7 @@ task automatic run_for_ms(real milliseconds);
   firmware.wait_cycles(int'(milliseconds * 531960.0));
 endtask
 
-// FULL SKY
+// FULL SKY, HOST UPDATES
 ml_kind_e channel_kind[ML_BANDS][ML_CHANNELS];
 
 int bands_started;
@@ -131,7 +131,7 @@ task automatic start_band(int band, ml_random random, bit short_periods);
   bands_started++;
 endtask
 
-task automatic test_full_sky(int seed);
+task automatic test_full_sky_host(int seed);
   ml_random random = new(64'(seed));
   ml_random band_random[ML_BANDS];
   int run_ms = 4;
@@ -152,7 +152,7 @@ task automatic test_full_sky(int seed);
   end
   wait (bands_started == ML_BANDS);
   firmware.read(REG_BLOCK, block);
-  $display("full sky: 72 channels started by block %0d", block);
+  $display("full sky host: 72 channels started by block %0d", block);
 
   // NCO UPDATES AHEAD OF THEIR BLOCK, ONE FRONT-END COMMIT
   for (int step = 0; step < run_ms; step++) begin
@@ -170,7 +170,7 @@ task automatic test_full_sky(int seed);
       firmware.commit(boundary);
       for (int band = 0; band < ML_BANDS; band++)
       fe_commits.push_back('{boundary, band, 1'b1, shift[band], gain[band]});
-      $display("full sky: front-end settings committed at block %0d", boundary);
+      $display("full sky host: front-end settings committed at block %0d", boundary);
     end
     for (int k = 0; k < 6; k++) begin
       int band = random.range(0, ML_BANDS - 1);
@@ -187,7 +187,7 @@ task automatic test_full_sky(int seed);
 
   stop_traffic_and_compare(last_block);
   expect_no_loss();
-  $display("full sky: %0d ms of traffic, blocks up to %0d compared", run_ms, last_block);
+  $display("full sky host: %0d ms of traffic, blocks up to %0d compared", run_ms, last_block);
 endtask
 
 // BAND ALIGNMENT
