@@ -396,6 +396,32 @@ function automatic void sky_compare_channel_records(string what, bit [511:0] act
   end
 endfunction
 
+function automatic void sky_report_symbols(bit [511:0] records[$]);
+  int unsigned bits[3] = '{0, 0, 0};
+  int unsigned detections = 0;
+  foreach (records[k])
+    if (record_type(records[k]) == REC_DETECTION) detections++;
+    else if (records[k][42:41] < 3) bits[records[k][42:41]]++;
+  $display("full sky: symbol records: %0d C/A bits, %0d symbol signs, %0d decoder, %0d detection",
+           bits[0], bits[1], bits[2], detections);
+endfunction
+
+// Lock is reported, not checked: the loop's settling is the subject of the loop tests.
+function automatic void sky_report_lock();
+  int unsigned locked = 0, with_record = 0;
+  foreach (loop_tracks[i]) begin
+    int who = 32 * loop_tracks[i].band + loop_tracks[i].channel;
+    bit [511:0] last;
+    if (!loop_expected_records.exists(who) || loop_expected_records[who].size() == 0) continue;
+    last = loop_expected_records[who][loop_expected_records[who].size()-1];
+    with_record++;
+    if ((last[LREC_LOCK_LSB+:8] & (LOOP_F_PHASE | LOOP_F_SIGNAL)) == (LOOP_F_PHASE | LOOP_F_SIGNAL))
+      locked++;
+  end
+  $display("full sky: %0d of %0d channels with a status record show phase lock and signal",
+           locked, with_record);
+endfunction
+
 task automatic sky_check_job(ml_acq_ref_pkg::ml_acq_job job, longint unsigned first);
   ml_aided_plan_t plan = aided_plan(1);
   ml_acq_ref_pkg::ml_acq_model acq = new();
@@ -577,6 +603,8 @@ task automatic test_full_sky(int seed);
   $display("full sky: %0d symbol records compared bit for bit, %0d delivered, %0d soft values",
            compared, symbol_records.size(), sky_softs);
   check(compared != 0, "no symbol record compared with the model");
+  sky_report_symbols(symbol_records);
+  sky_report_lock();
   sky_check_symbol_counters();
   sky_check_job(job, first);
   foreach (sky_latches[k])
