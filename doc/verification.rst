@@ -303,9 +303,13 @@ when it made checks and none failed.
        block passes during the slew, and disable and re-enable with the generation
        checked in the dumps.
    * - ``top_full_sky``
+     - Use case 1: 72 channels tracked by the loop program with soft values to the
+       symbol path, an aided acquisition job, measurement latches and a front-end
+       commit, every record checked against the model (see *Full sky*).
+   * - ``top_full_sky_host``
      - 24 channels a band on their legal kinds with random dump periods, offsets,
-       kinds, dither and gates, NCO updates ahead of their block, every dump compared
-       bit for bit with the model, no overrun, no drop, no gap or slip.
+       kinds, dither and gates, NCO updates from the host ahead of their block, every dump
+       compared bit for bit with the model, no overrun, no drop, no gap or slip.
    * - ``top_dump_burst``
      - All 72 channels with a 1 ms dump period and raw logging, started at one block with
        the same code fraction, chip count and nominal code rate, dump in the same block
@@ -342,10 +346,8 @@ when it made checks and none failed.
      - Fifteen C/A, L2C and L5 channels with their first epoch at block positions 509 to
        1, every dump label and dump matched against the model.
 
-CI runs ``top_full_sky`` for 4 ms of traffic after the channels start, with dump periods
-of 1 to 4 ms (1 to 5 ms on L2C). The full run lasts 40 ms with every legal dump period,
-and is started with ``+run_ms=40`` outside CI. With seed 8 it compares 521 dumps and
-takes about 14 minutes.
+CI runs ``top_full_sky_host`` for 4 ms of traffic after the channels start, with dump
+periods of 1 to 4 ms (1 to 5 ms on L2C).
 
 The testbench build takes 4 to 7 minutes on 8 cores and is shared by the top-level
 tests. Simulation runs at 20 to 50 us of chip time a second, depending on load. Wall
@@ -390,7 +392,7 @@ times measured with the eight top-level tests running at once on 8 cores:
      - 7
      - 4 ms
      - 125 s
-   * - ``top_full_sky``
+   * - ``top_full_sky_host``
      - 8
      - 4.3 ms
      - 138 s
@@ -432,14 +434,14 @@ Test plan
    * - Scheduler
      - activation by modular start compare, start block passed during a slew, park and
        disable inside and outside the slot, queue full with back-pressure on writes
-     - ``top_commands``, ``top_full_sky``
+     - ``top_commands``, ``top_full_sky_host``
    * - Scheduler
      - block overrun
      - unit level only, the budget makes it unreachable at the top
    * - Engine
      - every profile, point and gated correlators, offsets to plus and minus 512, dither
        0 to 8, Doppler through zero, epochs on any sample of a block
-     - ``top_full_sky``
+     - ``top_full_sky_host``
    * - Commands
      - every opcode and status, BUSY, disable pending, late and replaced NCO
      - ``top_commands``
@@ -1042,6 +1044,122 @@ The use case 5 tests close the loop the same way.
    * - ``top_uc5_xcorr``
      - a weak C/A channel pulled by a signal 21 dB stronger is flagged by the
        cross-correlation detector, and the strong channel is not
+
+Full sky
+~~~~~~~~
+
+``top_full_sky`` runs the block as the chip will run it in use case 1. The RF generator
+carries 24 satellites a band, one for each channel: C/A on L1, CM-tracked L2C or C/A on
+L2 at random, and L5 tracked on Q5. Every satellite has a tracking-arm C/N0 of 40 to 48
+dB-Hz, a Doppler of 200 to 3,500 Hz with a rate of up to 30 Hz/s, navigation data
+(uncoded on C/A, rate-1/2 coded on L2C and L5) and a random code phase within two
+milliseconds of code. The channels start at one block, 1 to 2 Hz and about 0.1 chip off,
+with the loop program's correlator layout, a 1 ms dump period and raw logging.
+
+The loop program closes every loop and sends the data-arm prompt of every dump to the
+symbol path. The host does only what firmware would do while the block tracks:
+
+- it reads the dump, measurement and acquisition rings,
+- it posts an aided L5 job for one of the sky's satellites, with its snapshot 1 ms ahead,
+- it arms a measurement latch at a random position in the second millisecond and every
+  8 ms after,
+- it commits new front-end gains and DC shifts halfway through the run.
+
+The symbol path runs with the generators 171 and 133 (octal), a bit sync threshold of 4,
+the NH10 code for L5 and one decoder step a window. C/A channels take mode 1, with the
+short flag or with one value a bit at random, CM channels mode 2 and L5 channels mode 3,
+with the short flag or with one value a symbol. Because the loop program tracks every
+signal at 1 ms, a CM or L5 channel without the short flag takes each 1 ms value as a
+symbol. The mode table lists longer dump periods for these modes, but the configuration
+is legal and it brings detection records every 2 ms rather than every 40 ms.
+
+The model replays the run as in ``top_loop_track``. Each model dump runs the
+instruction-set model, whose rate updates return to the band model at their effective
+block and whose soft values go, with the channel's generation, to the symbol-path model
+written from the specification (``ml_sym_ref``). The latches are armed in the band
+models over their blocks, and the acquisition record is searched again on the front-end
+model's samples. The checks are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - dumps
+     - every dump up to the last compared block bit exact, at least one a millisecond on
+       every channel, none late, replaced or overrun
+   * - loop status and symbol records
+     - in order per channel and bit exact, with at most one or two more from dumps after
+       the last compared block
+   * - acquisition and measurement records
+     - the one acquisition record and every measurement record bit exact
+   * - loss
+     - ``OVERRUNS``, ``DUMP_DROPS``, ``R_DROPS`` of the three rings, ``FE_GAPS``,
+       ``FE_SLIPS``, ``LOOP_MAILBOX_DROPS``, ``LOOP_STALE``, ``LOOP_REFUSALS``,
+       ``LOOP_ABORTS``, ``LOOP_RESULT_ERRORS`` and ``CMD_REJECTS`` all 0
+   * - rate updates
+     - every loop update on the command ports within 8 blocks of the end of its dump's
+       block, so it takes effect at its stated block, and at least as many as the model
+       sent
+   * - symbol counters
+     - ``SYM_STALE``, ``SYM_LATE``, ``SYM_RESYNCS`` and ``SYM_IGNORED`` equal to the
+       model's, the others at least the model's
+   * - loop counters
+     - ``LOOP_DISPATCHES`` within 24 of the model's, ``LOOP_MAX_CYCLES`` within the cycle
+       limit
+
+The test also reports the worst loop service delay (from the sample edge that presents
+the last input slot of a dump's block to the transfer of the dump's rate update on the
+command port), the worst ``LOOP_QUEUE`` read by the host every 3,000 cycles, the worst
+level of each ring (the records taken in one poll of the reader) and how many channels
+show phase lock and signal in their last status record.
+
+CI runs 3 ms of tracking after the start block (``+run_ms=3``, 4 ms of chip time with
+the bring-up), the shortest run in which every check has something to compare: every
+channel dumps after its loop closed, the acquisition and measurement records arrive and
+the first detection records are made. ``make full-sky-long`` runs 40 ms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``top_full_sky`` (3 ms)
+     - ``make full-sky-long`` (40 ms)
+   * - records bit exact
+     - 238 dumps, 72 loop status, 24 symbol, 1 acquisition, 24 measurement
+     - 2,920 dumps, 760 loop status, 609 symbol, 1 acquisition, 120 measurement
+   * - worst loop service, end of the dump's block to its update
+     - 13,507 core cycles (1.01 blocks)
+     - 13,650 core cycles (1.03 blocks)
+   * - worst ``LOOP_QUEUE``, worst ``LOOP_MAX_CYCLES``
+     - 1, 1,004 cycles
+     - 2, 1,004 cycles
+   * - worst ring level: dump, measurement, acquisition
+     - 2, 24, 1 records
+     - 4, 24, 1 records
+   * - CPU time, wall time
+     - 165 s, 300 s
+     - 1,667 s, 2,673 s
+
+Both runs use seed 8 and pass. They were timed on a shared eight-core machine with a
+load of 40 to 55, so the wall times are long, and the 40 ms run comes close to the
+3,600 s limit of ``make full-sky-long``. The 8 blocks that an update may take are never
+approached: the worst update comes about one block after its dump's block, on channel 23
+of L5, the last of its band's pass. The 3 ms run costs about as much CPU as the host
+version (``top_full_sky_host``, 161 s for 4 ms), which stays in CI for the random dump
+periods, offsets and gates that the loop program's fixed layout does not exercise.
+
+Not covered by the full sky:
+
+- The loop's tracking is not checked against the generator's truth here. Lock is
+  reported only, and the truth checks are those of ``top_loop_track`` and the loop bench.
+- Bit sync of C/A channels with the short flag (threshold 4 needs about eight data
+  bits) and decoded bits from the Viterbi decoder (64 steps) take longer than 40 ms, so
+  these runs make no such record.
+- L5 channels with the short flag never align, because the test profile applies NH10 to
+  I5 in the engine and their 1 ms values carry no secondary code.
+- The loop's own acquisition jobs are not used: the loss count never asks for one.
+- No channel is parked, disabled or restarted while the loop tracks it.
 
 Handovers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
