@@ -1137,16 +1137,19 @@ the first detection records are made. ``make full-sky-long`` runs 40 ms.
    * - worst ring level: dump, measurement, acquisition
      - 2, 24, 1 records
      - 4, 24, 1 records
+   * - channels showing phase lock and signal in their last status record
+     - 51 of 72
+     - not reported (the report came after this run)
    * - CPU time, wall time
-     - 165 s, 300 s
+     - 131 s, 155 s
      - 1,667 s, 2,673 s
 
 Both runs use seed 8 and pass. They were timed on a shared eight-core machine with a
 load of 40 to 55, so the wall times are long, and the 40 ms run comes close to the
 3,600 s limit of ``make full-sky-long``. The 8 blocks that an update may take are never
 approached: the worst update comes about one block after its dump's block, on channel 23
-of L5, the last of its band's pass. The 3 ms run costs about as much CPU as the host
-version (``top_full_sky_host``, 161 s for 4 ms), which stays in CI for the random dump
+of L5, the last of its band's pass. The 3 ms run costs less CPU than the host version
+(``top_full_sky_host``, 161 s for 4 ms), which stays in CI for the random dump
 periods, offsets and gates that the loop program's fixed layout does not exercise.
 
 Not covered by the full sky:
