@@ -55,8 +55,8 @@ function automatic ml_loop_track_t sky_plan(int band, int channel, ml_random ran
   ml_profile profile;
   track.band = band;
   track.channel = channel;
-  track.kind = band == ML_BAND_L1 ? KIND_CA : band == ML_BAND_L5 ? KIND_L5 :
-      random.chance(50) ? KIND_L2C : KIND_CA;
+  track.kind = band == ML_BAND_L1 ? KIND_CA :
+      band == ML_BAND_L5 ? KIND_L5 : random.chance(50) ? KIND_L2C : KIND_CA;
   track.pilot = track.kind == KIND_L5;
   track.arm_cn0 = 40.0 + real'(random.range(0, 80)) / 10.0;
   track.doppler = (real'(random.range(200, 3500))) * (random.chance(50) ? 1.0 : -1.0);
@@ -123,7 +123,8 @@ endtask
 task automatic sky_configure_symbols(ml_random random);
   sky_sym_write(REG_SYM_POLY, 32'h79 << POLY_G1_LSB | 32'h5B << POLY_G2_LSB);
   sky_sym_write(REG_SYM_SYNC, 32'(4) << SYNC_THRESHOLD_LSB | 32'(SKY_NH10) << SYNC_SECONDARY_LSB);
-  sky_sym_write(REG_SYM_DETECT, 32'(POWER_DUMPS_RESET) << DETECT_POWER_DUMPS_LSB |
+  sky_sym_write(REG_SYM_DETECT,
+                32'(POWER_DUMPS_RESET) << DETECT_POWER_DUMPS_LSB |
                 32'(1) << DETECT_MESSAGE_STEPS_LSB | 32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB);
   foreach (loop_tracks[i]) begin
     ml_loop_track_t track = loop_tracks[i];
@@ -131,8 +132,10 @@ task automatic sky_configure_symbols(ml_random random);
         SYM_MODE_L5;
     bit short_dumps = track.kind != KIND_L2C && random.chance(50);
     sky_sym_write(REG_SYM_SELECT, 32'(track.band) << 5 | 32'(track.channel));
-    sky_sym_write(REG_SYM_CONFIG, 32'(mode) << CONFIG_MODE_LSB |
-                  32'(short_dumps) << CONFIG_SHORT_BIT | 32'(random.range(6, 11)) << CONFIG_SHIFT_LSB);
+    sky_sym_write(
+        REG_SYM_CONFIG,
+        32'(mode) << CONFIG_MODE_LSB | 32'(short_dumps) << CONFIG_SHORT_BIT | 32'(random.range(6, 11
+        )) << CONFIG_SHIFT_LSB);
   end
 endtask
 
@@ -169,7 +172,8 @@ function automatic void sky_dispatch(bit [511:0] record);
   while (sky_sym.records.size() != 0) begin
     bit [511:0] made = sky_sym.records.pop_front();
     sky_sym_expected[32*int'(made[REC_BAND_LSB+:ML_BAND_BITS])+int'(
-        made[REC_CHANNEL_LSB+:ML_CHANNEL_BITS])].push_back(made);
+        made[REC_CHANNEL_LSB+:ML_CHANNEL_BITS])].push_back(
+        made);
   end
   foreach (outputs.records[k]) loop_expected_records[who].push_back(outputs.records[k]);
 endfunction
@@ -261,8 +265,12 @@ task automatic sky_watch_updates();
       sky_updates_seen++;
       if (delay > sky_worst_delay) begin
         sky_worst_delay = delay;
-        sky_worst_name = $sformatf("band %0d channel %0d, effective block %0d", band,
-                                   word[CMD_CHANNEL_LSB+:ML_CHANNEL_BITS], effective);
+        sky_worst_name = $sformatf(
+            "band %0d channel %0d, effective block %0d",
+            band,
+            word[CMD_CHANNEL_LSB+:ML_CHANNEL_BITS],
+            effective
+        );
       end
       check(delay < 1024 * SKY_UPDATE_BLOCKS, $sformatf(
             "loop update of band %0d channel %0d for block %0d came %0d input slots after its dump's block",
@@ -312,15 +320,25 @@ task automatic sky_post_job(ml_random random, output ml_acq_ref_pkg::ml_acq_job 
   ml_aided_plan_t plan = aided_plan(1);
   bit [31:0] now_sample;
   int index;
-  do index = random.range(0, loop_tracks.size() - 1);
-  while (loop_tracks[index].band != ML_BAND_L5);
+  do index = random.range(0, loop_tracks.size() - 1); while (loop_tracks[index].band != ML_BAND_L5);
   firmware.read(time_register(TIME_SAMPLE_OFFSET), now_sample);
   first = longint'(now_sample) + longint'(1.0e-3 * plan.stream_rate);
-  job = make_aided_top_job(plan, sky_prn[index], random.range(0, 1), random.range(0, 299),
-                           32'(first) & 32'hFF_FFFF, loop_tracks[index].doppler, random);
+  job = make_aided_top_job(
+      plan,
+      sky_prn[index],
+      random.range(
+          0, 1
+      ),
+      random.range(
+          0, 299
+      ),
+      32'(first) & 32'hFF_FFFF,
+      loop_tracks[index].doppler,
+      random
+  );
   post_acq_job(job);
-  $display("full sky: aided L5 job for PRN %0d posted, snapshot from sample %0d",
-           sky_prn[index], first);
+  $display("full sky: aided L5 job for PRN %0d posted, snapshot from sample %0d", sky_prn[index],
+           first);
 endtask
 
 task automatic sky_latch(ml_random random);
@@ -356,12 +374,14 @@ function automatic void sky_split(bit [511:0] records[$], output bit [511:0] dum
   loop_records.delete();
   symbol_records.delete();
   foreach (records[k])
-    case (record_type(records[k]))
-      REC_DUMP: dumps.push_back(records[k]);
-      REC_LOOP_STATUS: loop_records.push_back(records[k]);
-      REC_DECODED, REC_DETECTION: symbol_records.push_back(records[k]);
-      default: fail($sformatf("record of type %0d in the dump ring", record_type(records[k])));
-    endcase
+  case (record_type(
+      records[k]
+  ))
+    REC_DUMP: dumps.push_back(records[k]);
+    REC_LOOP_STATUS: loop_records.push_back(records[k]);
+    REC_DECODED, REC_DETECTION: symbol_records.push_back(records[k]);
+    default: fail($sformatf("record of type %0d in the dump ring", record_type(records[k])));
+  endcase
 endfunction
 
 // Per channel the ring must hold the model's records in order, and at most a few more
@@ -372,18 +392,22 @@ function automatic void sky_compare_channel_records(string what, bit [511:0] act
   bit [511:0] by_channel[int][$];
   compared = 0;
   foreach (actual[k])
-    by_channel[32*int'(actual[k][REC_BAND_LSB+:ML_BAND_BITS])+int'(
-        actual[k][REC_CHANNEL_LSB+:ML_CHANNEL_BITS])].push_back(actual[k]);
+  by_channel[32*int'(actual[k][REC_BAND_LSB+:ML_BAND_BITS])+int'(
+        actual[k][REC_CHANNEL_LSB+:ML_CHANNEL_BITS])].push_back(
+      actual[k]);
   foreach (by_channel[who])
-    check(expected.exists(who), $sformatf(
-          "%s records of band %0d channel %0d, which the model never made", what, who / 32,
-          who % 32));
+  check(expected.exists(who), $sformatf(
+        "%s records of band %0d channel %0d, which the model never made", what, who / 32, who % 32
+        ));
   foreach (expected[who]) begin
     string name = $sformatf("%s records of band %0d channel %0d", what, who / 32, who % 32);
     int unsigned delivered = by_channel.exists(who) ? by_channel[who].size() : 0;
-    check(delivered >= expected[who].size() && delivered <= expected[who].size() + extra,
-          $sformatf("%s: %0d delivered, the model made %0d up to the last block", name, delivered,
-                    expected[who].size()));
+    check(delivered >= expected[who].size() && delivered <= expected[who].size() + extra, $sformatf(
+          "%s: %0d delivered, the model made %0d up to the last block",
+          name,
+          delivered,
+          expected[who].size()
+          ));
     foreach (expected[who][k]) begin
       if (k >= delivered) break;
       compared++;
@@ -400,8 +424,8 @@ function automatic void sky_report_symbols(bit [511:0] records[$]);
   int unsigned bits[3] = '{0, 0, 0};
   int unsigned detections = 0;
   foreach (records[k])
-    if (record_type(records[k]) == REC_DETECTION) detections++;
-    else if (records[k][42:41] < 3) bits[records[k][42:41]]++;
+  if (record_type(records[k]) == REC_DETECTION) detections++;
+  else if (records[k][42:41] < 3) bits[records[k][42:41]]++;
   $display("full sky: symbol records: %0d C/A bits, %0d symbol signs, %0d decoder, %0d detection",
            bits[0], bits[1], bits[2], detections);
 endfunction
@@ -418,8 +442,8 @@ function automatic void sky_report_lock();
     if ((last[LREC_LOCK_LSB+:8] & (LOOP_F_PHASE | LOOP_F_SIGNAL)) == (LOOP_F_PHASE | LOOP_F_SIGNAL))
       locked++;
   end
-  $display("full sky: %0d of %0d channels with a status record show phase lock and signal",
-           locked, with_record);
+  $display("full sky: %0d of %0d channels with a status record show phase lock and signal", locked,
+           with_record);
 endfunction
 
 task automatic sky_check_job(ml_acq_ref_pkg::ml_acq_job job, longint unsigned first);
@@ -465,13 +489,17 @@ task automatic sky_check_symbol_counters();
       check_equal(names[k], value[k], sky_sym.counter[k]);
     else
       check(int'(value[k]) >= sky_sym.counter[k], $sformatf(
-            "%s %0d, the model counted %0d up to the last block", names[k], value[k],
-            sky_sym.counter[k]));
+            "%s %0d, the model counted %0d up to the last block",
+            names[k],
+            value[k],
+            sky_sym.counter[k]
+            ));
   end
-  $display("full sky: symbol path accepted %0d values, %0d records, %0d steps (model %0d, %0d, %0d)",
-           value[SYM_COUNT_ACCEPTED], value[SYM_COUNT_RECORDS], value[SYM_COUNT_STEPS],
-           sky_sym.counter[SYM_COUNT_ACCEPTED], sky_sym.counter[SYM_COUNT_RECORDS],
-           sky_sym.counter[SYM_COUNT_STEPS]);
+  $display(
+      "full sky: symbol path accepted %0d values, %0d records, %0d steps (model %0d, %0d, %0d)",
+      value[SYM_COUNT_ACCEPTED], value[SYM_COUNT_RECORDS], value[SYM_COUNT_STEPS],
+      sky_sym.counter[SYM_COUNT_ACCEPTED], sky_sym.counter[SYM_COUNT_RECORDS],
+      sky_sym.counter[SYM_COUNT_STEPS]);
 endtask
 
 // TEST
@@ -635,19 +663,22 @@ task automatic test_full_sky(int seed);
   firmware.read(REG_LOOP_MAX_CYCLES, status);
   check(status <= LOOP_LIMIT_RESET, $sformatf("LOOP_MAX_CYCLES %0d", status));
   check(sky_updates_seen >= loop_iss_commands, $sformatf(
-        "%0d loop updates seen on the command ports, the model sent %0d", sky_updates_seen,
-        loop_iss_commands));
+        "%0d loop updates seen on the command ports, the model sent %0d",
+        sky_updates_seen,
+        loop_iss_commands
+        ));
 
   // FIGURES
   $display("full sky: %0d ms tracked from block %0d, blocks up to %0d compared", tracked_ms, start,
            last_block);
-  $display("full sky: %0d dispatches, %0d rate updates in the model, LOOP_MAX_CYCLES %0d, model %0d",
-           loop_iss_dispatches, loop_iss_commands, status, loop_iss_max_cycles);
+  $display(
+      "full sky: %0d dispatches, %0d rate updates in the model, LOOP_MAX_CYCLES %0d, model %0d",
+      loop_iss_dispatches, loop_iss_commands, status, loop_iss_max_cycles);
   $display(
       "full sky: worst loop service %0d input slots (%0d core cycles, %.2f blocks) from the end of the dump's block to its update, %s",
       sky_worst_delay, 13 * sky_worst_delay, real'(sky_worst_delay) / 1024.0, sky_worst_name);
-  $display("full sky: worst LOOP_QUEUE %0d, worst ring levels %0d dump, %0d measurement, %0d acquisition",
-           sky_worst_queue, sky_readers[ML_RING_DUMP].worst_level,
-           sky_readers[ML_RING_MEASUREMENT].worst_level,
-           sky_readers[ML_RING_ACQUISITION].worst_level);
+  $display(
+      "full sky: worst LOOP_QUEUE %0d, worst ring levels %0d dump, %0d measurement, %0d acquisition",
+      sky_worst_queue, sky_readers[ML_RING_DUMP].worst_level,
+      sky_readers[ML_RING_MEASUREMENT].worst_level, sky_readers[ML_RING_ACQUISITION].worst_level);
 endtask
