@@ -1126,8 +1126,10 @@ the first detection records are made. ``make full-sky-long`` runs 40 ms.
      - ``top_full_sky`` (3 ms)
      - ``make full-sky-long`` (40 ms)
    * - records bit exact
-     - 238 dumps, 72 loop status, 24 symbol, 1 acquisition, 24 measurement
-     - 2,920 dumps, 760 loop status, 609 symbol, 1 acquisition, 120 measurement
+     - 238 dumps, 72 loop status, 24 symbol (all detection), 1 acquisition, 24
+       measurement
+     - 2,920 dumps, 760 loop status, 609 symbol (22 C/A bit, 589 detection), 1
+       acquisition, 120 measurement
    * - worst loop service, end of the dump's block to its update
      - 13,507 core cycles (1.01 blocks)
      - 13,650 core cycles (1.03 blocks)
@@ -1139,14 +1141,15 @@ the first detection records are made. ``make full-sky-long`` runs 40 ms.
      - 4, 24, 1 records
    * - channels showing phase lock and signal in their last status record
      - 51 of 72
-     - not reported (the report came after this run)
+     - 72 of 72
    * - CPU time, wall time
      - 131 s, 155 s
-     - 1,667 s, 2,673 s
+     - 1,538 s, 1,794 s
 
 Both runs use seed 8 and pass. They were timed on a shared eight-core machine with a
-load of 40 to 55, so the wall times are long, and the 40 ms run comes close to the
-3,600 s limit of ``make full-sky-long``. The 8 blocks that an update may take are never
+load of about 35, so the wall times are long. An earlier 40 ms run of the same test at a
+load of about 50 took 2,673 s, which comes close to the 3,600 s limit of
+``make full-sky-long``. The 8 blocks that an update may take are never
 approached: the worst update comes about one block after its dump's block, on channel 23
 of L5, the last of its band's pass. The 3 ms run costs less CPU than the host version
 (``top_full_sky_host``, 161 s for 4 ms), which stays in CI for the random dump
