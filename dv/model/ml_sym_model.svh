@@ -21,7 +21,9 @@ class ml_sym_channel;
   int sum;
   int transitions[SYM_BIT_VALUES];
 
-  bit buffer[$];
+  bit buffer[$];  // confirmed bits first
+  int unconfirmed;
+  int since_window;  // decoder steps since the last window end or reset, D
   bit [15:0] record_epoch;
   bit slot;
   bit held_sign;
@@ -57,6 +59,8 @@ class ml_sym_channel;
     sum   = 0;
     foreach (transitions[i]) transitions[i] = 0;
     buffer.delete();
+    unconfirmed = 0;
+    since_window = 0;
     record_epoch = '0;
     slot = 1'b0;
     held_sign = 1'b0;
@@ -90,6 +94,9 @@ class ml_sym_channel;
 endclass
 
 class ml_sym_model;
+  localparam int UnconfirmedLsb = 48;  // decoded record, 6 bits
+  localparam int PassedBit = 25;  // message detection record
+
   // REGISTERS
   bit [6:0] g1;
   bit [6:0] g2;
@@ -257,19 +264,26 @@ class ml_sym_model;
     return r;
   endfunction
 
+  function void discard_bits(ml_sym_channel ch);
+    ch.buffer.delete();
+    ch.unconfirmed = 0;
+  endfunction
+
   function void append_bit(ml_sym_channel ch, int band, int channel, bit value, bit [1:0] source,
-                           bit [15:0] epoch, int span);
+                           bit [15:0] epoch, int span, bit confirmed = 1'b1);
     if (ch.buffer.size() == 0) ch.record_epoch = epoch + 16'd1 - 16'(span);
     ch.buffer.push_back(value);
+    if (!confirmed) ch.unconfirmed++;
     if (ch.buffer.size() == SYM_RECORD_BITS) begin
       ml_sym_record_t r = header(REC_DECODED, band, channel, ch.generation);
       r[DECODED_EPOCH_LSB+:16] = ch.record_epoch;
       r[DECODED_COUNT_LSB+:9]  = 9'(SYM_RECORD_BITS);
       r[DECODED_SOURCE_LSB+:2] = source;
+      r[UnconfirmedLsb+:6] = 6'(ch.unconfirmed);
       foreach (ch.buffer[i]) r[DECODED_BITS_LSB+i] = ch.buffer[i];
       records.push_back(r);
       count(SYM_COUNT_RECORDS);
-      ch.buffer.delete();
+      discard_bits(ch);
     end
   endfunction
 
@@ -314,6 +328,7 @@ class ml_sym_model;
     ch.magnitude += a1 + a2;
     ch.window = (ch.window + 1) % 256;
     if (ch.steps < VIT_TRACE_MOVES) ch.steps++;
+    ch.since_window++;
     count(SYM_COUNT_STEPS);
 
     // traceback
@@ -324,7 +339,8 @@ class ml_sym_model;
         t = 2 * (t % 32) + ch.decisions[index][t];
       end
       if (ch.message != SYM_MESSAGE_UNCODED)
-        append_bit(ch, band, channel, t >> 5, SYM_SOURCE_VITERBI, epoch, 64 * values_per_symbol);
+        append_bit(ch, band, channel, t >> 5, SYM_SOURCE_VITERBI, epoch, 64 * values_per_symbol,
+                   ch.since_window < VIT_DEPTH);
     end
 
     // message window
@@ -335,13 +351,14 @@ class ml_sym_model;
       if (pass) begin
         ch.message = SYM_MESSAGE_CODED;
         ch.fail = 1'b0;
+        ch.unconfirmed = 0;
       end else begin
         ch.pair = !ch.pair;
         ch.slot = 1'b1;
         ch.held_sign = sign2;
         ch.held_magnitude = a2;
         ch.steps = 0;
-        ch.buffer.delete();
+        discard_bits(ch);
         if (ch.fail) ch.message = SYM_MESSAGE_UNCODED;
         ch.fail = 1'b1;
       end
@@ -349,6 +366,7 @@ class ml_sym_model;
       r[DETECTION_KIND_LSB+:2] = SYM_DETECTION_MESSAGE;
       r[DETECTION_RESULT_LSB+:2] = ch.message;
       r[DETECTION_PAIR_BIT] = ch.pair;
+      r[PassedBit] = pass;
       r[DETECTION_EPOCH_LSB+:16] = epoch;
       r[DETECTION_FIRST_LSB+:32] = ch.growth;
       r[DETECTION_SECOND_LSB+:32] = ch.magnitude;
@@ -356,8 +374,9 @@ class ml_sym_model;
       count(SYM_COUNT_RECORDS);
       if (ch.message != old_message) begin
         irq_count[SYM_IRQ_DETECTION]++;
-        ch.buffer.delete();
+        discard_bits(ch);
       end
+      ch.since_window = 0;
       ch.window = 0;
       ch.growth = 0;
       ch.magnitude = 0;

@@ -11,6 +11,8 @@ localparam int RefDepth = 32;
 localparam int RefTraceMoves = 31;
 localparam int RefRecordBits = 32;
 localparam int RefCounterMax = 65535;
+localparam int RefUnconfirmedLsb = 48;  // decoded record, 6 bits
+localparam int RefPassedBit = 25;  // message detection record
 
 localparam int RefCountAccepted = 0;
 localparam int RefCountStale = 1;
@@ -62,10 +64,12 @@ class ml_sym_ref_state;
   int total;
   int count;
 
-  // decoded record buffer
+  // decoded record buffer, confirmed bits first
   bit bits[$];
   int record_epoch;
   int record_source;
+  int unconfirmed;
+  int since_window;  // decoder steps since the last window end or reset, D
 
   // pair and decoder
   bit held;
@@ -123,6 +127,8 @@ class ml_sym_ref_state;
     bits.delete();
     record_epoch = 0;
     record_source = 0;
+    unconfirmed = 0;
+    since_window = 0;
     held = 0;
     held_sign = 0;
     held_magnitude = 0;
@@ -357,29 +363,38 @@ class ml_sym_ref;
     count(RefCountRecords);
   endfunction
 
-  function void append_bit(ml_sym_ref_state st, bit value, int source, int first_epoch);
+  function void discard_bits(ml_sym_ref_state st);
+    st.bits.delete();
+    st.unconfirmed = 0;
+  endfunction
+
+  function void append_bit(ml_sym_ref_state st, bit value, int source, int first_epoch,
+                           bit confirmed = 1);
     if (st.bits.size() == 0) begin
       st.record_epoch  = first_epoch & 'hFFFF;
       st.record_source = source;
     end
     st.bits.push_back(value);
+    if (!confirmed) st.unconfirmed++;
     if (st.bits.size() == RefRecordBits) begin
       bit [511:0] record = header(3);
       record[31:16] = st.record_epoch[15:0];
       record[40:32] = 9'(RefRecordBits);
       record[42:41] = st.record_source[1:0];
+      record[RefUnconfirmedLsb+:6] = 6'(st.unconfirmed);
       foreach (st.bits[i]) record[64+i] = st.bits[i];
       send(record);
-      st.bits.delete();
+      discard_bits(st);
     end
   endfunction
 
   function void detection_record(int kind, int result, bit pair, int epoch, longint first,
-                                 longint second);
+                                 longint second, bit passed = 0);
     bit [511:0] record = header(7);
     record[17:16] = kind[1:0];
     record[21:20] = result[1:0];
     record[24] = pair;
+    record[RefPassedBit] = passed;
     record[47:32] = epoch[15:0];
     record[95:64] = first[31:0];
     record[127:96] = second[31:0];
@@ -441,21 +456,23 @@ class ml_sym_ref;
     if (pass) begin
       st.message = RefMessageCoded;
       st.fail = 0;
+      st.unconfirmed = 0;
     end else begin
       st.pair = !st.pair;
       st.restart_decoder();
       st.held = 1;
       st.held_sign = last_sign;
       st.held_magnitude = last_magnitude;
-      st.bits.delete();
+      discard_bits(st);
       if (st.fail) st.message = RefMessageUncoded;
       else st.fail = 1;
     end
-    detection_record(2, st.message, st.pair, epoch, st.growth, st.magnitude);
+    detection_record(2, st.message, st.pair, epoch, st.growth, st.magnitude, pass);
     if (st.message != old_message) begin
       irq_count[0]++;
-      st.bits.delete();
+      discard_bits(st);
     end
+    st.since_window = 0;
     st.window_steps = 0;
     st.growth = 0;
     st.magnitude = 0;
@@ -485,10 +502,12 @@ class ml_sym_ref;
     st.held = 0;
     last_sign = sign;
     last_magnitude = magnitude;
+    st.since_window++;
+    // A bit is confirmed only when the window holding its step, 31 steps back, has passed.
     if (st.stored_steps >= RefDepth) begin
       bit decoded = traceback(st);
       if (st.message != RefMessageUncoded)
-        append_bit(st, decoded, RefSourceViterbi, epoch + 1 - 64 * values);
+        append_bit(st, decoded, RefSourceViterbi, epoch + 1 - 64 * values, st.since_window < 32);
     end
 
     st.window_steps++;
