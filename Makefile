@@ -9,7 +9,7 @@ FILELIST := rtl/ml_baseband.f
 TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
-  loop-top-long uc5-long acq-top-long uc4-long acq-aided-trials m05-proof formal \
+  loop-top-long uc5-long acq-top-long uc4-long sym-top-long acq-aided-trials m05-proof formal \
   coverage synth place clean
 
 # Lint, elab, the mutants and the tests share one job pool, so two cores
@@ -68,6 +68,12 @@ acq-top-long:
 # program's handovers at the top level, outside CI
 uc4-long:
 	TEST_LIST=dv/tests/uc4_long.list TEST_TIMEOUT=36000 scripts/run_tests.sh
+
+# The symbol path on the loop program at the top level: decoded records after the
+# decoder's first 32 steps, the wrong pair phase, C/A appearing on L2 and the signals'
+# own rates, outside CI
+sym-top-long:
+	TEST_LIST=dv/tests/sym_top_long.list TEST_TIMEOUT=36000 scripts/run_tests.sh
 
 # Aided CM and L5 searches at the weakest C/N0 the model finds in 95% of trials,
 # 50 seeds each, every record compared with the model, outside CI

@@ -1,0 +1,575 @@
+`include "ml_sym_ref.svh"
+
+// SYMBOL PATH ON THE LOOP PROGRAM
+// The loop program tracks one satellite a band and passes its data-arm prompts to ml_sym.
+// The model replays the dumps through the loop's instruction-set model and feeds its soft
+// values to the independent symbol-path model.
+typedef enum int {
+  SYM_RUN_FAST,        // one symbol or bit a millisecond, one value each
+  SYM_RUN_WRONG_PAIR,  // the same, coded channels starting on the second symbol of a pair
+  SYM_RUN_SWITCH,      // L2 switched from L2C to C/A mid-track, an uncoded message on L5
+  SYM_RUN_REAL         // the signals' own rates, C/A bit sync and L5 secondary alignment
+} ml_sym_run_e;
+
+typedef struct {
+  int          mode;          // symbol path mode
+  bit          short_dumps;
+  int          shift;
+  int          dump_ms;
+  int          symbol_ms;     // length of a code symbol or uncoded bit in the RF
+  bit          coded;         // message of the RF
+  bit          decoded;       // the symbol path decodes it
+  bit          wrong_pair;    // first value on the second symbol of a pair
+  int          first_unit;    // dump period in progress at the start block, m0
+  bit [31:0]   start_block;
+  ml_satellite satellite;
+} ml_sym_track_t;
+
+localparam bit [31:0] SYM_M_SOFT = 32'h4000;
+localparam bit [31:0] SYM_M_DATA_Q = 32'h10;
+localparam bit [6:0] SYM_G1 = 7'o171;
+localparam bit [6:0] SYM_G2 = 7'o133;
+localparam int SYM_SET_LONG = 3;  // loop parameter set of 20 ms dumps
+
+ml_sym_track_t sym_tracks[$];
+ml_sym_ref sym_model;
+bit [511:0] sym_expected[int][$];
+int unsigned sym_softs;
+real sym_soft_sum[int];  // magnitudes of each channel's values, for the quantization shift
+int sym_soft_count[int];
+
+function automatic int sym_who(bit [511:0] record);
+  return 32 * int'(record[REC_BAND_LSB+:ML_BAND_BITS]) +
+      int'(record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS]);
+endfunction
+
+// MODEL WITH THE LOOP AND THE SYMBOL PATH
+function automatic void sym_model_dispatch(bit [511:0] record);
+  int band = int'(record[REC_BAND_LSB+:ML_BAND_BITS]);
+  int channel = int'(record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS]);
+  ml_loop_outputs outputs;
+  outputs = loop_iss.run(record, loop_ready);
+  loop_iss_dispatches++;
+  check(!outputs.aborted && !outputs.halted, {"model routine aborted or halted: ", dump_name(record)
+        });
+  if (outputs.cycles > int'(loop_iss_max_cycles)) loop_iss_max_cycles = outputs.cycles;
+  check_equal("model jobs", outputs.jobs.size(), 0);
+  foreach (outputs.cmds[k]) begin
+    ml_model_pkg::ml_command command = new();
+    bit [RESULT_BITS-1:0] result;
+    command.from_word(outputs.cmds[k]);
+    check_equal("loop command opcode", command.op, CMD_NCO);
+    result = model_band[band].command(command);
+    check_equal("model status of a loop NCO", result[RESULT_STATUS_LSB+:CMD_STATUS_BITS], CMD_OK);
+    loop_iss_commands++;
+  end
+  foreach (outputs.records[k]) loop_expected_records[32*band+channel].push_back(outputs.records[k]);
+
+  // Every channel keeps the generation it was enabled with, so the event is the present one.
+  foreach (outputs.softs[k]) begin
+    int records_before = sym_model.records.size();
+    sym_model.generation_event(band, channel, model_band[band].generation[channel]);
+    sym_model.soft_value(outputs.softs[k]);
+    sym_softs++;
+    sym_soft_sum[32*band+channel] +=
+        loop_abs(real'($signed(outputs.softs[k][SOFT_VALUE_LSB+:16])));
+    sym_soft_count[32*band+channel]++;
+    for (int r = records_before; r < sym_model.records.size(); r++)
+      sym_expected[sym_who(sym_model.records[r])].push_back(sym_model.records[r]);
+  end
+endfunction
+
+// loop_model_run with the symbol path after the loop
+function automatic void sym_model_run(longint unsigned last_block);
+  bit gap;
+  bit [23:0] data;
+  bit [7:0] track[ML_BANDS];
+  longint unsigned block;
+  longint unsigned slot = model_fe.input_index;
+  while (1) begin
+    bit [511:0] pass_dumps[$];
+    foreach (fe_commits[k])
+    if (fe_commits[k].boundary * 1024 == slot)
+      model_fe.commit_at_block(fe_commits[k].boundary, fe_commits[k].band, fe_commits[k].dc_enable,
+                               fe_commits[k].dc_shift, fe_commits[k].gain);
+    model_input(slot, gap, data);
+    slot++;
+    if (!model_fe.push_slot(gap, data, track, block)) continue;
+
+    foreach (profile_commits[k])
+    if (profile_commits[k].boundary == block + 1)
+      for (int band = 0; band < ML_BANDS; band++)
+      for (int profile = 0; profile < ML_PROFILES; profile++)
+      model_band[band].engine.profiles[profile].from_regs(profile_commits[k].registers[profile]);
+    while (model_command_index < firmware.command_log.size() &&
+           firmware.command_log[model_command_index].block_after <= block) begin
+      ml_command_log_t entry = firmware.command_log[model_command_index];
+      model_command(entry,
+                    model_band[entry.band].state[entry.channel] != RUN_ACTIVE &&
+                    entry.block_before == entry.block_after);
+      model_command_index++;
+    end
+    for (int band = 0; band < ML_BANDS; band++) begin
+      ml_model_pkg::ml_dump dumps[$];
+      model_band[band].pass(32'(block), model_fe.block_samples[band], dumps);
+      foreach (dumps[k]) begin
+        if (dumps[k].raw_log) expected_dumps[band][dumps[k].channel].push_back(dumps[k].record);
+        pass_dumps.push_back(dumps[k].record);
+      end
+    end
+    foreach (pass_dumps[k]) sym_model_dispatch(pass_dumps[k]);
+    loop_sample_truth(block);
+    if (block >= last_block) break;
+  end
+endfunction
+
+// REGISTERS, WRITTEN TO THE DESIGN AND THE MODEL
+task automatic sym_write(bit [15:0] address, bit [31:0] data);
+  bit error;
+  int read_data, mask;
+  firmware.write(address, data);
+  sym_model.register_access(1, int'(address), int'(data), 0, error, read_data, mask);
+  check(!error, $sformatf("model refuses 0x%08h at 0x%04h", data, address));
+endtask
+
+task automatic sym_configure(int band, int channel, int mode, bit short_dumps, int shift);
+  sym_write(REG_SYM_SELECT, 32'(32 * band + channel));
+  sym_write(REG_SYM_CONFIG, 32'(mode) << CONFIG_MODE_LSB | 32'(short_dumps) << CONFIG_SHORT_BIT |
+            32'(shift) << CONFIG_SHIFT_LSB);
+endtask
+
+// CHANNELS
+function automatic int sym_dump_chips(int index);
+  ml_profile profile = new(loop_tracks[index].kind);
+  return int'(profile.ms_chips) * sym_tracks[index].dump_ms;
+endfunction
+
+// Dump period of the satellite's code in progress at a block, and the fraction of it passed
+function automatic void sym_unit_at(int index, bit [31:0] block, output int unit,
+                                    output real fraction);
+  real units = loop_true_code(loop_tracks[index], loop_rf_sample(longint'(block) *
+                              ML_BLOCK_SAMPLES)) / real'(sym_dump_chips(index));
+  unit = int'($floor(units));
+  fraction = units - $floor(units);
+endfunction
+
+// The first value (epoch 1) covers dump period m0 + 1. A start block is taken away from a
+// period edge, and for one value a symbol also on the wanted pair phase.
+task automatic sym_choose_start(int index, bit [31:0] earliest);
+  for (bit [31:0] block = earliest; block < earliest + 400; block++) begin
+    int unit;
+    real fraction;
+    bit first_odd;
+    sym_unit_at(index, block, unit, fraction);
+    first_odd = (unit + 1) % 2 == 1;
+    if (fraction < 0.15 || fraction > 0.85) continue;
+    if (sym_tracks[index].decoded && sym_tracks[index].symbol_ms == sym_tracks[index].dump_ms &&
+        first_odd != sym_tracks[index].wrong_pair)
+      continue;
+    sym_tracks[index].start_block = block;
+    sym_tracks[index].first_unit = unit;
+    return;
+  end
+  fail($sformatf("no start block for track %0d", index));
+endtask
+
+// Symbol path mode and RF message of each band for a run
+function automatic ml_sym_track_t sym_plan(int band, ml_sym_run_e run);
+  ml_sym_track_t plan;
+  plan.dump_ms = 1;
+  plan.short_dumps = 0;
+  plan.wrong_pair = run == SYM_RUN_WRONG_PAIR;
+  plan.shift = band == ML_BAND_L5 ? 7 : 6;
+  case (band)
+    ML_BAND_L1: begin
+      plan.mode = SYM_MODE_CA;
+      plan.coded = 0;
+      plan.symbol_ms = run == SYM_RUN_REAL ? 20 : 1;
+      plan.short_dumps = run == SYM_RUN_REAL;
+    end
+    ML_BAND_L2: begin
+      plan.mode = SYM_MODE_CM;
+      plan.coded = 1;
+      plan.symbol_ms = run == SYM_RUN_REAL ? 20 : 1;
+      plan.dump_ms = run == SYM_RUN_REAL ? 20 : 1;
+      plan.shift = run == SYM_RUN_REAL ? 10 : 6;
+    end
+    default: begin
+      plan.mode = SYM_MODE_L5;
+      plan.coded = run != SYM_RUN_SWITCH;
+      plan.symbol_ms = run == SYM_RUN_REAL ? 10 : 1;
+      plan.short_dumps = run == SYM_RUN_REAL;
+    end
+  endcase
+  plan.decoded = plan.coded && plan.mode != SYM_MODE_CA;
+  void'($value$plusargs($sformatf("sym_shift%0d=%%d", band), plan.shift));
+  return plan;
+endfunction
+
+// L5 with 1 ms values needs the data arm's secondary code left in the dumps, so the profile
+// of L5 wipes only the pilot's NH20 in the real-rate run.
+task automatic sym_commit_profiles(bit l5_data_secondary);
+  ml_profile_commit_t entry;
+  bit [31:0] block;
+  for (int kind = 0; kind < ML_PROFILES; kind++) begin
+    ml_profile profile = new(ml_kind_e'(kind));
+    if (kind == KIND_L5 && !l5_data_secondary) begin
+      profile.sec_code[ML_ARM_DATA] = 0;
+      profile.sec_length[ML_ARM_DATA] = 0;
+    end
+    firmware.program_profile(kind, profile);
+    for (int index = 0; index < PROF_USED_REGS; index++)
+    entry.registers[kind][index] = profile.register_value(index);
+  end
+  for (int band = 0; band < ML_BANDS; band++) begin
+    firmware.write(REG_FE_BASE + 16'(FE_BAND_STRIDE * band) + REG_FE_CTRL_OFFSET,
+                   32'(1) << FE_DC_ENABLE_BIT | 32'(FE_DC_SHIFT_RESET) << FE_DC_SHIFT_LSB);
+    firmware.write(REG_FE_BASE + 16'(FE_BAND_STRIDE * band) + REG_FE_GAIN_OFFSET, FE_GAIN_RESET);
+  end
+  firmware.commit(block);
+  entry.boundary = block;
+  profile_commits.push_back(entry);
+  for (int band = 0; band < ML_BANDS; band++)
+    fe_commits.push_back('{block, band, 1'b1, 4'(FE_DC_SHIFT_RESET), 8'(FE_GAIN_RESET)});
+endtask
+
+task automatic sym_start_channel(int index);
+  ml_loop_track_t track = loop_tracks[index];
+  ml_loop_start_t state = loop_start_state(track, sym_tracks[index].start_block);
+  bit [26:0] init_state[ML_LFSRS];
+  bit [31:0] corr[4];
+  bit arm = track.pilot;
+  int dither = track.kind == KIND_CA ? 4 : track.kind == KIND_L2C ? 5 : 7;
+  satellite_init(track.kind, loop_prn(index), init_state);
+  corr[0] = {corr_field(128, arm, 0), corr_field(0, arm, 0)};
+  corr[1] = {corr_field(0, arm, 1), corr_field(-128, arm, 0)};
+  corr[2] = {corr_field(128, 0, 0), corr_field(0, 0, 0)};
+  corr[3] = {corr_field(512, arm, 0), corr_field(-128, 0, 0)};
+  firmware.setup_channel(track.band, track.channel, cfg_lane(
+                         track.kind, sym_tracks[index].dump_ms, dither, 32, 1), corr, init_state,
+                         state.carrier_rate, state.code_rate, state.carrier_phase,
+                         state.code_fraction, track.count_origin, state.slew_chips,
+                         16'(sym_tracks[index].start_block));
+  loop_channels_started++;
+endtask
+
+// CHECKS
+// Sent bits or signs behind a record, from the epoch of its first value
+task automatic sym_check_bits(int index, bit [511:0] record, bit all_bits, ref int bits_checked,
+                              ref int errors);
+  ml_sym_track_t plan = sym_tracks[index];
+  bit [1:0] source = record[DECODED_SOURCE_LSB+:SYM_SOURCE_BITS];
+  int unconfirmed = all_bits ? 0 : int'(record[RefUnconfirmedLsb+:6]);
+  int unit = plan.first_unit + int'(record[DECODED_EPOCH_LSB+:16]);
+  int units_per_symbol = plan.symbol_ms / plan.dump_ms;
+  int first;
+  bit sent[$];
+  string name = $sformatf("band %0d channel %0d", loop_tracks[index].band,
+                          loop_tracks[index].channel);
+  if (source == SYM_SOURCE_SIGNS) sent = plan.satellite.symbols;
+  else sent = plan.satellite.data_bits;
+  first = unit / units_per_symbol;
+  if (source == SYM_SOURCE_VITERBI) first = first / 2;
+  check(unit % (units_per_symbol * (source == SYM_SOURCE_VITERBI ? 2 : 1)) == 0, $sformatf(
+        "%s: record of source %0d starts at epoch %0d, inside a symbol or pair", name, source,
+        record[DECODED_EPOCH_LSB+:16]));
+  for (int k = 0; k < SYM_RECORD_BITS - unconfirmed; k++) begin
+    if (first + k >= sent.size()) begin
+      fail($sformatf("%s: record bit %0d is past the %0d sent", name, k, sent.size()));
+      return;
+    end
+    bits_checked++;
+    if (record[DECODED_BITS_LSB+k] != sent[first+k]) errors++;
+  end
+endtask
+
+task automatic sym_check_records(bit [511:0] actual[$], ml_sym_run_e run);
+  bit [511:0] by_channel[int][$];
+  foreach (actual[k]) by_channel[sym_who(actual[k])].push_back(actual[k]);
+  foreach (by_channel[who])
+    check(sym_expected.exists(who), $sformatf(
+          "symbol records of band %0d channel %0d, which the model never made", who / 32, who % 32));
+  foreach (loop_tracks[i]) begin
+    int who = 32 * loop_tracks[i].band + loop_tracks[i].channel;
+    string name = $sformatf("band %0d channel %0d", loop_tracks[i].band, loop_tracks[i].channel);
+    bit [511:0] expected[$], got[$];
+    int decoded = 0, detections = 0, bits_checked = 0, errors = 0, unconfirmed = 0;
+    if (sym_expected.exists(who)) expected = sym_expected[who];
+    if (by_channel.exists(who)) got = by_channel[who];
+    check(got.size() >= expected.size() && got.size() <= expected.size() + 1, $sformatf(
+          "%s: %0d symbol records, the model made %0d up to the last block", name, got.size(),
+          expected.size()));
+    foreach (expected[k]) begin
+      if (k >= got.size()) break;
+      if (got[k] != expected[k]) begin
+        bit [511:0] difference = got[k] ^ expected[k];
+        bit new_fields_only = record_type(expected[k]) == REC_DETECTION ?
+            difference == 512'(1) << RefPassedBit :
+            (difference & ~(512'(6'h3F) << RefUnconfirmedLsb)) == 0;
+        fail($sformatf("%s: symbol record %0d of type %0d differs from the model%s", name, k,
+                       record_type(expected[k]), new_fields_only ?
+                       ", only in the unconfirmed count or passed bit" : ""));
+        $display("  expected %0128h", expected[k]);
+        $display("  actual   %0128h", got[k]);
+      end
+    end
+
+    // Bits against the RF, every record bit the model calls confirmed
+    foreach (expected[k]) begin
+      if (record_type(expected[k]) == REC_DETECTION) begin
+        detections++;
+        continue;
+      end
+      decoded++;
+      unconfirmed += int'(expected[k][RefUnconfirmedLsb+:6]);
+      sym_check_bits(i, expected[k], run == SYM_RUN_FAST, bits_checked, errors);
+    end
+    $display("sym track: %s: %0d decoded and %0d detection records, %0d bits checked, %0d errors, %0d unconfirmed",
+             name, decoded, detections, bits_checked, errors, unconfirmed);
+    check_equal({name, ": bit errors in the model's confirmed bits"}, errors, 0);
+
+    // A record of the design may carry no wrong bit that it does not mark.
+    bits_checked = 0;
+    errors = 0;
+    foreach (got[k])
+      if (record_type(got[k]) == REC_DECODED) sym_check_bits(i, got[k], 1'b0, bits_checked, errors);
+    check_equal({name, ": bit errors in the design's confirmed bits"}, errors, 0);
+    if (sym_soft_sum.exists(who))
+      $display("sym track: %s mean soft magnitude %.1f over %0d values", name,
+               sym_soft_sum[who] / real'(sym_soft_count[who]), sym_soft_count[who]);
+  end
+endtask
+
+// Loop records bit exact, without the lock checks, for a channel that loses its signal
+task automatic sym_check_loop_records(bit [511:0] actual[$]);
+  bit [511:0] by_channel[int][$];
+  foreach (actual[k]) by_channel[sym_who(actual[k])].push_back(actual[k]);
+  foreach (loop_tracks[i]) begin
+    int who = 32 * loop_tracks[i].band + loop_tracks[i].channel;
+    bit [511:0] expected[$], got[$];
+    if (loop_expected_records.exists(who)) expected = loop_expected_records[who];
+    if (by_channel.exists(who)) got = by_channel[who];
+    check(expected.size() > 0 && got.size() >= expected.size() && got.size() <= expected.size() + 1,
+          $sformatf("band %0d: %0d loop records, the model made %0d", loop_tracks[i].band,
+                    got.size(), expected.size()));
+    foreach (expected[k])
+      if (k < got.size() && got[k] != expected[k])
+        fail($sformatf("band %0d: loop record %0d differs from the model", loop_tracks[i].band, k));
+  end
+endtask
+
+task automatic sym_check_counters();
+  bit [31:0] value;
+  string names[SYM_COUNTERS] = '{
+      "SYM_ACCEPTED",
+      "SYM_STALE",
+      "SYM_ERASED",
+      "SYM_LATE",
+      "SYM_RESYNCS",
+      "SYM_IGNORED",
+      "SYM_RECORDS",
+      "SYM_STEPS"
+  };
+  for (int k = 0; k < SYM_COUNTERS; k++) begin
+    int expected = sym_model.counter[k];
+    firmware.read(REG_SYM_COUNTER_BASE + 16'(4 * k), value);
+    $display("sym track: %s %0d, model %0d", names[k], value, expected);
+    // The design runs a few blocks past the model, at most one value a channel.
+    if (k == SYM_COUNT_ACCEPTED || k == SYM_COUNT_RECORDS || k == SYM_COUNT_STEPS)
+      check(int'(value) >= expected && int'(value) <= expected + 2 * ML_BANDS, $sformatf(
+            "%s %0d, model %0d up to the last block", names[k], value, expected));
+    else check_equal(names[k], value, expected);
+  end
+endtask
+
+// TEST
+task automatic test_sym_track(int seed, ml_sym_run_e run);
+  ml_random random = new(64'(seed) * 17 + 3);
+  int run_ms = run == SYM_RUN_REAL ? 1400 : run == SYM_RUN_SWITCH ? 90 : 136;
+  int message_steps = run == SYM_RUN_SWITCH ? 8 : run == SYM_RUN_WRONG_PAIR ? 64 : 32;
+  int switch_ms = 40;
+  bit [31:0] now, earliest, status;
+  bit [31:0] counters[string];
+  bit [511:0] dumps[$], others[$], loop_records[$], symbol_records[$];
+  longint unsigned last_block;
+  void'($value$plusargs("run_ms=%d", run_ms));
+  void'($value$plusargs("message_steps=%d", message_steps));
+
+  rf = new(64'(seed) + 71);
+  loop_tracks.delete();
+  loop_samples.delete();
+  loop_expected_records.delete();
+  sym_tracks.delete();
+  sym_expected.delete();
+  sym_softs = 0;
+  loop_iss_dispatches = 0;
+  loop_iss_commands = 0;
+  loop_iss_max_cycles = 0;
+  sym_model = new();
+  sym_soft_sum.delete();
+  sym_soft_count.delete();
+  for (int band = 0; band < ML_BANDS; band++) begin
+    ml_loop_track_t track = loop_plan(band, random, LOOP_RUN_SHORT);
+    ml_sym_track_t plan = sym_plan(band, run);
+    ml_satellite satellite = new(track.kind, loop_prn(band), band, random.next());
+    ml_profile profile = new(track.kind);
+    satellite.doppler = track.doppler;
+    satellite.doppler_rate = track.doppler_rate;
+    satellite.doppler_jerk = 0.0;
+    satellite.carrier_cycles = track.carrier_cycles;
+    satellite.amplitude = loop_amplitude(track, rf.noise_sigma[band]);
+    satellite.navigation = 1;
+    satellite.coded = plan.coded;
+    satellite.generator = '{SYM_G1, SYM_G2};
+    satellite.chips_per_symbol = profile.ms_chips * plan.symbol_ms;
+    rf.add(band, satellite);
+    plan.satellite = satellite;
+    loop_tracks.push_back(track);
+    sym_tracks.push_back(plan);
+    $display(
+        "sym track: band %0d channel %0d kind %0d, %.1f Hz at %.2f Hz/s, mode %0d%s, %s message, %0d ms symbols",
+        band, track.channel, track.kind, track.doppler, track.doppler_rate, plan.mode,
+        plan.short_dumps ? " short" : "", plan.coded ? "coded" : "uncoded", plan.symbol_ms);
+  end
+
+  bring_up(seed);
+  firmware.read(REG_FE_START, now);
+  model_reset(combined_rises.size() - 1, now);
+  sym_commit_profiles(run != SYM_RUN_REAL);
+  dump_reader = new(firmware, memory, ML_RING_DUMP);
+  dump_reader.configure(32'h1000_0000, 1024, 512);
+  fork
+    dump_reader.run();
+  join_none
+  loop_rf_origin = longint'(combined_rises[segments[0].rise_index]) + 1 -
+      longint'(segments[0].start_slot);
+  loop_install_program("sw/loop/ml_loop.s");
+  loop_write_settings(LOOP_RUN_SHORT);
+  begin
+    bit [31:0] words[16];
+    loop_param_words(5.0, 1.1, 2.4, 0.02, 8.0, 0, 3, 3, 30.0, words);
+    for (int k = 0; k < 16; k++)
+      loop_data_write(LOOP_PARAM_BASE + 11'(16 * SYM_SET_LONG + k), words[k]);
+  end
+  firmware.write(REG_LOOP_CTRL, 32'(1) << LOOP_CTRL_RUN_BIT);
+
+  // SYMBOL PATH
+  sym_write(REG_SYM_POLY, 32'(SYM_G1) << POLY_G1_LSB | 32'(SYM_G2) << POLY_G2_LSB);
+  sym_write(REG_SYM_SYNC, 32'(4) << SYNC_THRESHOLD_LSB | 32'(NH10[9:0]) << SYNC_SECONDARY_LSB);
+  sym_write(REG_SYM_DETECT, 32'(POWER_DUMPS_RESET) << DETECT_POWER_DUMPS_LSB |
+            32'(message_steps) << DETECT_MESSAGE_STEPS_LSB |
+            32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB);
+  foreach (loop_tracks[i])
+    sym_configure(loop_tracks[i].band, loop_tracks[i].channel, sym_tracks[i].mode,
+                  sym_tracks[i].short_dumps, sym_tracks[i].shift);
+  clear_irq(32'(3) << IRQ_SYMBOL_LSB);
+
+  // CHANNELS
+  firmware.read(REG_BLOCK, earliest);
+  earliest += 48;
+  foreach (loop_tracks[i]) begin
+    ml_loop_start_t state;
+    bit [31:0] mode;
+    sym_choose_start(i, earliest);
+    state = loop_start_state(loop_tracks[i], sym_tracks[i].start_block);
+    loop_write_channel(loop_tracks[i], state.start_hz, state.carrier_rate);
+    mode = 32'(loop_tracks[i].pilot ? LOOP_ROUTINE_PLL : LOOP_ROUTINE_COSTAS) |
+        32'(sym_tracks[i].dump_ms == 20 ? SYM_SET_LONG : loop_tracks[i].pilot ? LOOP_SET_PLL :
+            LOOP_SET_COSTAS) << 8 | LOOP_M_XCORR_CHECK | SYM_M_SOFT |
+        (loop_tracks[i].kind == KIND_L5 ? SYM_M_DATA_Q : 32'h0);
+    loop_data_write(11'(512 * loop_tracks[i].band + LOOP_CHANNEL_WORDS * loop_tracks[i].channel),
+                    mode);
+    $display("sym track: band %0d starts at block %0d in dump period %0d%s", loop_tracks[i].band,
+             sym_tracks[i].start_block, sym_tracks[i].first_unit,
+             sym_tracks[i].wrong_pair ? ", second symbol of a pair first" : "");
+  end
+  loop_channels_started = 0;
+  for (int index = 0; index < ML_BANDS; index++) begin
+    automatic int i = index;
+    fork
+      sym_start_channel(i);
+    join_none
+  end
+  wait (loop_channels_started == ML_BANDS);
+  foreach (loop_tracks[i]) begin
+    firmware.read(REG_BLOCK, now);
+    check($signed(sym_tracks[i].start_block - now) > 0, $sformatf(
+          "setup ended in block %0d, not before the start block %0d", now,
+          sym_tracks[i].start_block));
+  end
+  $display("sym track: %0d ms of tracking", run_ms);
+
+  // RUN, WITH L2 SWITCHED TO C/A IN THE SWITCH RUN
+  for (int step = 0; step < run_ms; step += 10) begin
+    run_for_ms(step + 10 <= run_ms ? 10.0 : real'(run_ms - step));
+    if (run == SYM_RUN_SWITCH && step + 10 == switch_ms) begin
+      sym_tracks[ML_BAND_L2].satellite.switch_at_next_ms(KIND_CA, loop_prn(ML_BAND_L2));
+      sym_tracks[ML_BAND_L2].satellite.coded = 0;
+      $display("sym track: L2 satellite switches to C/A after %0d ms", switch_ms);
+    end
+    firmware.read(REG_BLOCK, now);
+    $display("sym track: block %0d", now);
+  end
+
+  // STOP AND DRAIN
+  firmware.read(REG_BLOCK, now);
+  last_block = longint'(now) - 2;
+  firmware.wait_cycles(3 * ML_BLOCK_CYCLES);
+  read_loop_counters(counters);
+  read_irq(status);
+  dump_reader.poll();
+  dump_reader.running = 0;
+  split_records(dump_reader.records, dumps, others);
+  foreach (others[k])
+    if (record_type(others[k]) == REC_LOOP_STATUS) loop_records.push_back(others[k]);
+    else symbol_records.push_back(others[k]);
+
+  // AGAINST THE MODEL
+  sym_model_run(last_block);
+  void'(compare_dumps(dumps, last_block));
+  expect_no_loss();
+  if (run == SYM_RUN_SWITCH) sym_check_loop_records(loop_records);
+  else loop_check_records(loop_records, LOOP_RUN_SHORT);
+  check_equal("LOOP_MAILBOX_DROPS", counters["drops"], 0);
+  check_equal("LOOP_REFUSALS", counters["refusals"], 0);
+  check_equal("LOOP_ABORTS", counters["aborts"], 0);
+  $display("sym track: %0d soft values in the model, %0d symbol records in the ring", sym_softs,
+           symbol_records.size());
+  check(sym_softs > 0, "the model passed no soft value");
+  sym_check_records(symbol_records, run);
+  sym_check_counters();
+  foreach (loop_tracks[i]) begin
+    bit [31:0] value;
+    int mask, index = 32 * loop_tracks[i].band + loop_tracks[i].channel;
+    int expected = sym_model.status_word(index, mask);
+    sym_write(REG_SYM_SELECT, 32'(index));
+    firmware.read(REG_SYM_STATUS, value);
+    $display("sym track: band %0d SYM_STATUS %02h, model %02h", loop_tracks[i].band, value,
+             expected);
+    check_equal($sformatf("SYM_STATUS of band %0d", loop_tracks[i].band), value & 32'(mask),
+                32'(expected & mask));
+  end
+  check_equal("IRQ_STATUS detection event", status[IRQ_SYMBOL_LSB+SYM_IRQ_DETECTION],
+              sym_model.irq_count[SYM_IRQ_DETECTION] != 0);
+  check_equal("IRQ_STATUS sync event", status[IRQ_SYMBOL_LSB+SYM_IRQ_SYNC],
+              sym_model.irq_count[SYM_IRQ_SYNC] != 0);
+  if (run == SYM_RUN_SWITCH) begin
+    int mask;
+    foreach (loop_tracks[i])
+      check_equal($sformatf("model message result of band %0d", loop_tracks[i].band),
+                  (sym_model.status_word(32 * loop_tracks[i].band + loop_tracks[i].channel, mask) >>
+                   STATUS_MESSAGE_LSB) & 3, i == ML_BAND_L1 ? SYM_MESSAGE_UNKNOWN :
+                  SYM_MESSAGE_UNCODED);
+  end
+endtask
+
+task automatic run_sym_tests(string name, int seed, output bit found);
+  found = 1'b1;
+  case (name)
+    "sym_fast": test_sym_track(seed, SYM_RUN_FAST);
+    "sym_wrong_pair": test_sym_track(seed, SYM_RUN_WRONG_PAIR);
+    "sym_switch": test_sym_track(seed, SYM_RUN_SWITCH);
+    "sym_real": test_sym_track(seed, SYM_RUN_REAL);
+    default: found = 1'b0;
+  endcase
+endtask
