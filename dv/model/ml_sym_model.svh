@@ -22,8 +22,7 @@ class ml_sym_channel;
   int transitions[SYM_BIT_VALUES];
 
   bit buffer[$];  // confirmed bits first
-  int unconfirmed;
-  int since_window;  // decoder steps since the last window end or reset, D
+  int unconfirmed;  // decoder bits since the last window end or reset
   bit [15:0] record_epoch;
   bit slot;
   bit held_sign;
@@ -60,7 +59,6 @@ class ml_sym_channel;
     foreach (transitions[i]) transitions[i] = 0;
     buffer.delete();
     unconfirmed = 0;
-    since_window = 0;
     record_epoch = '0;
     slot = 1'b0;
     held_sign = 1'b0;
@@ -328,7 +326,6 @@ class ml_sym_model;
     ch.magnitude += a1 + a2;
     ch.window = (ch.window + 1) % 256;
     if (ch.steps < VIT_TRACE_MOVES) ch.steps++;
-    ch.since_window++;
     count(SYM_COUNT_STEPS);
 
     // traceback
@@ -340,7 +337,7 @@ class ml_sym_model;
       end
       if (ch.message != SYM_MESSAGE_UNCODED)
         append_bit(ch, band, channel, t >> 5, SYM_SOURCE_VITERBI, epoch, 64 * values_per_symbol,
-                   ch.since_window < VIT_DEPTH);
+                   1'b0);
     end
 
     // message window
@@ -376,7 +373,6 @@ class ml_sym_model;
         irq_count[SYM_IRQ_DETECTION]++;
         discard_bits(ch);
       end
-      ch.since_window = 0;
       ch.window = 0;
       ch.growth = 0;
       ch.magnitude = 0;

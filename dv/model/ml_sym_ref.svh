@@ -68,8 +68,7 @@ class ml_sym_ref_state;
   bit bits[$];
   int record_epoch;
   int record_source;
-  int unconfirmed;
-  int since_window;  // decoder steps since the last window end or reset, D
+  int unconfirmed;  // decoder bits since the last window end or reset
 
   // pair and decoder
   bit held;
@@ -128,7 +127,6 @@ class ml_sym_ref_state;
     record_epoch = 0;
     record_source = 0;
     unconfirmed = 0;
-    since_window = 0;
     held = 0;
     held_sign = 0;
     held_magnitude = 0;
@@ -472,7 +470,6 @@ class ml_sym_ref;
       irq_count[0]++;
       discard_bits(st);
     end
-    st.since_window = 0;
     st.window_steps = 0;
     st.growth = 0;
     st.magnitude = 0;
@@ -502,12 +499,12 @@ class ml_sym_ref;
     st.held = 0;
     last_sign = sign;
     last_magnitude = magnitude;
-    st.since_window++;
-    // A bit is confirmed only when the window holding its step, 31 steps back, has passed.
+    // Every decoder bit leaves unconfirmed, and only the end of a window that passes
+    // confirms it.
     if (st.stored_steps >= RefDepth) begin
       bit decoded = traceback(st);
       if (st.message != RefMessageUncoded)
-        append_bit(st, decoded, RefSourceViterbi, epoch + 1 - 64 * values, st.since_window < 32);
+        append_bit(st, decoded, RefSourceViterbi, epoch + 1 - 64 * values, 0);
     end
 
     st.window_steps++;
