@@ -1043,6 +1043,82 @@ The use case 5 tests close the loop the same way.
      - a weak C/A channel pulled by a signal 21 dB stronger is flagged by the
        cross-correlation detector, and the strong channel is not
 
+Symbol path at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbol-path tests (``dv/tb/ml_tb_sym_tests.svh``) run the loop program as
+``top_loop_track`` does, on one C/A, one L2C and one L5 satellite at 45 dB-Hz started
+locked, with the soft-value bit set in every MODE word (and the data-on-minus-Q bit on
+L5, whose data arm lies a quarter cycle from the tracked pilot). The RF generator
+modulates navigation data of its own random bits. C/A carries them uncoded, and CM and
+I5 carry the symbols of the rate-1/2 K=7 code (The New L2 Civil Signal, section New
+Signal Availability) with the generators 171 and 133 octal. That document gives the rate
+and the constraint length but not the generators, so we use the customary pair of the
+code it names. The model runs every model dump through the loop's instruction-set model
+and hands the soft values it emits to the independent symbol-path model
+(``ml_sym_ref``). The tests check:
+
+- every decoded and detection record in the dump ring against the model, bit for bit
+  and in order for each channel, and every dump and loop status record as in
+  ``top_loop_track``,
+- the bits of every decoded record against the bits or symbols the generator sent,
+  placed by the record's epoch (epoch e of a channel started in dump period m0 of the
+  satellite's code covers period m0 + e),
+- the eight counters of the symbol page (ACCEPTED, RECORDS and STEPS within one value a
+  channel, because the design runs a few blocks past the model), SYM_STATUS of each
+  channel and the two symbol-path bits of IRQ_STATUS.
+
+The symbol path takes one value a dump, and dumps are at least 1 ms apart, so a coded
+channel reaches the decoder's 32nd step after 64 values and fills its first decoded
+record after 126 at the earliest. At about 23 us of chip time a second that is close to
+two hours of simulation, far beyond a CI test. Checking at the symbol path's own input
+does not shorten it, because the values come no faster there. We therefore split the
+work:
+
+- ``top_sym_short`` (CI) tracks for 10 ms with one symbol a value and message windows
+  of two steps. It covers the soft-value path from the loop program to ``ml_sym``,
+  placement, decoder steps, detection records, the counters, the status and the
+  interrupt against the model, but sees no decoded bit.
+- ``make sym-top-long`` runs the tests that decode. The generator sends one symbol (or
+  C/A bit) a millisecond, so every 1 ms value is one symbol (mode 1 and mode 3 without
+  the short flag, mode 2 on 1 ms dumps), and the start block is chosen so that the
+  first value falls on the wanted symbol of a pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Signals and checks
+   * - ``top_sym_short``
+     - 10 ms, windows of 2 steps, everything above except decoded bits
+   * - ``top_sym_fast``
+     - 132 ms, windows of 31 steps, pair phase right from the start. Every bit of every
+       decoded record must equal the bit sent
+   * - ``top_sym_wrong_pair``
+     - 132 ms, windows of 64 steps, CM and I5 starting on the second symbol of a pair.
+       The record finished at step 63 holds bits decoded in the wrong pair phase, and
+       every bit that the design does not count as unconfirmed must be right
+   * - ``top_sym_switch``
+     - 90 ms, windows of 8 steps. After 40 ms the L2 satellite switches to C/A at a
+       millisecond start, so the CM channel decodes noise: its windows fail, the message
+       result becomes uncoded and the detection event is raised. L5 carries an uncoded
+       message, which must end uncoded with symbol-sign records equal to the symbols sent
+   * - ``top_sym_real``
+     - 1.4 s at the signals' own rates: C/A at 50 bps on 1 ms dumps with bit sync, CM at
+       50 sps on 20 ms dumps (loop parameter set 3, 5 Hz), I5 at 100 sps on 1 ms dumps
+       with the data arm's NH10 left in the dumps for secondary alignment
+
+Every symbol-path test is listed as known until the design follows *Confirmed bits* in
+the specification: the design neither counts unconfirmed bits in a decoded record nor
+sets the passed bit of a message detection record, and a mismatch limited to those
+fields is reported as such.
+
+The L2 detection of mode 4 (C/A against L2C with the detect profile) cannot be reached
+at the top level, because the loop program passes only prompt values (kind 0) and never
+the data-arm and pilot-arm powers (kinds 1 and 2). C/A appearing on L2 is therefore
+shown through the message detection of the CM channel, and mode 4 is covered only by
+``sym_detect_l2`` and ``sym_ref_detect`` at the unit level.
+
 Handovers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
