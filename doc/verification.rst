@@ -1099,10 +1099,12 @@ work:
        The record finished at step 63 holds bits decoded in the wrong pair phase, and
        every bit that the design does not count as unconfirmed must be right
    * - ``top_sym_switch``
-     - 90 ms, windows of 8 steps. After 40 ms the L2 satellite switches to C/A at a
-       millisecond start, so the CM channel decodes noise: its windows fail, the message
-       result becomes uncoded and the detection event is raised. L5 carries an uncoded
-       message, which must end uncoded with symbol-sign records equal to the symbols sent
+     - 106 ms, windows of 17 steps. After 20 ms the L2 satellite switches to C/A with
+       50 bps data at a millisecond start, so the CM channel decodes noise: its windows
+       fail, the message result becomes uncoded and the detection event is raised. L5
+       carries an uncoded message, which must end uncoded with symbol-sign records equal
+       to the symbols sent. A failed window discards the signs collected, so a window
+       must hold more than 32 new symbols for a sign record to complete
    * - ``top_sym_real``
      - 1.4 s at the signals' own rates: C/A at 50 bps on 1 ms dumps with bit sync, CM at
        50 sps on 20 ms dumps (loop parameter set 3, 5 Hz), I5 at 100 sps on 1 ms dumps

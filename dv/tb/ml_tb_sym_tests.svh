@@ -387,15 +387,16 @@ endtask
 // TEST
 task automatic test_sym_track(int seed, ml_sym_run_e run);
   ml_random random = new(64'(seed) * 17 + 3);
-  int run_ms = run == SYM_RUN_REAL ? 1400 : run == SYM_RUN_SWITCH ? 90 : 136;
-  int message_steps = run == SYM_RUN_SWITCH ? 8 : run == SYM_RUN_WRONG_PAIR ? 64 : 32;
-  int switch_ms = 40;
+  int run_ms = run == SYM_RUN_REAL ? 1400 : run == SYM_RUN_SWITCH ? 106 : 132;
+  int message_steps = run == SYM_RUN_SWITCH ? 17 : run == SYM_RUN_WRONG_PAIR ? 64 : 31;
+  int switch_ms = 20;
   bit [31:0] now, earliest, status;
   bit [31:0] counters[string];
   bit [511:0] dumps[$], others[$], loop_records[$], symbol_records[$];
   longint unsigned last_block;
   void'($value$plusargs("run_ms=%d", run_ms));
   void'($value$plusargs("message_steps=%d", message_steps));
+  void'($value$plusargs("switch_ms=%d", switch_ms));
 
   rf = new(64'(seed) + 71);
   loop_tracks.delete();
@@ -504,7 +505,7 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   // RUN, WITH L2 SWITCHED TO C/A IN THE SWITCH RUN
   for (int step = 0; step < run_ms; step += 10) begin
     run_for_ms(step + 10 <= run_ms ? 10.0 : real'(run_ms - step));
-    if (run == SYM_RUN_SWITCH && step + 10 == switch_ms) begin
+    if (run == SYM_RUN_SWITCH && step < switch_ms && step + 10 >= switch_ms) begin
       sym_tracks[ML_BAND_L2].satellite.switch_at_next_ms(KIND_CA, loop_prn(ML_BAND_L2));
       sym_tracks[ML_BAND_L2].satellite.coded = 0;
       $display("sym track: L2 satellite switches to C/A after %0d ms", switch_ms);
