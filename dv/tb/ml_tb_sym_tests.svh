@@ -268,6 +268,7 @@ task automatic sym_check_bits(int index, bit [511:0] record, bit all_bits, ref i
                           loop_tracks[index].channel);
   if (source == SYM_SOURCE_SIGNS) sent = plan.satellite.symbols;
   else sent = plan.satellite.data_bits;
+  if (unconfirmed == SYM_RECORD_BITS) return;
   first = unit / units_per_symbol;
   if (source == SYM_SOURCE_VITERBI) first = first / 2;
   check(unit % (units_per_symbol * (source == SYM_SOURCE_VITERBI ? 2 : 1)) == 0, $sformatf(
