@@ -2481,6 +2481,30 @@ A finished symbol is handled in this order: its sign bit while the result is unc
 then the decoder step if it completes a pair, the decoded bit of that step, and last the
 window end.
 
+Confirmed bits
+~~~~~~~~~~~~~~
+
+A decoded bit is confirmed once the message window in which it leaves the decoder has
+passed. The traceback that gives the bit runs through the decisions of the 31 steps
+after its own step, so the bit depends on the pair phase of every step up to the one
+that outputs it. A window decides the pair phase of its own steps only, and the window
+end of a step comes after the decoded bit of that step, so every decoder bit is
+unconfirmed when it leaves the decoder.
+
+A window that passes confirms every bit collected for the next decoded record, and a
+window that fails discards them. A decoded record gives the number U (0 to 32) of its
+bits that left the decoder after the last window end of the channel, or after its state
+was reset if no window has ended since. These are its last U bits. Record bits 0 to
+31 - U are confirmed and bits 32 - U to 31 are not. C/A bits and symbol signs do not
+depend on the pair phase and always have U = 0.
+
+Every unconfirmed bit of a channel left the decoder in its open window. The message
+detection record that ends that window has its passed bit set when the bits are
+confirmed. When the bit is clear the window failed, and software must drop the bits,
+which may have been decoded in the wrong pair phase. A reset of the state (a new
+generation, mode or short flag, or a distance above ``SYM_GAP_MAX``) ends the open window
+without a record, and its unconfirmed bits are never confirmed.
+
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2513,6 +2537,8 @@ the symbol or of the decoder step.
      - bit count (32)
    * - 42:41
      - source: 0 C/A bits, 1 symbol signs, 2 Viterbi decoder
+   * - 53:48
+     - unconfirmed bits U (0 to 32), the last U bits of the record
    * - 95:64
      - bits, the first at bit 64
 
@@ -2530,6 +2556,8 @@ Detection records use type 7 (``REC_DETECTION``).
        1 coded, 2 uncoded
    * - 24
      - pair phase after the window (message)
+   * - 25
+     - passed: the window passed and confirms the open window's bits (message)
    * - 47:32
      - epoch of the value that ended the window
    * - 95:64
