@@ -92,9 +92,6 @@ class ml_sym_channel;
 endclass
 
 class ml_sym_model;
-  localparam int UnconfirmedLsb = 48;  // decoded record, 6 bits
-  localparam int PassedBit = 25;  // message detection record
-
   // REGISTERS
   bit [6:0] g1;
   bit [6:0] g2;
@@ -277,7 +274,7 @@ class ml_sym_model;
       r[DECODED_EPOCH_LSB+:16] = ch.record_epoch;
       r[DECODED_COUNT_LSB+:9]  = 9'(SYM_RECORD_BITS);
       r[DECODED_SOURCE_LSB+:2] = source;
-      r[UnconfirmedLsb+:6] = 6'(ch.unconfirmed);
+      r[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] = SYM_UNCONFIRMED_BITS'(ch.unconfirmed);
       foreach (ch.buffer[i]) r[DECODED_BITS_LSB+i] = ch.buffer[i];
       records.push_back(r);
       count(SYM_COUNT_RECORDS);
@@ -363,7 +360,7 @@ class ml_sym_model;
       r[DETECTION_KIND_LSB+:2] = SYM_DETECTION_MESSAGE;
       r[DETECTION_RESULT_LSB+:2] = ch.message;
       r[DETECTION_PAIR_BIT] = ch.pair;
-      r[PassedBit] = pass;
+      r[DETECTION_PASS_BIT] = pass;
       r[DETECTION_EPOCH_LSB+:16] = epoch;
       r[DETECTION_FIRST_LSB+:32] = ch.growth;
       r[DETECTION_SECOND_LSB+:32] = ch.magnitude;

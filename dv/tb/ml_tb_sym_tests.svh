@@ -179,7 +179,7 @@ function automatic ml_sym_track_t sym_plan(int band, ml_sym_run_e run);
   plan.dump_ms = 1;
   plan.short_dumps = 0;
   plan.wrong_pair = run == SYM_RUN_WRONG_PAIR;
-  plan.shift = band == ML_BAND_L2 ? 7 : 6;
+  plan.shift = band == ML_BAND_L1 ? 6 : 7;
   case (band)
     ML_BAND_L1: begin
       plan.mode = SYM_MODE_CA;
@@ -192,13 +192,14 @@ function automatic ml_sym_track_t sym_plan(int band, ml_sym_run_e run);
       plan.coded = 1;
       plan.symbol_ms = run == SYM_RUN_REAL ? 20 : 1;
       plan.dump_ms = run == SYM_RUN_REAL ? 20 : 1;
-      if (run == SYM_RUN_REAL) plan.shift = 11;
+      if (run == SYM_RUN_REAL) plan.shift = 12;
     end
     default: begin
       plan.mode = SYM_MODE_L5;
       plan.coded = run != SYM_RUN_SWITCH;
       plan.symbol_ms = run == SYM_RUN_REAL ? 10 : 1;
       plan.short_dumps = run == SYM_RUN_REAL;
+      if (run == SYM_RUN_REAL) plan.shift = 11;
     end
   endcase
   plan.decoded = plan.coded && plan.mode != SYM_MODE_CA;
@@ -259,7 +260,7 @@ task automatic sym_check_bits(int index, bit [511:0] record, bit all_bits, ref i
                               ref int errors);
   ml_sym_track_t plan = sym_tracks[index];
   bit [1:0] source = record[DECODED_SOURCE_LSB+:SYM_SOURCE_BITS];
-  int unconfirmed = all_bits ? 0 : int'(record[RefUnconfirmedLsb+:6]);
+  int unconfirmed = all_bits ? 0 : int'(record[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS]);
   int unit = plan.first_unit + int'(record[DECODED_EPOCH_LSB+:16]);
   int units_per_symbol = plan.symbol_ms / plan.dump_ms;
   int first;
@@ -305,8 +306,8 @@ task automatic sym_check_records(bit [511:0] actual[$], ml_sym_run_e run);
       if (got[k] != expected[k]) begin
         bit [511:0] difference = got[k] ^ expected[k];
         bit new_fields_only = record_type(expected[k]) == REC_DETECTION ?
-            difference == 512'(1) << RefPassedBit :
-            (difference & ~(512'(6'h3F) << RefUnconfirmedLsb)) == 0;
+            difference == 512'(1) << DETECTION_PASS_BIT :
+            (difference & ~(512'(6'h3F) << DECODED_UNCONFIRMED_LSB)) == 0;
         fail($sformatf("%s: symbol record %0d of type %0d differs from the model%s", name, k,
                        record_type(expected[k]), new_fields_only ?
                        ", only in the unconfirmed count or passed bit" : ""));
@@ -324,7 +325,7 @@ task automatic sym_check_records(bit [511:0] actual[$], ml_sym_run_e run);
         continue;
       end
       decoded++;
-      unconfirmed += int'(expected[k][RefUnconfirmedLsb+:6]);
+      unconfirmed += int'(expected[k][DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS]);
       sym_check_bits(i, expected[k], run == SYM_RUN_FAST, bits_checked, errors);
     end
     $display("sym track: %s: %0d decoded and %0d detection records, %0d bits checked, %0d errors, %0d unconfirmed",
@@ -431,9 +432,9 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
     loop_tracks.push_back(track);
     sym_tracks.push_back(plan);
     $display(
-        "sym track: band %0d channel %0d kind %0d, %.1f Hz at %.2f Hz/s, mode %0d%s, %s message, %0d ms symbols",
+        "sym track: band %0d channel %0d kind %0d, %.1f Hz at %.2f Hz/s, mode %0d, short %0d, coded %0d, %0d ms symbols",
         band, track.channel, track.kind, track.doppler, track.doppler_rate, plan.mode,
-        plan.short_dumps ? " short" : "", plan.coded ? "coded" : "uncoded", plan.symbol_ms);
+        plan.short_dumps, plan.coded, plan.symbol_ms);
   end
 
   bring_up(seed);
@@ -483,9 +484,9 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
         (loop_tracks[i].kind == KIND_L5 ? SYM_M_DATA_Q : 32'h0);
     loop_data_write(11'(512 * loop_tracks[i].band + LOOP_CHANNEL_WORDS * loop_tracks[i].channel),
                     mode);
-    $display("sym track: band %0d starts at block %0d in dump period %0d%s", loop_tracks[i].band,
-             sym_tracks[i].start_block, sym_tracks[i].first_unit,
-             sym_tracks[i].wrong_pair ? ", second symbol of a pair first" : "");
+    $display("sym track: band %0d starts at block %0d in dump period %0d, wrong pair phase %0d",
+             loop_tracks[i].band, sym_tracks[i].start_block, sym_tracks[i].first_unit,
+             sym_tracks[i].wrong_pair);
   end
   loop_channels_started = 0;
   for (int index = 0; index < ML_BANDS; index++) begin
