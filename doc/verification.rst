@@ -1070,8 +1070,8 @@ and hands the soft values it emits to the independent symbol-path model
 
 The symbol path takes one value a dump, and dumps are at least 1 ms apart, so a coded
 channel reaches the decoder's 32nd step after 64 values and fills its first decoded
-record after 126 at the earliest. At about 23 us of chip time a second that is close to
-two hours of simulation, far beyond a CI test. Checking at the symbol path's own input
+record after 126 at the earliest. At the 30 us of chip time a CPU second measured below,
+that is over an hour of CPU, far beyond a CI test. Checking at the symbol path's own input
 does not shorten it, because the values come no faster there. We therefore split the
 work:
 
@@ -1110,10 +1110,17 @@ work:
        50 sps on 20 ms dumps (loop parameter set 3, 5 Hz), I5 at 100 sps on 1 ms dumps
        with the data arm's NH10 left in the dumps for secondary alignment
 
-Every symbol-path test is listed as known until the design follows *Confirmed bits* in
-the specification: the design neither counts unconfirmed bits in a decoded record nor
-sets the passed bit of a message detection record, and a mismatch limited to those
-fields is reported as such.
+A record that differs from the model only in the unconfirmed count or the passed bit
+(*Confirmed bits* in the specification) is reported as such. On the design before it
+marked unconfirmed bits, ``top_sym_short`` (seed 81) matched the model in its 27 dumps,
+9 loop status records, counters and status words and differed only in the passed bit of
+its four message detection records.
+
+``top_sym_short`` simulated 10 ms (about 8 ms of tracking, 24 soft values) in 337 s of
+CPU. On the shared machine it got 29 % of a core and took 19 minutes, beyond the default
+time-out of 900 s, so under such load the time-out must be raised. The tests of
+``make sym-top-long`` have not been run to the end: at 130 ms each they need about
+75 CPU minutes, and they are listed as known until they have.
 
 The L2 detection of mode 4 (C/A against L2C with the detect profile) cannot be reached
 at the top level, because the loop program passes only prompt values (kind 0) and never
