@@ -1116,7 +1116,7 @@ marked unconfirmed bits, ``top_sym_short`` (seed 81) matched the model in its 27
 9 loop status records, counters and status words and differed only in the passed bit of
 its four message detection records.
 
-``top_sym_short`` simulated 10 ms (about 8 ms of tracking, 24 soft values) in 337 s of
+``top_sym_short`` simulated 10 ms (nine dumps and eight soft values a channel) in 337 s of
 CPU. On the shared machine it got 29 % of a core and took 19 minutes, beyond the default
 time-out of 900 s, so under such load the time-out must be raised. The tests of
 ``make sym-top-long`` have not been run to the end: at 130 ms each they need about
