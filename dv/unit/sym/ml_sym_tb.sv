@@ -133,8 +133,8 @@ module ml_sym_tb;
     return ch.state_mode == SYM_MODE_L5 && ch.state_short ? SYM_L5_VALUES : 1;
   endfunction
 
-  // The model leaves the unconfirmed count and the passed bit at 0, so they are
-  // checked against the confirmation rule and then cleared for the comparison.
+  // The unconfirmed count and the passed bit are also checked against the confirmation
+  // rule on epochs, apart from the model.
   function automatic void check_confirmation(ref ml_sym_record_t from_design,
                                              input ml_sym_record_t expected);
     int band = expected[REC_BAND_LSB+:2];
@@ -145,7 +145,6 @@ module ml_sym_tb;
       if (have != want)
         fail($sformatf("record %0d: %0d unconfirmed bits, expected %0d", compared, have, want));
       if (have != 0) unconfirmed_records++;
-      from_design[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] = '0;
     end else if (expected[REC_TYPE_LSB+:4] == REC_DETECTION &&
                  expected[DETECTION_KIND_LSB+:2] == SYM_DETECTION_MESSAGE) begin
       bit want = ml_sym_confirm::passed(expected, model.coded_shift);
@@ -157,7 +156,6 @@ module ml_sym_tb;
              want
              ));
       if (want) passed_windows++;
-      from_design[DETECTION_PASS_BIT] = 1'b0;
       confirm.message(expected);
     end
   endfunction
