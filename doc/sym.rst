@@ -209,11 +209,11 @@ Verification
 every record against ``ml_sym_model`` in order. The model is written from the
 specification with its own Viterbi decoder over all 64 states. The testbench also
 encodes its messages with an encoder of its own and checks the decoded bits against the
-message. The model does not know the unconfirmed count of decoded records or the passed
-bit of message records, so the testbench checks them with a rule of its own written in
-epochs (a bit is confirmed when it left the decoder no later than the last message record
-of its channel) and compares the rest of each record with the model. Counters, interrupt
-events and stale events are compared at the end of every test.
+message. The model counts the unconfirmed bits of decoded records and sets the passed
+bit of message records, and the testbench also checks both with a rule of its own written
+in epochs (a bit is confirmed when it left the decoder no later than the last message
+record of its channel). Counters, interrupt events and stale events are compared at the
+end of every test.
 
 .. list-table::
    :header-rows: 1
