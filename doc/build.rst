@@ -49,6 +49,10 @@ Targets
    * - ``make uc4-long``
      - use case 4, second part, at the top level: aided L5 to Q5 and aided L2C to CL
        through the loop program's handovers, outside CI
+   * - ``make sym-top-long``
+     - the symbol path on the loop program at the top level over about 130 ms: decoded
+       records against the model and the sent bits, the wrong pair phase, C/A appearing
+       on L2 and the signals' own rates, outside CI
    * - ``make acq-aided-trials``
      - aided CM at 33 dB-Hz and aided L5 at 48 dB-Hz, 50 seeded trials each on the
        acquisition RTL, every record compared with the model, outside CI
