@@ -1070,7 +1070,7 @@ and hands the soft values it emits to the independent symbol-path model
 
 The symbol path takes one value a dump, and dumps are at least 1 ms apart, so a coded
 channel reaches the decoder's 32nd step after 64 values and fills its first decoded
-record after 126 at the earliest. At the 30 us of chip time a CPU second measured below,
+record after 126 at the earliest. At the 33 us of chip time a CPU second measured below,
 that is over an hour of CPU, far beyond a CI test. Checking at the symbol path's own input
 does not shorten it, because the values come no faster there. We therefore split the
 work:
@@ -1114,13 +1114,16 @@ A record that differs from the model only in the unconfirmed count or the passed
 (*Confirmed bits* in the specification) is reported as such. On the design before it
 marked unconfirmed bits, ``top_sym_short`` (seed 81) matched the model in its 27 dumps,
 9 loop status records, counters and status words and differed only in the passed bit of
-its four message detection records.
+its four message detection records. On the design that marks them it passes: 27 dumps,
+9 loop status records and 4 message detection records bit exact, 24 soft values, the
+eight counters, three status words and the interrupt bits as the model.
 
-``top_sym_short`` simulated 10 ms (nine dumps and eight soft values a channel) in 337 s of
-CPU. On the shared machine it got 29 % of a core and took 19 minutes, beyond the default
-time-out of 900 s, so under such load the time-out must be raised. The tests of
-``make sym-top-long`` have not been run to the end: at 130 ms each they need about
-75 CPU minutes, and they are listed as known until they have.
+``top_sym_short`` simulates 10 ms (nine dumps and eight soft values a channel) in about
+300 s of CPU, 33 us of chip time a CPU second. On the shared machine one run got 29 % of
+a core and took 19 minutes, beyond the default time-out of 900 s, so under such load the
+time-out must be raised. The tests of ``make sym-top-long`` have not been run to the
+end: at 130 ms each they need about 70 CPU minutes, and they are listed as known until
+they have.
 
 The L2 detection of mode 4 (C/A against L2C with the detect profile) cannot be reached
 at the top level, because the loop program passes only prompt values (kind 0) and never
