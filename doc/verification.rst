@@ -1075,7 +1075,7 @@ that is over an hour of CPU, far beyond a CI test. Checking at the symbol path's
 does not shorten it, because the values come no faster there. We therefore split the
 work:
 
-- ``top_sym_short`` (CI, a regular test) tracks for 10 ms with one symbol a value and message windows
+- ``top_sym_short`` (CI) tracks for 10 ms with one symbol a value and message windows
   of two steps. It covers the soft-value path from the loop program to ``ml_sym``,
   placement, decoder steps, detection records, the counters, the status and the
   interrupt against the model, but sees no decoded bit.
@@ -1114,9 +1114,10 @@ A record that differs from the model only in the unconfirmed count or the passed
 (*Confirmed bits* in the specification) is reported as such. On the design before it
 marked unconfirmed bits, ``top_sym_short`` (seed 81) matched the model in its 27 dumps,
 9 loop status records, counters and status words and differed only in the passed bit of
-its four message detection records. On the design that marks them it passes (308 s, 290 s of CPU): 27 dumps,
-9 loop status records and 4 message detection records bit exact, 24 soft values, the
-eight counters, three status words and the interrupt bits as the model.
+its four message detection records. On the design that marks them it passes in 308 s
+(290 s of CPU): 27 dumps, 9 loop status records and 4 message detection records bit
+exact, 24 soft values, and the eight counters, three status words and interrupt bits as
+the model.
 
 ``top_sym_short`` simulates 10 ms (nine dumps and eight soft values a channel) in about
 300 s of CPU, 33 us of chip time a CPU second. On the shared machine one run got 29 % of
