@@ -1167,6 +1167,95 @@ Not covered by the full sky:
 - The loop's own acquisition jobs are not used: the loss count never asks for one.
 - No channel is parked, disabled or restarted while the loop tracks it.
 
+Symbol path at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The symbol-path tests (``dv/tb/ml_tb_sym_tests.svh``) run the loop program as
+``top_loop_track`` does, on one C/A, one L2C and one L5 satellite at 45 dB-Hz started
+locked, with the soft-value bit set in every MODE word (and the data-on-minus-Q bit on
+L5, whose data arm lies a quarter cycle from the tracked pilot). The RF generator
+modulates navigation data of its own random bits. C/A carries them uncoded, and CM and
+I5 carry the symbols of the rate-1/2 K=7 code (The New L2 Civil Signal, section New
+Signal Availability) with the generators 171 and 133 octal. That document gives the rate
+and the constraint length but not the generators, so we use the customary pair of the
+code it names. The model runs every model dump through the loop's instruction-set model
+and hands the soft values it emits to the independent symbol-path model
+(``ml_sym_ref``). The tests check:
+
+- every decoded and detection record in the dump ring against the model, bit for bit
+  and in order for each channel, and every dump and loop status record as in
+  ``top_loop_track``,
+- the bits of every decoded record against the bits or symbols the generator sent,
+  placed by the record's epoch (epoch e of a channel started in dump period m0 of the
+  satellite's code covers period m0 + e),
+- the eight counters of the symbol page (ACCEPTED, RECORDS and STEPS within one value a
+  channel, because the design runs a few blocks past the model), SYM_STATUS of each
+  channel and the two symbol-path bits of IRQ_STATUS.
+
+The symbol path takes one value a dump, and dumps are at least 1 ms apart, so a coded
+channel reaches the decoder's 32nd step after 64 values and fills its first decoded
+record after 126 at the earliest. At the 33 us of chip time a CPU second measured below,
+that is over an hour of CPU, far beyond a CI test. Checking at the symbol path's own input
+does not shorten it, because the values come no faster there. We therefore split the
+work:
+
+- ``top_sym_short`` (CI) tracks for 10 ms with one symbol a value and message windows
+  of two steps. It covers the soft-value path from the loop program to ``ml_sym``,
+  placement, decoder steps, detection records, the counters, the status and the
+  interrupt against the model, but sees no decoded bit.
+- ``make sym-top-long`` runs the tests that decode. The generator sends one symbol (or
+  C/A bit) a millisecond, so every 1 ms value is one symbol (mode 1 and mode 3 without
+  the short flag, mode 2 on 1 ms dumps), and the start block is chosen so that the
+  first value falls on the wanted symbol of a pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Signals and checks
+   * - ``top_sym_short``
+     - 10 ms, windows of 2 steps, everything above except decoded bits
+   * - ``top_sym_fast``
+     - 132 ms, windows of 31 steps, pair phase right from the start. Every bit of every
+       decoded record must equal the bit sent
+   * - ``top_sym_wrong_pair``
+     - 132 ms, windows of 64 steps, CM and I5 starting on the second symbol of a pair.
+       The record finished at step 63 holds bits decoded in the wrong pair phase, and
+       every bit that the design does not count as unconfirmed must be right
+   * - ``top_sym_switch``
+     - 106 ms, windows of 17 steps. After 20 ms the L2 satellite switches to C/A with
+       50 bps data at a millisecond start, so the CM channel decodes noise: its windows
+       fail, the message result becomes uncoded and the detection event is raised. L5
+       carries an uncoded message, which must end uncoded with symbol-sign records equal
+       to the symbols sent. A failed window discards the signs collected, so a window
+       must hold more than 32 new symbols for a sign record to complete
+   * - ``top_sym_real``
+     - 1.4 s at the signals' own rates: C/A at 50 bps on 1 ms dumps with bit sync, CM at
+       50 sps on 20 ms dumps (loop parameter set 3, 5 Hz), I5 at 100 sps on 1 ms dumps
+       with the data arm's NH10 left in the dumps for secondary alignment
+
+A record that differs from the model only in the unconfirmed count or the passed bit
+(*Confirmed bits* in the specification) is reported as such. On the design before it
+marked unconfirmed bits, ``top_sym_short`` (seed 81) matched the model in its 27 dumps,
+9 loop status records, counters and status words and differed only in the passed bit of
+its four message detection records. On the design that marks them it passes in 308 s
+(290 s of CPU): 27 dumps, 9 loop status records and 4 message detection records bit
+exact, 24 soft values, and the eight counters, three status words and interrupt bits as
+the model.
+
+``top_sym_short`` simulates 10 ms (nine dumps and eight soft values a channel) in about
+300 s of CPU, 33 us of chip time a CPU second. On the shared machine one run got 29 % of
+a core and took 19 minutes, beyond the default time-out of 900 s, so under such load the
+time-out must be raised. The tests of ``make sym-top-long`` have not been run to the
+end: at 130 ms each they need about 70 CPU minutes, and they are listed as known until
+they have.
+
+The L2 detection of mode 4 (C/A against L2C with the detect profile) cannot be reached
+at the top level, because the loop program passes only prompt values (kind 0) and never
+the data-arm and pilot-arm powers (kinds 1 and 2). C/A appearing on L2 is therefore
+shown through the message detection of the CM channel, and mode 4 is covered only by
+``sym_detect_l2`` and ``sym_ref_detect`` at the unit level.
+
 Handovers at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
