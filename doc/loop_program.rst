@@ -34,6 +34,10 @@ The tracking routines 0, 1, 3 and 5 share one body. For each dump it reads the e
 correlators, runs the carrier discriminator on the CORDIC, updates the loop filter, forms
 the code rate and sends one ``nco``. It then updates the detectors, scans for cross-correlation,
 sends the data-arm prompt as a soft value and, every few dumps, a status record. A
+channel also sends a status record at its first dump in a new routine, so firmware
+learns that a handover has finished from the record stream. Neither search gives up on
+its own, because the CL search starts again after its last candidate and a failed aided
+job is posted again, so firmware decides when to stop one. A
 refused ``nco`` is not repeated, because the next dump sends fresh rates. A refused
 job or record stays due in the MODE word and is sent at the next dump. A refused soft
 value is dropped, because a later one would carry the wrong epoch, and the symbol path
@@ -134,8 +138,8 @@ Fixed-point scaling
 -------------------
 
 The CORDIC angle is reduced to a phase error e in 2^-18 cycle, so it fits the 18-bit
-multiplier. The third-order filter follows the usual integrator form with the loop
-natural frequency w0 = BL / 0.7845.
+multiplier. The third-order filter follows the usual integrator form with the natural
+frequency w0 of the settings below.
 
 .. list-table::
    :header-rows: 1
@@ -184,26 +188,102 @@ Loop settings
    * - 0
      - CL
      - 10 ms
-     - 8 Hz, a3 0.85, b3 1.95
+     - 8 Hz, w0 9.321 rad/s, a3 0.85, b3 1.95
      - none
    * - 1
      - C/A, CM, I5, Q5
      - 1 ms
-     - 10 Hz, a3 1.1, b3 2.4
+     - 10 Hz, w0 12.75 rad/s, a3 1.1, b3 2.4
      - none
    * - 2
      - pilot pull-in
      - 1 ms
-     - 10 Hz, a3 1.1, b3 2.4
+     - 10 Hz, w0 12.75 rad/s, a3 1.1, b3 2.4
      - 8 Hz for 400 dumps
 
-CL uses the third-order loop at 8 Hz of the reference document (The New L2 Civil
-Signal, section Data and FEC Rates). At T = 10 ms the 8-block update delay and the
-integrate-and-dump discriminator raise the noise bandwidth of the textbook gains to
-about 9.8 Hz. We keep w0 and therefore the jerk response, and lower a3 and b3 to 0.85 and
-1.95, which gives 9.05 Hz, the lowest found at this T. Longer dumps raise it further
-and shorter ones lose SNR at 28 dB-Hz. The code loop bandwidth is set per channel,
-down to 0.1 Hz.
+The code loop bandwidth is set per channel, down to 0.1 Hz.
+
+CL gains
+~~~~~~~~
+
+CL uses the third-order loop with a one-sided noise bandwidth of 8 Hz from the
+reference document (The New L2 Civil Signal, section Data and FEC Rates). The textbook
+gains (w0 = BL / 0.7845, a3 1.1, b3 2.4) hold for a continuous loop. At T = 10 ms the
+loop is far from that, because the discriminator measures the mean phase of the whole
+integration and the rate takes effect 7 to 8 blocks after the epoch. We therefore design
+the gains in z with that delay.
+
+Let the rate w_k, in rad/s, be sent at the epoch t_k and take effect at t_k + D. The
+NCO phase at the epoch is then phi_(k+1) = phi_k + D w_(k-1) + (T - D) w_k, and the mean
+phase over the integration from t_k to t_(k+1) is phi_k + (D^2 / 2 + D (T - D)) w_(k-1) / T
++ (T - D)^2 w_k / (2 T). The filter is
+
+   G(z) = b3 w0 + T a3 w0^2 / (1 - z^-1) + T^2 w0^3 / (1 - z^-1)^2
+
+which is the fixed-point table below. The closed loop H = L / (1 + L), with L the
+filter times the NCO, gives the noise bandwidth as the mean of \|H\|^2 over the unit
+circle divided by 2 T, the bandwidth whose phase variance is BL / (C/N0) for a
+discriminator noise of 1 / (2 T C/N0). We take D as the mean of 7.5 blocks (187.7 us),
+and 7 or 8 blocks change BL by 0.002 Hz. The script solves for w0:
+
+.. code-block:: python
+
+   import numpy as np
+
+   T, D = 0.010, 7.5 * 512 / 20.46e6
+   z = np.exp(1j * np.pi * (np.arange(1 << 15) + 0.5) / (1 << 15))
+
+   def noise_bandwidth(w0, a3, b3):
+       filt = b3 * w0 + T * a3 * w0**2 / (1 - 1 / z) + T**2 * w0**3 / (1 - 1 / z)**2
+       nco = ((D / z + T - D) / (z - 1) + (D * D / 2 + D * (T - D)) / T / z
+              + (T - D)**2 / (2 * T)) / z
+       loop = filt * nco
+       return np.mean(np.abs(loop / (1 + loop))**2) / (2 * T)
+
+   def natural_frequency(a3, b3, target=8.0):
+       low, high = 4.0, 12.0
+       for _ in range(60):
+           mid = (low + high) / 2
+           low, high = (mid, high) if noise_bandwidth(mid, a3, b3) < target else (low, mid)
+       return low
+
+The steady error under a constant jerk is jerk / w0^3 whatever a3 and b3 are, so for a
+given BL the best shape is the one that allows the largest w0. A search over a3 and b3
+with every closed-loop pole inside the unit circle gives its largest w0 near a3 0.85,
+b3 1.95, the shape the program used before with the textbook w0. We keep that shape and
+lower w0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - a3, b3
+     - BL at w0 10.20 rad/s
+     - w0 for 8.00 Hz
+     - jerk gain w0^3 against the continuous loop
+     - phase margin
+     - gain margins
+   * - 1.1, 2.4
+     - 9.66 Hz
+     - 8.704 rad/s
+     - 0.62
+     - 65.5 deg
+     - -8.9 dB, +18.9 dB
+   * - 0.85, 1.95
+     - 8.87 Hz
+     - 9.321 rad/s
+     - 0.76
+     - 62.6 deg
+     - -5.1 dB, +20.1 dB
+
+Set 0 therefore uses w0 9.321 rad/s. Its largest closed-loop pole radius is 0.990.
+``loop_bandwidth`` measures the bandwidth on the loop bench from the response of the
+program to a phase step (see *Results*).
+
+The cost is the dynamic error. No shape with 8 Hz reaches the continuous loop's jerk
+gain at this T, so the jerk error of set 0 is 1.31 times that of the continuous 8 Hz loop
+(3.8 against 2.9 degrees RMS over the use-case trajectory). At 45 dB-Hz, where that error
+dominates, the RMS error exceeds the theory below by about 25 %. Set 1 and set 2 keep the
+textbook gains, because at T = 1 ms their noise bandwidth in z is 10.27 Hz.
 
 Theory
 ~~~~~~
@@ -274,8 +354,8 @@ The search goes through these stages, held in X0.
 #. A hit is confirmed by the same test on the next dump, to keep false alarms at low
    C/N0 from ending the search.
 #. Write the CL layout to lanes 4 to 7 with one WRITE each, then switch the MODE word to
-   routine 0, or to routine 5 when the CL probe was negative. The filter state carries
-   over, since both sides use parameter set 0.
+   routine 0, or to routine 5 when the CL probe was negative, with the record due bit
+   set. The filter state carries over, since both sides use parameter set 0.
 
 The search step adds about 120 cycles to the body (685 against about 565 in
 ``loop_handover_cl``), so even an L2C channel with the cross-correlation scan would stay
@@ -370,7 +450,8 @@ the code rate offset of the stage.
    settings), or no result within the timeout posts the job again.
 #. Stage 3 moves the code by the offset the search found in the same way, to within 1/16
    chip. The carrier then moves to the peak bin, the loop words are cleared and the MODE
-   word takes the routine in bits 30:28 with a dump count of 0.
+   word takes the routine in bits 30:28 with a dump count of 0 and the record due bit
+   set.
 
 The job names the replica that should arrive a little after the snapshot starts. The
 local chip at the dump epoch is 0 on L5 and, on L2C, 0 at a CM epoch and 10,230 at the

@@ -81,9 +81,8 @@ endfunction
 
 // Gains of one parameter set in the program's shifts, as the fixed-point table gives them
 function automatic void loop_param_words(
-    real bandwidth, real a3, real b3, real dump_s, real fll_bandwidth, int fll_dumps, int avg_shift,
+    real w0, real a3, real b3, real dump_s, real fll_bandwidth, int fll_dumps, int avg_shift,
     int record_mask, real cn0_threshold, output bit [31:0] words[16]);
-  real w0 = bandwidth / 0.7845;
   real wf = fll_bandwidth / 0.53;
   words[0]  = 32'(loop_round(b3 * w0 * LOOP_FREQ_UNIT / 16.0));
   words[1]  = 32'(loop_round(dump_s * a3 * w0 * w0 * LOOP_FREQ_UNIT / 4.0));
@@ -279,7 +278,7 @@ task automatic loop_write_settings(ml_loop_run_e mode);
   int avg_shift = mode == LOOP_RUN_LONG ? 5 : 3;
   int record_mask = mode == LOOP_RUN_LONG ? 15 : 3;
   int fll_dumps = mode == LOOP_RUN_LONG ? 300 : mode == LOOP_RUN_FLL_START ? 4 : 0;
-  loop_param_words(10.0, 1.1, 2.4, 0.001, 8.0, fll_dumps, avg_shift, record_mask, 30.0, words);
+  loop_param_words(10.0 / 0.7845, 1.1, 2.4, 0.001, 8.0, fll_dumps, avg_shift, record_mask, 30.0, words);
   for (int k = 0; k < 16; k++) begin
     loop_data_write(LOOP_PARAM_BASE + 11'(16 * LOOP_SET_COSTAS + k), words[k]);
     loop_data_write(LOOP_PARAM_BASE + 11'(16 * LOOP_SET_PLL + k), words[k]);

@@ -398,6 +398,39 @@ task automatic uc4_check_status(bit [511:0] others[$], ml_loop_track_t target, i
   end
 endtask
 
+// ROUTINE CHANGE RECORDS
+// The target's first dump in a new routine sends a status record naming it. A change
+// is seen by polling the MODE word, up to about 41 blocks after the dump that made
+// it, so the first record of the new routine must come from a dump one period after
+// that one.
+task automatic uc4_check_change_records(bit [511:0] records[$], ml_loop_track_t target,
+                                        bit [31:0] now, int routines[$],
+                                        longint unsigned seen_blocks[$], real period_blocks);
+  foreach (routines[c]) begin
+    longint unsigned dump_block = 0;
+    bit found = 0;
+    foreach (records[k]) begin
+      if (int'(records[k][REC_BAND_LSB+:ML_BAND_BITS]) != target.band ||
+          int'(records[k][REC_CHANNEL_LSB+:ML_CHANNEL_BITS]) != target.channel)
+        continue;
+      if (record_type(records[k]) == REC_DUMP)
+        dump_block = longint'(now) - longint'(16'(now[15:0] - records[k][DUMP_BLOCK_LSB+:16]));
+      else if (record_type(records[k]) == REC_LOOP_STATUS &&
+               int'(records[k][LREC_STATUS_LSB+:4]) == routines[c]) begin
+        real distance = real'(dump_block) - real'(seen_blocks[c]) - period_blocks;
+        $display("uc4: routine %0d seen by block %0d, first status record from the dump of block %0d",
+                 routines[c], seen_blocks[c], dump_block);
+        check(distance >= -50.0 && distance <= 2.0, $sformatf(
+              "first status record of routine %0d from block %0d, change seen by block %0d",
+              routines[c], dump_block, seen_blocks[c]));
+        found = 1;
+        break;
+      end
+    end
+    check(found, $sformatf("no status record of the target with routine %0d", routines[c]));
+  end
+endtask
+
 // THE TEST
 task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
   bit l2 = band == ML_BAND_L2;
@@ -419,6 +452,8 @@ task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
   int  max_ms = l2 ? 1500 : (mode == UC4_RUN_FULL ? 110 : 30);
   int routine = UC4_ROUTINE_AIDED, step_ms = 0;
   int final_routines[$];
+  int change_routines[$];
+  longint unsigned change_blocks[$];
   bit found_ok;
   string name = l2 ? "L2C" : "L5";
   void'($value$plusargs("settle_ms=%d", settle_ms));
@@ -507,7 +542,7 @@ task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
   join_none
   loop_install_program("sw/loop/ml_loop.s");
   loop_write_settings(LOOP_RUN_SHORT);
-  loop_param_words(8.0, 0.85, 1.95, 0.010, 4.0, 0, 4, 15, 20.0, set_words);
+  loop_param_words(9.321, 0.85, 1.95, 0.010, 4.0, 0, 4, 15, 20.0, set_words);
   for (int k = 0; k < 16; k++)
     loop_data_write(LOOP_PARAM_BASE + 11'(16 * UC4_SET_CL + k), set_words[k]);
   uc4_write_aided_settings(ML_BAND_L2);
@@ -579,6 +614,8 @@ task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
     if (int'(word[3:0]) != routine) begin
       $display("uc4: target moves from routine %0d to %0d by block %0d", routine, word[3:0], now);
       routine = int'(word[3:0]);
+      change_routines.push_back(routine);
+      change_blocks.push_back(longint'(now));
       if (handover_block == 0) handover_block = now;
       if (routine != UC4_ROUTINE_CL_SEARCH && resolved_block == 0) resolved_block = now;
       if (mode == UC4_RUN_HANDOVER) stop_block = handover_block + 60;
@@ -602,6 +639,9 @@ task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
   drain_rings(readers, last_block);
   split_records(dump_reader.records, dumps, others);
   expect_no_loss();
+  firmware.read(REG_BLOCK, word);
+  uc4_check_change_records(dump_reader.records, target, word, change_routines, change_blocks,
+                           (l2 ? 10.0e-3 : 1.0e-3) * LOOP_TRACK_RATE / ML_BLOCK_SAMPLES);
   check(handover_block != 0, $sformatf(
         "%s target never left the aided routine in %0d ms", name, step_ms));
   if (mode == UC4_RUN_FULL)

@@ -346,10 +346,12 @@ endfunction
 // BL T / rho) (1 + 1 / (2 rho)), rho = T C/N0, with C/N0 = (P - N) / (N T) from the prompt
 // and the noise correlator of the same dumps. The RMS error must stay within
 // 1 + 2.5 / sqrt(2 n) of sigma for n dumps, the spread of an RMS taken from n values.
-function automatic void uc5_check_phase(bit [511:0] dumps[$], uc5_track_t track, string what);
-  real sum_square = 0.0, prompt_power = 0.0, noise_power = 0.0;
+function automatic void uc5_check_phase(bit [511:0] dumps[$], uc5_track_t track, string what,
+                                       int settle_dumps = 0);
+  real sum_square = 0.0, prompt_power = 0.0, noise_power = 0.0, sum = 0.0;
+  real window_sum = 0.0, window_square = 0.0;
   real rho, sigma, rms, bound;
-  int n = 0;
+  int n = 0, full = 0;
   foreach (dumps[k]) begin
     real in_phase, quadrature, error;
     if (dumps[k][REC_BAND_LSB+:ML_BAND_BITS] != 2'(track.band) ||
@@ -359,6 +361,19 @@ function automatic void uc5_check_phase(bit [511:0] dumps[$], uc5_track_t track,
     in_phase = real'(uc5_corr(dumps[k], 0, 0));
     quadrature = real'(uc5_corr(dumps[k], 0, 1));
     error = in_phase == 0.0 ? 0.5 * 3.141592653589793 : $atan(quadrature / in_phase);
+
+    // Mean and RMS of every five dumps, printed to show the settling
+    full++;
+    window_sum += error;
+    window_square += error * error;
+    if (full % 5 == 0) begin
+      $display("%s: dumps %0d to %0d, mean %.2f deg, RMS %.2f deg", what, full - 4, full,
+               window_sum / 5.0 * 57.29578, $sqrt(window_square / 5.0) * 57.29578);
+      window_sum = 0.0;
+      window_square = 0.0;
+    end
+    if (full <= settle_dumps) continue;
+    sum += error;
     sum_square += error * error;
     prompt_power += in_phase * in_phase + quadrature * quadrature;
     noise_power += real'(uc5_corr(dumps[k], 7, 0)) ** 2 + real'(uc5_corr(dumps[k], 7, 1)) ** 2;
@@ -403,8 +418,10 @@ function automatic void uc5_check_phase(bit [511:0] dumps[$], uc5_track_t track,
   sigma = $sqrt((0.5 / rho + Uc5LoopBandwidth * Uc5DumpSeconds / rho) * (1.0 + 0.5 / rho));
   rms   = $sqrt(sum_square / real'(n));
   bound = sigma * (1.0 + 2.5 / $sqrt(2.0 * real'(n)));
-  $display("%s: Costas phase error %.2f deg RMS over %0d dumps, theory %.2f deg, bound %.2f deg,",
-           what, rms * 57.29578, n, sigma * 57.29578, bound * 57.29578);
+  $display(
+      "%s: Costas phase error %.2f deg RMS (mean %.2f) over %0d dumps after %0d, theory %.2f deg, bound %.2f deg",
+      what, rms * 57.29578, sum / real'(n) * 57.29578, n, settle_dumps, sigma * 57.29578,
+      bound * 57.29578);
   $display("%s: C/N0 %.2f dB-Hz from the dumps", what, 10.0 * $log10(rho / Uc5DumpSeconds));
   check(rms <= bound, $sformatf(
         "%s: phase error %.2f deg RMS above %.2f deg", what, rms * 57.29578, bound * 57.29578));
@@ -564,7 +581,9 @@ task automatic test_uc5_tone(int seed);
   real notched, plain, suppression, theta_hz, depth_expected, frequency_error;
   real notch_cycles, notch_gain;
   int start_field;
+  int settle_ms = 0;
   void'($value$plusargs("run_ms=%d", run_ms));
+  void'($value$plusargs("settle_ms=%d", settle_ms));
   rf = new(64'(seed) + 61);
   bring_up(seed);
   start_traffic(512);
@@ -651,7 +670,7 @@ task automatic test_uc5_tone(int seed);
   // LOOP
   if (by_channel.exists(32 * band + channel)) records = by_channel[32*band+channel];
   uc5_check_lock(records, uc5_tracks[0], "uc5 tone");
-  uc5_check_phase(dumps, uc5_tracks[0], "uc5 tone");
+  uc5_check_phase(dumps, uc5_tracks[0], "uc5 tone", settle_ms);
 endtask
 
 // PULSES

@@ -424,8 +424,9 @@ cn0_done:
 ; CROSS-CORRELATION
 ; A channel whose carrier is a whole number of kHz from a channel of the same
 ; band that is stronger by the margin is taken to track that signal's
-; cross-correlation.
-xcorr:  srai r30, r23, 6
+; cross-correlation. The scan compares the filter frequency F, because the
+; proportional term of the rate moves by several Hz a dump on a weak channel.
+xcorr:  srai r30, r21, 14
         min  r30, r30, r17
         max  r30, r30, r18
         lui  r3, 1
@@ -780,7 +781,8 @@ cl_lane7:
         addi r8, r0, 4
 
 ; Costas may have locked half a cycle off, which the sign of the CL prompt
-; shows, and then the PLL runs on the negated prompt.
+; shows, and then the PLL runs on the negated prompt. The first dump of the
+; new routine sends a status record, so firmware sees the switch.
         lui  r9, 0xFFFF
         ori  r9, r9, 0xFFF0
         and  r1, r1, r9
@@ -788,6 +790,7 @@ cl_lane7:
         beq  r9, r0, cl_routine
         ori  r1, r1, 5
 cl_routine:
+        ori  r1, r1, M_RECORD_DUE
         stc  r1, W_MODE
 cl_progress:
         lui  r9, 0xFFF0
@@ -1074,7 +1077,7 @@ ho_sample:
 
 ; TO TRACKING
 ; The carrier moves to the peak bin, and the words the tracking routines use
-; start from zero.
+; start from zero. The first dump of the next routine sends a status record.
 ho_track:
         exts r23, r6, r0, 16, 8
         ld   r24, [r4 + A_BIN_STEP]
@@ -1097,6 +1100,7 @@ ho_track:
         ori  r24, r24, 0xFFF0
         and  r1, r1, r24
         or   r1, r1, r23
+        ori  r1, r1, M_RECORD_DUE
         stc  r1, W_MODE
         addi r6, r0, 0
         addi r7, r0, 0

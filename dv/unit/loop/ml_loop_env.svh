@@ -88,6 +88,16 @@ class ml_loop_scenario;
   ml_loop_outputs history[$];  // kept only when keep_history is set
   ml_loop_dump dump_history[$];
   bit keep_history;
+
+  // Routine changes and status records of every channel, by dump block
+  typedef struct {
+    int band;
+    int channel;
+    int routine;
+    int unsigned block;
+  } routine_event_t;
+  routine_event_t routine_changes[$];
+  routine_event_t status_records[$];
   int trace;
   int unsigned block;
 
@@ -296,7 +306,15 @@ class ml_loop_scenario;
       while (dumps.size() > 0) begin
         ml_loop_dump d = dumps.pop_front();
         ml_loop_outputs out;
+        int mode_address = ml_loop_firmware::address(d.band, d.channel, 0);
+        int routine_before = int'(proc.model.ram[mode_address] & 15);
         proc.process(d, out);
+        if (int'(proc.model.ram[mode_address] & 15) != routine_before)
+          routine_changes.push_back('{d.band, d.channel, int'(proc.model.ram[mode_address] & 15),
+                                      d.block});
+        foreach (out.records[i])
+        status_records.push_back('{d.band, d.channel, int'(out.records[i][LREC_STATUS_LSB+:4]),
+                                   d.block});
         if (trace > 0) begin
           trace--;
           $display(

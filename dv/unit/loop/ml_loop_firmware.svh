@@ -59,7 +59,7 @@ class ml_loop_firmware;
 
   // Register writes of a parameter set
   typedef struct {
-    real bandwidth;
+    real natural_frequency;  // w0, rad/s
     real a3;
     real b3;
     real dump_s;
@@ -80,7 +80,7 @@ class ml_loop_firmware;
   // The filter gains follow the shifts in the program: K1 >> 14, K2 >> 16 and
   // K3 >> 7 on a phase error of 2^-18 cycle.
   static function void param_words(loop_settings_t s, output bit [31:0] w[16]);
-    real w0 = s.bandwidth / 0.7845;
+    real w0 = s.natural_frequency;
     real wf = s.fll_bandwidth / 0.53;
     w[0]  = 32'(round_int(s.b3 * w0 * FreqScale / 16.0));
     w[1]  = 32'(round_int(s.dump_s * s.a3 * w0 * w0 * FreqScale / 4.0));
@@ -102,7 +102,7 @@ class ml_loop_firmware;
 
   static function loop_settings_t cl_settings();
     loop_settings_t s;
-    s.bandwidth = 8.0;
+    s.natural_frequency = 9.321;  // 8 Hz noise bandwidth with the update delay
     s.a3 = 0.85;
     s.b3 = 1.95;
     s.dump_s = 0.010;
@@ -119,7 +119,7 @@ class ml_loop_firmware;
 
   static function loop_settings_t ca_settings();
     loop_settings_t s;
-    s.bandwidth = 10.0;
+    s.natural_frequency = 10.0 / 0.7845;
     s.a3 = 1.1;
     s.b3 = 2.4;
     s.dump_s = 0.001;

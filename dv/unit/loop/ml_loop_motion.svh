@@ -29,6 +29,12 @@ class ml_loop_motion;
     accel_at.push_back(a);
   endfunction
 
+  // Appends a jump of the carrier phase at time t, keeping the jerk.
+  function void add_phase_step(real t, real cycles);
+    add_segment(t, jerk[jerk.size()-1]);
+    phase_at[phase_at.size()-1] += cycles;
+  endfunction
+
   function void state_in(int s, real dt, output real p, output real f, output real a);
     a = accel_at[s] + jerk[s] * dt;
     f = freq_at[s] + accel_at[s] * dt + jerk[s] * dt * dt / 2.0;

@@ -96,6 +96,76 @@ class ml_loop_tests;
           "RMS phase error not within 20% of theory");
   endtask
 
+  // NOISE BANDWIDTH OF THE CL LOOP
+  // Without noise, a phase step at a dump epoch gives the closed-loop impulse
+  // response as the change of the truth less the change of the phase error, and
+  // BL is its sum of squares over 2 T. A run with noise gives BL again from the
+  // phase error variance at a known C/N0, with a spread of about 8 % in 20 s.
+  task test_bandwidth(real noise_seconds);
+    localparam real Step = 0.05;  // cycles
+    localparam int PeriodSamples = 204600;
+    ml_loop_corr_channel c = new(ML_BAND_L2, 5, SIGNAL_L2C);
+    ml_loop_stats s = new(1.0, 1.0);
+    ml_loop_dump d;
+    real previous = 0.0, previous_truth = 0.0, sum = 0.0, response;
+    real step_bandwidth, noise_bandwidth, cn0, variance;
+    longint start, step_sample;
+    int first = 0, count = 0;
+    c.motion   = new(0.0, 1500.0, 0.0);
+    c.dump_ms  = 10;
+    c.cn0_dbhz = 45.0;
+    c.noise_on = 1'b0;
+    set_standard_layout(c, 128, 26);
+    add(c, ml_loop_firmware::RoutinePll, ml_loop_firmware::SetCl, ml_loop_firmware::ModeSoft,
+        1500.0, 1.0, 0.05, 0.02, s);
+    scenario.keep_history = 1'b1;
+    scenario.run_until(3.0);
+
+    // Step two samples before the next epoch, so that the integration starting
+    // there is the first to hold it.
+    d = scenario.dump_history[$];
+    start = longint'(d.block) * ML_BLOCK_SAMPLES + d.position;
+    step_sample = start + PeriodSamples - 2;
+    c.motion.add_phase_step(real'(step_sample) / 20.46e6, Step);
+    first = scenario.dump_history.size();
+    previous = d.phase_error;
+    scenario.run_until(real'(step_sample) / 20.46e6 + 4.0);
+    for (int k = first; k < scenario.dump_history.size(); k++) begin
+      real e = scenario.dump_history[k].phase_error;
+      real truth = (start > step_sample) ? Step : 0.0;
+      response = (truth - previous_truth) - (e - previous);
+      sum += response * response;
+      previous = e;
+      previous_truth = truth;
+      start = longint'(scenario.dump_history[k].block) * ML_BLOCK_SAMPLES +
+          scenario.dump_history[k].position;
+      count++;
+    end
+    step_bandwidth = sum / (Step * Step) / (2.0 * 0.010);
+    $display("bandwidth: step response over %0d dumps, last error %.2e cycle, BL %.3f Hz",
+             count, previous, step_bandwidth);
+    check(count >= 390, "too few dumps after the step");
+    check(step_bandwidth >= 0.95 * 8.0 && step_bandwidth <= 1.05 * 8.0,
+          "noise bandwidth from the step response not within 5% of 8 Hz");
+
+    // Noise only, after the step has settled
+    if (noise_seconds > 0.0) begin
+      ml_loop_stats n = new(real'(step_sample) / 20.46e6 + 5.0, 1.0);
+      scenario.stats[0] = n;
+      scenario.keep_history = 1'b0;
+      c.noise_on = 1'b1;
+      scenario.run_until(real'(step_sample) / 20.46e6 + 5.0 + noise_seconds);
+      cn0 = $pow(10.0, (c.cn0_dbhz - 3.0103 - 0.2451) / 10.0);
+      variance = $pow(n.rms_degrees() / 57.29578, 2.0);
+      noise_bandwidth = variance * cn0 / (1.0 + 1.0 / (2.0 * 0.010 * cn0));
+      $display("bandwidth: noise run %0d dumps, rms %.3f deg, slips %0d, BL %.3f Hz", n.dumps,
+               n.rms_degrees(), n.slips, noise_bandwidth);
+      check(n.slips == 0, "cycle slip in the noise run");
+      check(noise_bandwidth >= 0.8 * 8.0 && noise_bandwidth <= 1.2 * 8.0,
+            "noise bandwidth from the phase error variance not within 20% of 8 Hz");
+    end
+  endtask
+
   // Costas on C/A with the carrier crossing zero Doppler
   task test_zero_doppler();
     ml_loop_corr_channel c = new(ML_BAND_L1, 2, SIGNAL_CA);
@@ -284,6 +354,8 @@ class ml_loop_tests;
     ml_loop_corr_channel c[3];
     ml_loop_stats s[3];
     bit [31:0] word[3];
+    int flagged[3] = '{0, 0, 0};
+    real worst_hz = 0.0;
     int flags = ml_loop_firmware::ModeSoft | ml_loop_firmware::ModeXcorrCheck;
     real strong_hz = 1234.0;
     for (int i = 0; i < 3; i++) begin
@@ -311,19 +383,30 @@ class ml_loop_tests;
         1.0, 0.0, 0.0, s[1]);
     add(c[2], ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa, flags, strong_hz - 1710.0,
         1.0, 0.0, 0.0, s[2]);
-    scenario.run_until(1.0);
+    scenario.run_until(0.5);
+
+    // The flags of the latest dump, every 10 ms over the last 0.5 s, and the
+    // pulled channel's distance from the line in frequency
+    for (int step = 0; step < 50; step++) begin
+      real distance;
+      scenario.run_until(0.5 + 0.01 * (step + 1));
+      for (int i = 0; i < 3; i++) begin
+        word[i] = channel_word(c[i], ml_loop_firmware::WordCn0);
+        if ((word[i][23:16] & ml_loop_firmware::FlagXcorr) != 0) flagged[i]++;
+      end
+      distance = real'($signed(channel_word(c[1], ml_loop_firmware::WordXfreq)) -
+                        $signed(channel_word(c[0], ml_loop_firmware::WordXfreq))) / 2097.152 - 1000.0;
+      if ((distance < 0 ? -distance : distance) > worst_hz)
+        worst_hz = (distance < 0 ? -distance : distance);
+    end
     for (int i = 0; i < 3; i++)
-      proc.read_ram(ml_loop_firmware::address(ML_BAND_L1, i, ml_loop_firmware::WordCn0), word[i]);
-    for (int i = 0; i < 3; i++)
-      $display(
-          "xcorr channel %0d: C/N0 %.2f dB-Hz, flags %02x",
-          i,
-          real'(word[i][15:0]) / 256.0,
-          word[i][23:16]
-      );
-    check((word[1][23:16] & ml_loop_firmware::FlagXcorr) != 0, "pulled channel not flagged");
-    check((word[0][23:16] & ml_loop_firmware::FlagXcorr) == 0, "strong channel flagged");
-    check((word[2][23:16] & ml_loop_firmware::FlagXcorr) == 0, "true weak channel flagged");
+      $display("xcorr channel %0d: C/N0 %.2f dB-Hz, flags %02x, flagged at %0d of 50 samples", i,
+               real'(word[i][15:0]) / 256.0, word[i][23:16], flagged[i]);
+    $display("xcorr: pulled channel at most %.2f Hz from the line, tolerance 5 Hz, margin %.2f dB",
+             worst_hz, real'(word[0][15:0]) / 256.0 - real'(word[1][15:0]) / 256.0 - 15.0);
+    check(flagged[1] == 50, "pulled channel not flagged at every sample");
+    check(flagged[0] == 0, "strong channel flagged");
+    check(flagged[2] == 0, "true weak channel flagged");
   endtask
 
   // REFUSALS
@@ -586,6 +669,34 @@ class ml_loop_tests;
     end
   endtask
 
+  // The channel's first dump in a new routine sends a status record naming it, so
+  // the first record after the change must come one dump period after it.
+  function void check_change_record(ml_loop_corr_channel c, int routine, string name);
+    int unsigned changed = 0;
+    int period_blocks = int'($ceil(c.dump_ms * 20460.0 / 512.0));
+    bit seen = 1'b0;
+    foreach (scenario.routine_changes[i])
+    if (scenario.routine_changes[i].band == c.band &&
+        scenario.routine_changes[i].channel == c.channel &&
+        scenario.routine_changes[i].routine == routine) begin
+      changed = scenario.routine_changes[i].block;
+      seen = 1'b1;
+    end
+    check(seen, $sformatf("%s: no change to routine %0d", name, routine));
+    if (!seen) return;
+    foreach (scenario.status_records[i]) begin
+      ml_loop_scenario::routine_event_t r = scenario.status_records[i];
+      if (r.band != c.band || r.channel != c.channel || r.block <= changed) continue;
+      $display("%s: routine %0d from the dump of block %0d, first status record at block %0d with routine %0d",
+               name, routine, changed, r.block, r.routine);
+      check(r.routine == routine, $sformatf("%s: status record names routine %0d", name, r.routine));
+      check(r.block - changed <= period_blocks + 1, $sformatf(
+            "%s: status record %0d blocks after the change", name, r.block - changed));
+      return;
+    end
+    check(0, $sformatf("%s: no status record after the change to routine %0d", name, routine));
+  endfunction
+
   // CM TO CL
   // The channel tracks CM with Costas from 0.47 cycle off, so it locks half a cycle
   // away and the PLL must run inverted. It then searches all 75 CL candidates
@@ -636,6 +747,7 @@ class ml_loop_tests;
     check(c.cl_local == c.cl_true, "wrong CL phase installed");
     check(routine_of(c) == ml_loop_firmware::RoutinePllInverted,
           "Costas locked half a cycle off, but the PLL does not run inverted");
+    check_change_record(c, ml_loop_firmware::RoutinePllInverted, "handover cl");
     check(refusals > 0, "no refused command in the window");
     check(s.dumps > 90 && s.slips == 0, "cycle slip on CL");
     check(s.rms_degrees() < 15.0, "CL phase error above 15 degrees RMS");
@@ -737,6 +849,8 @@ class ml_loop_tests;
     aided_done = handed;
     check(handed > 0.0, "the handover did not finish within 1.8 s");
     if (handed < 0.0) handed = 1.8;
+    scenario.run_until(handed + 0.03);
+    check_change_record(c, next_routine, l2 ? "handover l2" : "handover l5");
     if (l2) begin
       real resolved;
       run_while_routine(c, ml_loop_firmware::RoutineClSearch, handed + 2.0, resolved);
@@ -745,6 +859,8 @@ class ml_loop_tests;
       $display("handover l2: CL resolved at %.2f s, true phase %0d, local %0d", resolved,
                c.cl_true, c.cl_local);
       check(c.cl_local == c.cl_true, "wrong CL phase installed");
+      scenario.run_until(resolved + 0.03);
+      check_change_record(c, routine_of(c), "handover l2");
       handed = resolved;
     end
     if (routine_of(c) == ml_loop_firmware::RoutinePllInverted) s.phase_offset = 0.5;
@@ -1110,6 +1226,7 @@ class ml_loop_tests;
         test_dynamics(45.0, 4.0);
       end
       "uc2": test_dynamics(cn0, seconds);
+      "bandwidth": test_bandwidth($test$plusargs("seconds=") ? seconds : 20.0);
       "zero_doppler": test_zero_doppler();
       "code_loop": test_code_loop(1'b0);
       "code_loop_gated": test_code_loop(1'b1);
