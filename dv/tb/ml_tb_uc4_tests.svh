@@ -542,7 +542,7 @@ task automatic test_uc4(int seed, int band, ml_uc4_run_e mode);
   join_none
   loop_install_program("sw/loop/ml_loop.s");
   loop_write_settings(LOOP_RUN_SHORT);
-  loop_param_words(9.321, 0.85, 1.95, 0.010, 4.0, 0, 4, 15, 20.0, set_words);
+  loop_param_words(9.63, 0.85, 1.95, 0.010, 4.0, 0, 4, 15, 20.0, set_words);
   for (int k = 0; k < 16; k++)
     loop_data_write(LOOP_PARAM_BASE + 11'(16 * UC4_SET_CL + k), set_words[k]);
   uc4_write_aided_settings(ML_BAND_L2);

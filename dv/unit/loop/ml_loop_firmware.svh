@@ -102,7 +102,7 @@ class ml_loop_firmware;
 
   static function loop_settings_t cl_settings();
     loop_settings_t s;
-    s.natural_frequency = 9.321;  // 8 Hz noise bandwidth with the update delay
+    s.natural_frequency = 9.63;  // 8.3 Hz noise bandwidth with the update delay
     s.a3 = 0.85;
     s.b3 = 1.95;
     s.dump_s = 0.010;
