@@ -105,7 +105,7 @@ by the program alone.
    * - 10
      - C/N0 in 1/256 dB-Hz 15:0, lock flags 23:16, loss count 31:24
    * - 11
-     - carrier frequency in 2^21 a kHz, for the cross-correlation scan
+     - filter frequency F in 2^21 a kHz, for the cross-correlation scan
    * - 12
      - code loop gain
    * - 13
@@ -172,7 +172,10 @@ C/N0 is (P - N) / (N T) from the averaged prompt and noise powers, with log2 tak
 the normalized ratio as m + 0.3466 m (1 - m). The phase lock flag is set when the
 average of I^2 - Q^2 exceeds half the average power. A channel is flagged as
 cross-correlation when another channel of its band, with the scan bit set, is at least
-15 dB stronger and its carrier is a whole number of kHz away within 5 Hz.
+15 dB stronger and its carrier is a whole number of kHz away within 5 Hz. The scan
+compares the filter frequency F of both channels. The rate that is sent also carries the
+proportional term, which on a channel tracking a 25 dB-Hz line moves by up to 8 Hz from
+dump to dump and would clear the flag on about one dump in four.
 
 Loop settings
 -------------
@@ -644,20 +647,25 @@ Results
      - Test
    * - CL through 29.8 Hz/s and 9.6 Hz/s^2, 60 s, 45 dB-Hz
      - no slip, RMS within 20 % of 3.19 deg
-     - 3.19 deg, ratio 1.00, no slip
+     - 3.69 deg, ratio 1.16, no slip
      - ``loop_uc2_45``
    * - same at 35 dB-Hz
      - no slip, RMS within 20 % of 5.16 deg
-     - 5.39 deg, ratio 1.05, no slip
+     - 5.60 deg, ratio 1.09, no slip
      - ``loop_uc2_35``
    * - same at 28 dB-Hz
      - no slip, RMS within 20 % of 10.55 deg
-     - 12.15 deg, ratio 1.15, no slip
+     - 11.88 deg, ratio 1.13, no slip
      - ``loop_uc2_28``
    * - same, 4 s at 45 dB-Hz
      - no slip, within 20 %
-     - 3.32 deg against 3.46 deg, no slip
+     - 3.86 deg against 3.46 deg (1.12), no slip
      - ``loop_uc2_short``
+   * - noise bandwidth of set 0
+     - 8 Hz, checked within 5 %
+     - 8.23 Hz from the response to a 0.05-cycle phase step without noise, 8.48 Hz
+       from the phase error variance over 20 s at 45 dB-Hz (spread about 8 %)
+     - ``loop_bandwidth``
    * - Costas on C/A through zero Doppler at 29.8 Hz/s, 40 dB-Hz
      - no slip, within 20 %
      - 1.83 deg against 1.91 deg, no slip
@@ -679,8 +687,9 @@ Results
      - -0.04 dB on C/A, -0.44 dB on CL
      - ``loop_detectors``
    * - weak C/A on the line of a signal 21 dB stronger
-     - flagged, others not
-     - flagged, strong and true weak channels not
+     - flagged at every sample, others never
+     - flagged at 50 of 50 samples over the last 0.5 s, at most 0.62 Hz from the line
+       against 5 Hz, C/N0 margin 10.7 dB, strong and true weak channels never
      - ``loop_xcorr``
    * - 72 dumps in one block, three bursts
      - every update within 8 blocks (105,944 cycles after its dump)
@@ -694,18 +703,19 @@ Results
    * - CM to CL at 45 dB-Hz, 75 candidates from 0, command port refused for 60 ms
      - CL phase resolved, PLL on CL locked
      - right phase (22) at 0.86 s, PLL inverted after Costas locked half a cycle off,
-       1.27 deg RMS, no slip
+       1.59 deg RMS, no slip, status record of routine 5 from the next dump
      - ``loop_handover_cl``
    * - L1 to L2C, started 0.31 ms off, first result lost, then CM to CL over 5
        candidates
      - code within 0.1 chip after pull-in, carrier locked, CL phase resolved
      - job posted again after the timeout, handed over 0.19 s after the start, lag error
-       -0.26, right phase, code 0.0149 chip worst, 2.11 deg RMS, no slip
+       -0.26, right phase, code 0.0150 chip worst, 2.39 deg RMS, no slip, status records
+       of routines 3 and 0 from the dumps after each change
      - ``loop_handover_l2``
    * - L1 to L5, started 0.37 ms (3,774 chips) off, job port not ready for 15 ms
      - code within 0.1 chip after pull-in, carrier locked
      - handed over 25 ms after the start, lag error 0.06, code 0.0241 chip worst,
-       7.87 deg RMS, no slip
+       7.87 deg RMS, no slip, status record of routine 0 from the next dump
      - ``loop_handover_l5``
    * - routines matching the instruction-set model, cycles included
      - every routine
@@ -726,8 +736,10 @@ Known issues
   timing table lists only ``mts`` to CZ. After ``vec r1, r2`` and ``mts cx, r1`` a read of
   CYCLES gives 170 where the table gives 140. ``loop_cycles`` fails on this, and the
   random programs leave out ``mts`` to CX and CY.
-- At 28 dB-Hz the RMS error is within 20 % of the theory but with little margin, because
-  the loop's noise bandwidth is 9.05 Hz rather than 8 Hz.
+- Use case 2 stays within 20 % of the theory with little margin at both ends. At
+  45 dB-Hz the jerk error of set 0 is above that of the continuous 8 Hz loop the theory
+  assumes (see *CL gains*), and at 28 dB-Hz the arctangent's noise at a dump SNR of 6 is
+  above the theory's squaring-loss term.
 - The cross-correlation model holds the code lag between the two signals fixed, so the
   line does not fade as it would with a code Doppler difference.
 - The handovers count dumps. The CM epoch parity and the code slew of the aided

@@ -10,7 +10,7 @@
 .equ W_NOISE, 8             ; noise correlator power average
 .equ W_NBD, 9               ; I^2 - Q^2 average
 .equ W_CN0, 10              ; C/N0 15:0, lock flags 23:16, loss count 31:24
-.equ W_XFREQ, 11            ; carrier frequency, 2^21 a kHz
+.equ W_XFREQ, 11            ; filter frequency F, 2^21 a kHz
 .equ W_DLL_GAIN, 12
 .equ W_CODE_ERROR, 13       ; discriminator x 2^16
 .equ W_CARRIER, 14          ; carrier rate of the latest update
