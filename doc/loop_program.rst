@@ -633,7 +633,9 @@ For the handovers the bench also acts on the commands a routine sends and on its
 The handover tests take the code and phase errors from the truth over 0.6 s, starting
 0.6 s after the channel reached its final routine. ``loop_handover_l2`` loses the first
 aided result, as when another channel overwrites the slot, and ``loop_handover_l5``
-holds the job port not ready for 15 ms, so both retry paths are taken.
+holds the job port not ready for 15 ms, so both retry paths are taken. After each routine change
+the first status record of the channel must name the new routine and come from the
+channel's next dump.
 
 Results
 ~~~~~~~
