@@ -34,6 +34,10 @@ The tracking routines 0, 1, 3 and 5 share one body. For each dump it reads the e
 correlators, runs the carrier discriminator on the CORDIC, updates the loop filter, forms
 the code rate and sends one ``nco``. It then updates the detectors, scans for cross-correlation,
 sends the data-arm prompt as a soft value and, every few dumps, a status record. A
+channel also sends a status record at its first dump in a new routine, so firmware
+learns that a handover has finished from the record stream. Neither search gives up on
+its own, because the CL search starts again after its last candidate and a failed aided
+job is posted again, so firmware decides when to stop one. A
 refused ``nco`` is not repeated, because the next dump sends fresh rates. A refused
 job or record stays due in the MODE word and is sent at the next dump. A refused soft
 value is dropped, because a later one would carry the wrong epoch, and the symbol path
@@ -101,7 +105,7 @@ by the program alone.
    * - 10
      - C/N0 in 1/256 dB-Hz 15:0, lock flags 23:16, loss count 31:24
    * - 11
-     - carrier frequency in 2^21 a kHz, for the cross-correlation scan
+     - filter frequency F in 2^21 a kHz, for the cross-correlation scan
    * - 12
      - code loop gain
    * - 13
@@ -134,8 +138,8 @@ Fixed-point scaling
 -------------------
 
 The CORDIC angle is reduced to a phase error e in 2^-18 cycle, so it fits the 18-bit
-multiplier. The third-order filter follows the usual integrator form with the loop
-natural frequency w0 = BL / 0.7845.
+multiplier. The third-order filter follows the usual integrator form with the natural
+frequency w0 of the settings below.
 
 .. list-table::
    :header-rows: 1
@@ -168,7 +172,10 @@ C/N0 is (P - N) / (N T) from the averaged prompt and noise powers, with log2 tak
 the normalized ratio as m + 0.3466 m (1 - m). The phase lock flag is set when the
 average of I^2 - Q^2 exceeds half the average power. A channel is flagged as
 cross-correlation when another channel of its band, with the scan bit set, is at least
-15 dB stronger and its carrier is a whole number of kHz away within 5 Hz.
+15 dB stronger and its carrier is a whole number of kHz away within 5 Hz. The scan
+compares the filter frequency F of both channels. The rate that is sent also carries the
+proportional term, which on a channel tracking a 25 dB-Hz line moves by up to 8 Hz from
+dump to dump and would clear the flag on about one dump in four.
 
 Loop settings
 -------------
@@ -184,26 +191,144 @@ Loop settings
    * - 0
      - CL
      - 10 ms
-     - 8 Hz, a3 0.85, b3 1.95
+     - 8.3 Hz, w0 9.63 rad/s, a3 0.85, b3 1.95
      - none
    * - 1
      - C/A, CM, I5, Q5
      - 1 ms
-     - 10 Hz, a3 1.1, b3 2.4
+     - 10 Hz, w0 12.75 rad/s, a3 1.1, b3 2.4
      - none
    * - 2
      - pilot pull-in
      - 1 ms
-     - 10 Hz, a3 1.1, b3 2.4
+     - 10 Hz, w0 12.75 rad/s, a3 1.1, b3 2.4
      - 8 Hz for 400 dumps
 
-CL uses the third-order loop at 8 Hz of the reference document (The New L2 Civil
-Signal, section Data and FEC Rates). At T = 10 ms the 8-block update delay and the
-integrate-and-dump discriminator raise the noise bandwidth of the textbook gains to
-about 9.8 Hz. We keep w0 and therefore the jerk response, and lower a3 and b3 to 0.85 and
-1.95, which gives 9.05 Hz, the lowest found at this T. Longer dumps raise it further
-and shorter ones lose SNR at 28 dB-Hz. The code loop bandwidth is set per channel,
-down to 0.1 Hz.
+The code loop bandwidth is set per channel, down to 0.1 Hz.
+
+CL gains
+~~~~~~~~
+
+CL uses the third-order loop with a one-sided noise bandwidth of 8 Hz from the
+reference document (The New L2 Civil Signal, section Data and FEC Rates). The textbook
+gains (w0 = BL / 0.7845, a3 1.1, b3 2.4) hold for a continuous loop. At T = 10 ms the
+loop is far from that, because the discriminator measures the mean phase of the whole
+integration and the rate takes effect 7 to 8 blocks after the epoch. We therefore design
+the gains in z with that delay.
+
+Let the rate w_k, in rad/s, be sent at the epoch t_k and take effect at t_k + D. The
+NCO phase at the epoch is then phi_(k+1) = phi_k + D w_(k-1) + (T - D) w_k, and the mean
+phase over the integration from t_k to t_(k+1) is phi_k + (D^2 / 2 + D (T - D)) w_(k-1) / T
++ (T - D)^2 w_k / (2 T). The filter is
+
+   G(z) = b3 w0 + T a3 w0^2 / (1 - z^-1) + T^2 w0^3 / (1 - z^-1)^2
+
+which the fixed-point scaling above implements. The closed loop H = L / (1 + L), with L the
+filter times the NCO, gives the noise bandwidth as the mean of \|H\|^2 over the unit
+circle divided by 2 T, the bandwidth whose phase variance is BL / (C/N0) for a
+discriminator noise of 1 / (2 T C/N0). We take D as the mean of 7.5 blocks (187.7 us),
+and 7 or 8 blocks change BL by 0.002 Hz. The script solves for w0:
+
+.. code-block:: python
+
+   import numpy as np
+
+   T, D = 0.010, 7.5 * 512 / 20.46e6
+   z = np.exp(1j * np.pi * (np.arange(1 << 15) + 0.5) / (1 << 15))
+
+   def noise_bandwidth(w0, a3, b3):
+       filt = b3 * w0 + T * a3 * w0**2 / (1 - 1 / z) + T**2 * w0**3 / (1 - 1 / z)**2
+       nco = ((D / z + T - D) / (z - 1) + (D * D / 2 + D * (T - D)) / T / z
+              + (T - D)**2 / (2 * T)) / z
+       loop = filt * nco
+       return np.mean(np.abs(loop / (1 + loop))**2) / (2 * T)
+
+   def natural_frequency(a3, b3, target=8.0):
+       low, high = 4.0, 12.0
+       for _ in range(60):
+           mid = (low + high) / 2
+           low, high = (mid, high) if noise_bandwidth(mid, a3, b3) < target else (low, mid)
+       return low
+
+The steady error under a constant jerk is jerk / w0^3 whatever a3 and b3 are, so for a
+given BL the best shape is the one that allows the largest w0. A search over a3 and b3
+with every closed-loop pole inside the unit circle gives its largest w0 near a3 0.85,
+b3 1.95, the shape that also gives the lowest BL at the textbook w0. We keep that shape
+and lower w0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - a3, b3
+     - w0
+     - BL
+     - jerk gain w0^3 against the continuous loop
+     - phase margin
+     - gain margins
+   * - 1.1, 2.4
+     - 10.20 rad/s
+     - 9.66 Hz
+     - 1.00
+     - 63.4 deg
+     - -9.0 dB, +17.5 dB
+   * - 1.1, 2.4
+     - 8.704 rad/s
+     - 8.00 Hz
+     - 0.62
+     - 65.5 deg
+     - -8.9 dB, +18.9 dB
+   * - 0.85, 1.95
+     - 10.20 rad/s
+     - 8.87 Hz
+     - 1.00
+     - 61.6 deg
+     - -5.2 dB, +19.3 dB
+   * - 0.85, 1.95
+     - 9.321 rad/s
+     - 8.00 Hz
+     - 0.76
+     - 62.6 deg
+     - -5.1 dB, +20.1 dB
+   * - 0.85, 1.95
+     - 9.63 rad/s
+     - 8.30 Hz
+     - 0.84
+     - 62.2 deg
+     - -5.1 dB, +19.8 dB
+
+No shape with 8 Hz reaches the jerk gain of the continuous 8 Hz loop at this T, so the
+dynamic error grows as BL comes down, while the error at 28 dB-Hz hardly changes. We
+measured both with the real-arithmetic loop of ``loop_model_pll`` over the use-case
+trajectory for 60 s (``+bw`` set to 0.7845 w0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - w0
+     - BL
+     - RMS at 45 dB-Hz, theory 3.19 deg
+     - RMS at 28 dB-Hz, theory 10.55 deg
+   * - 9.321 rad/s
+     - 8.00 Hz
+     - 4.06 deg (1.27)
+     - 11.73 deg (1.11)
+   * - 9.63 rad/s
+     - 8.30 Hz
+     - 3.72 deg (1.17)
+     - 11.84 deg (1.12)
+   * - 10.20 rad/s
+     - 8.87 Hz
+     - 3.23 deg (1.01)
+     - 12.00 deg (1.14)
+
+The excess at 28 dB-Hz comes from the discriminator rather than the bandwidth. At a
+dump SNR 2 T C/N0 of 5.97 a Monte Carlo of the arctangent on Gaussian noise gives a phase
+variance of 1.33 / (2 T C/N0), where the theory allows 1.17 / (2 T C/N0). An exact 8 Hz therefore costs the 45 dB-Hz case its
+place within 20 % and buys little at 28 dB-Hz. Set 0 uses w0 9.63 rad/s, which keeps BL
+within 4 % of 8 Hz and the jerk gain at 0.84. Its largest closed-loop pole radius is
+0.989. ``loop_bandwidth`` measures the bandwidth on the loop bench (see *Results*).
+Set 1 and set 2 keep the textbook gains, because at T = 1 ms their noise bandwidth in z
+is 10.27 Hz.
 
 Theory
 ~~~~~~
@@ -274,8 +399,8 @@ The search goes through these stages, held in X0.
 #. A hit is confirmed by the same test on the next dump, to keep false alarms at low
    C/N0 from ending the search.
 #. Write the CL layout to lanes 4 to 7 with one WRITE each, then switch the MODE word to
-   routine 0, or to routine 5 when the CL probe was negative. The filter state carries
-   over, since both sides use parameter set 0.
+   routine 0, or to routine 5 when the CL probe was negative, with the record due bit
+   set. The filter state carries over, since both sides use parameter set 0.
 
 The search step adds about 120 cycles to the body (685 against about 565 in
 ``loop_handover_cl``), so even an L2C channel with the cross-correlation scan would stay
@@ -370,7 +495,8 @@ the code rate offset of the stage.
    settings), or no result within the timeout posts the job again.
 #. Stage 3 moves the code by the offset the search found in the same way, to within 1/16
    chip. The carrier then moves to the peak bin, the loop words are cleared and the MODE
-   word takes the routine in bits 30:28 with a dump count of 0.
+   word takes the routine in bits 30:28 with a dump count of 0 and the record due bit
+   set.
 
 The job names the replica that should arrive a little after the snapshot starts. The
 local chip at the dump epoch is 0 on L5 and, on L2C, 0 at a CM epoch and 10,230 at the
@@ -483,8 +609,9 @@ optional cross-correlation line. Thermal noise is drawn once per dump with the
 covariance of the correlator references. Real arithmetic is used throughout, and the
 4-bit input quantization and the phase bias of the wipe-off sectors are not modelled.
 ``loop_model_stats`` checks its prompt amplitude, noise and correlator shapes against
-their closed forms, and ``loop_model_pll`` closes a real-arithmetic copy of the CL loop
-on it.
+their closed forms, and ``loop_model_pll`` closes a real-arithmetic third-order loop on
+it. That loop keeps w0 = 8 / 0.7845 rad/s with a3 0.85 and b3 1.95, whose jerk response is
+the one the theory assumes, because the test checks the model rather than the CL gains.
 
 For the handovers the bench also acts on the commands a routine sends and on its jobs.
 
@@ -506,7 +633,9 @@ For the handovers the bench also acts on the commands a routine sends and on its
 The handover tests take the code and phase errors from the truth over 0.6 s, starting
 0.6 s after the channel reached its final routine. ``loop_handover_l2`` loses the first
 aided result, as when another channel overwrites the slot, and ``loop_handover_l5``
-holds the job port not ready for 15 ms, so both retry paths are taken.
+holds the job port not ready for 15 ms, so both retry paths are taken. After each routine change
+the first status record of the channel must name the new routine and come from the
+channel's next dump.
 
 Results
 ~~~~~~~
@@ -520,20 +649,25 @@ Results
      - Test
    * - CL through 29.8 Hz/s and 9.6 Hz/s^2, 60 s, 45 dB-Hz
      - no slip, RMS within 20 % of 3.19 deg
-     - 3.19 deg, ratio 1.00, no slip
+     - 3.69 deg, ratio 1.16, no slip
      - ``loop_uc2_45``
    * - same at 35 dB-Hz
      - no slip, RMS within 20 % of 5.16 deg
-     - 5.39 deg, ratio 1.05, no slip
+     - 5.60 deg, ratio 1.09, no slip
      - ``loop_uc2_35``
    * - same at 28 dB-Hz
      - no slip, RMS within 20 % of 10.55 deg
-     - 12.15 deg, ratio 1.15, no slip
+     - 11.88 deg, ratio 1.13, no slip
      - ``loop_uc2_28``
    * - same, 4 s at 45 dB-Hz
      - no slip, within 20 %
-     - 3.32 deg against 3.46 deg, no slip
+     - 3.86 deg against 3.46 deg (1.12), no slip
      - ``loop_uc2_short``
+   * - noise bandwidth of set 0
+     - 8 Hz, checked within 5 %
+     - 8.23 Hz from the response to a 0.05-cycle phase step without noise, 8.48 Hz
+       from the phase error variance over 20 s at 45 dB-Hz (spread about 8 %)
+     - ``loop_bandwidth``
    * - Costas on C/A through zero Doppler at 29.8 Hz/s, 40 dB-Hz
      - no slip, within 20 %
      - 1.83 deg against 1.91 deg, no slip
@@ -555,8 +689,9 @@ Results
      - -0.04 dB on C/A, -0.44 dB on CL
      - ``loop_detectors``
    * - weak C/A on the line of a signal 21 dB stronger
-     - flagged, others not
-     - flagged, strong and true weak channels not
+     - flagged at every sample, others never
+     - flagged at 50 of 50 samples over the last 0.5 s, at most 0.62 Hz from the line
+       against 5 Hz, C/N0 margin 10.7 dB, strong and true weak channels never
      - ``loop_xcorr``
    * - 72 dumps in one block, three bursts
      - every update within 8 blocks (105,944 cycles after its dump)
@@ -570,18 +705,19 @@ Results
    * - CM to CL at 45 dB-Hz, 75 candidates from 0, command port refused for 60 ms
      - CL phase resolved, PLL on CL locked
      - right phase (22) at 0.86 s, PLL inverted after Costas locked half a cycle off,
-       1.27 deg RMS, no slip
+       1.59 deg RMS, no slip, status record of routine 5 from the next dump
      - ``loop_handover_cl``
    * - L1 to L2C, started 0.31 ms off, first result lost, then CM to CL over 5
        candidates
      - code within 0.1 chip after pull-in, carrier locked, CL phase resolved
      - job posted again after the timeout, handed over 0.19 s after the start, lag error
-       -0.26, right phase, code 0.0149 chip worst, 2.11 deg RMS, no slip
+       -0.26, right phase, code 0.0150 chip worst, 2.39 deg RMS, no slip, status records
+       of routines 3 and 0 from the dumps after each change
      - ``loop_handover_l2``
    * - L1 to L5, started 0.37 ms (3,774 chips) off, job port not ready for 15 ms
      - code within 0.1 chip after pull-in, carrier locked
      - handed over 25 ms after the start, lag error 0.06, code 0.0241 chip worst,
-       7.87 deg RMS, no slip
+       7.87 deg RMS, no slip, status record of routine 0 from the next dump
      - ``loop_handover_l5``
    * - routines matching the instruction-set model, cycles included
      - every routine
@@ -602,8 +738,10 @@ Known issues
   timing table lists only ``mts`` to CZ. After ``vec r1, r2`` and ``mts cx, r1`` a read of
   CYCLES gives 170 where the table gives 140. ``loop_cycles`` fails on this, and the
   random programs leave out ``mts`` to CX and CY.
-- At 28 dB-Hz the RMS error is within 20 % of the theory but with little margin, because
-  the loop's noise bandwidth is 9.05 Hz rather than 8 Hz.
+- Use case 2 stays within 20 % of the theory with little margin at both ends. At
+  45 dB-Hz the jerk error of set 0 is above that of the continuous 8 Hz loop the theory
+  assumes (see *CL gains*), and at 28 dB-Hz the arctangent's noise at a dump SNR of 6 is
+  above the theory's squaring-loss term.
 - The cross-correlation model holds the code lag between the two signals fixed, so the
   line does not fade as it would with a code Doppler difference.
 - The handovers count dumps. The CM epoch parity and the code slew of the aided
