@@ -6,7 +6,9 @@ Acquisition unit
 runs wipe-off, forward transform and the product with the stored conjugate code
 spectrum for every Doppler bin and 1 ms segment. C/A jobs take one inverse transform
 per bin and segment and sum powers. Aided CM and aided L5 jobs sum the products of all
-segments of a bin in the frequency domain and take one inverse transform per bin. The
+segments of a bin in the frequency domain and take one inverse transform per bin. An
+aided L5 job can repeat its search for up to ten milliseconds, each captured on its own
+code epoch, and add the powers. The
 final powers of each bin stream through a top-four search and a noise sum, and a 64-byte
 record leaves for the acquisition ring. The arithmetic is specified in the *Acquisition*
 section of the interface specification. This note covers how the RTL does it.
@@ -25,23 +27,25 @@ Structure
    * - ``ml_acq_regs``
      - register page, staged job register file, job slot, done and reject counters
    * - ``ml_acq_seq``
-     - validation, sequencer for C/A, aided CM and aided L5 jobs, bin and segment counts,
-       exponent alignment
+     - validation, sequencer for C/A, aided CM and aided L5 jobs, bin, segment and
+       millisecond counts, exponent alignment, start of the next millisecond
    * - ``ml_acq_record``
      - record fields, ring beats, loop result and interrupt events
    * - ``ml_acq_snap``
-     - stream and band select, start match, capture into SRAM, window reads four samples
-       a cycle
+     - stream and band select, start match (in tracking samples for aided CM), capture
+       into SRAM, window reads four samples a cycle
    * - ``ml_acq_wipe``
      - carrier NCO with its start phase, 32-step wipe-off of four samples a cycle
    * - ``ml_acq_code``
      - replica from ``ml_cgen_step``, one chip a cycle, continued across segments
    * - ``ml_acq_spectrum``
-     - code spectrum scaling and store, product with the conjugate spectrum
+     - code spectrum scaling and store, product with the conjugate spectrum, alignment
+       of the product for the sums
    * - ``ml_acq_sum``
      - frequency-domain sums of the aided searches, scan and scaled reads into the inverse
    * - ``ml_acq_power``
-     - lag powers, exponent alignment, accumulation in SRAM
+     - lag powers, exponent alignment, accumulation in SRAM for one C/A bin or five aided
+       bins
    * - ``ml_acq_peak``
      - top-four merge, noise sum and the noise division
 
@@ -75,7 +79,9 @@ The sequencer walks these states for a C/A job.
 
 An aided job runs the segments in the outer loop and the bins inside.
 
-1. Check and capture as above. An aided L5 job captures the band's tracking stream.
+1. Check and capture as above. An aided L5 job captures the band's tracking stream. An
+   aided CM job names its start in tracking samples, and the snapshot unit forms
+   10 k - start for every acquisition sample k in one carry-save sum.
 2. Replica, scan and store for segment m. The generator stops after its 1,023rd chip and
    starts from there for the next segment. The code scale (replica exponent plus
    quantizer shift) is kept for the segment.
@@ -84,8 +90,14 @@ An aided job runs the segments in the outer loop and the bins inside.
    which adds it into the bin's sum.
 4. After the last segment, for each bin: the sum is scanned for its highest magnitude
    bit, read again scaled into the input buffer, transformed inverse, and its powers go
-   through the power pipeline with N = 1 and on to the peak search.
-5. Finish as above.
+   through the power pipeline into the bin's accumulation area. Millisecond 0 writes the
+   area, later milliseconds add into it, and the last millisecond also sends the sums on
+   to the peak search.
+5. For an aided L5 job with milliseconds left, the sequencer moves the start in the job
+   slot on by 61,380 samples plus the carry of a 5-bit drift fraction, clears the now
+   bit's effect and goes back to the capture, which waits for the new start. The code
+   generator starts again from the code phase.
+6. Finish as above.
 
 The transform's read data is a register output of ``ml_fft``, so we use it in the cycle
 it arrives and do not register it again. Code spectrum words are fetched two cycles
@@ -120,8 +132,8 @@ Memories
      - three rows of four lanes, one 2 x 19-bit point a lane, bin k at row words
        1,024 k to 1,024 k + 1,023
    * - accumulation
-     - 2 x fakeram_256x128
-     - four 32-bit lag powers a word, 512 words
+     - 10 x fakeram_256x128
+     - four 32-bit lag powers a word, 512 words for each of five bins
    * - staged job
      - 1 x fakeregfile_32x46
      - two entries for each of the six job words, 12 of 32 used
@@ -133,9 +145,14 @@ placed in bank w[1] and the two accesses always hit different macros.
 The sum memory is single-port as well. During a product pass the transform is read at
 one word every two cycles. The sum word is read in the cycle the transform word arrives
 and written back three cycles later, so reads and writes fall on alternate cycles. The
-aligned product and the add and clamp run in the write cycle straight into the macro,
-because the product register holds its value for two cycles. That path (a shift of up to
-19 places, a 20-bit add and the clamp) is the longest in the unit.
+alignment shift of the product is done in the second product stage, and the load
+register holds the aligned parts (20 bits each, 160 bits in all, of which the upper 32
+are used only by the sums). The write cycle then holds only the 20-bit add of two
+registers and the clamp into the macro. The SRAM word is registered before the add, the
+scan and the scaled read.
+
+The accumulation memory holds five bins, one 512-word area each, so that an aided L5 job
+can add the powers of later milliseconds. A C/A job uses the area of bin 0 only.
 
 Windows start at multiples of 2,046 samples, which is two samples off a word boundary
 for odd segments. The snapshot unit then reads 1,025 words and splices the upper half of

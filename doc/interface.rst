@@ -1676,11 +1676,13 @@ modes are built:
   gets its own inverse transform, and the powers of N segments are summed.
 - Aided CM (mode 1) covers one 20 ms CM period of L2C on band 1 with 20 segments.
 - Aided L5 (mode 2) covers one 1 ms L5 code period on band 2 with 10 segments, taken from
-  the 20.46 Msps tracking stream so that a lag step is half an L5 chip.
+  the 20.46 Msps tracking stream so that a lag step is half an L5 chip. A job can repeat
+  this for N milliseconds, each captured on its own predicted code epoch, and sum their
+  powers.
 
 In the aided modes the replica of each segment continues the chip stream of the previous
 one. The segment products of a bin are summed coherently in the frequency domain, and the
-bin gets one inverse transform.
+bin gets one inverse transform per millisecond.
 
 Job words
 ~~~~~~~~~
@@ -1752,6 +1754,11 @@ posts them, and the loop processor presents them on ``loop_job_data`` with JOB0 
      - 26:13
      - code phase
      - chips generated and discarded before the replica starts
+   * - JOB3
+     - 31:27
+     - drift
+     - signed, change of the millisecond spacing of mode 2 in 2^-5 tracking samples,
+       ignored in modes 0 and 1
    * - JOB4
      - 19:0
      - first bin
@@ -1763,7 +1770,8 @@ posts them, and the loop processor presents them on ``loop_job_data`` with JOB0 
    * - JOB5
      - 23:0
      - start
-     - low 24 bits of the stream index of the first snapshot sample
+     - low 24 bits of the stream index of the first snapshot sample, a tracking sample
+       index in modes 1 and 2
    * - JOB5
      - 30:24
      - bins
@@ -1796,7 +1804,7 @@ Modes
    * - coherent, N
      - 1, 1 to 20
      - 20, 1
-     - 1, 1
+     - 1, 1 to ``ACQ_L5_NONCOHERENT_MAX`` (10)
    * - bins B
      - 1 to ``ACQ_BINS_MAX`` (64)
      - 1 to ``ACQ_AIDED_BINS_MAX`` (5)
@@ -1812,7 +1820,7 @@ Modes
    * - snapshot length S
      - 2,046 (N - 1) + 4,096
      - 42,970
-     - 22,510
+     - 22,510 for each millisecond
    * - replica of segment s
      - chips 0 to 1,022
      - chips 1,023 s to 1,023 s + 1,022
@@ -1825,7 +1833,8 @@ Modes
 In every mode S = 2,046 (G - 1) + 4,096. Chips are counted in the composite stream after
 the discarded ``code phase`` chips. An aided CM job therefore spans 20,460 composite
 chips, the CM and CL slots of one CM period, and with the data arm selected the CL slots
-give reference 0. An aided L5 job spans the 10,230 chips of one L5 period.
+give reference 0. Each millisecond of an aided L5 job spans the 10,230 chips of one L5
+period.
 
 Intake and order
 ~~~~~~~~~~~~~~~~
@@ -1882,17 +1891,19 @@ ended during its capture. Both are ended the same way.
    * - 5
      - BAD_LENGTH
      - mode 0 with coherent not 1 or N outside 1 to ``ACQ_NONCOHERENT_MAX`` (20), mode 1
-       with coherent not 20 or N not 1, mode 2 with coherent not 1 or N not 1
+       with coherent not 20 or N not 1, mode 2 with coherent not 1 or N outside 1 to
+       ``ACQ_L5_NONCOHERENT_MAX`` (10)
    * - 6
      - BAD_PROFILE
      - the profile's ``ms_chips`` differs from the mode's value, or the selected arm's
        slot mask is 0
    * - 7
      - LATE
-     - the start index had passed when the job began waiting for it
+     - the start index of the snapshot (of any millisecond in mode 2) had passed when
+       the job began waiting for it
    * - 8
      - CANCELLED
-     - a write to CANCEL while the snapshot was capturing or waiting for its start
+     - a write to CANCEL while a snapshot was capturing or waiting for its start
 
 The profile is read from ``profile_bus`` (profile p in bits ``PBUS_BITS`` p upwards) when
 the job is checked and again while the replicas are made. Software must not commit a
@@ -1909,12 +1920,58 @@ the acquisition stream, on ``acq_valid[b]`` from ``acq_sample[8b+7:8b]`` with in
 (43,008). A marked sample (I code -8, gap or blank) is stored and counts as one sample,
 and its value in the search is zero.
 
-With now set, snapshot sample 0 is the first sample of the stream presented after the
-job was checked. Otherwise it is the first sample whose index has its low 24 bits equal to
-start. While the unit waits, a sample with (index - start) mod 2^24 from 1 to 2^23 - 1
-ends the job with status LATE. The low 24 bits of the index of snapshot sample 0 are
-reported in the record. For an aided L5 job, start and the reported field are therefore
-tracking sample indices.
+Each sample presented while the unit waits has a position u, and D = (u - start) mod 2^24.
+In modes 0 and 2, u is the low 24 bits of the sample's index. In mode 1, u is
+(10 k) mod 2^24 for acquisition sample k, the tracking sample count of the first of the
+ten tracking samples it is formed from (see *CIC acquisition stream*), so the start of an
+aided CM job is named in tracking samples. With W = 10 in mode 1 and W = 1 in modes 0 and
+2:
+
+- with now set, snapshot sample 0 is the first sample of the stream presented after the
+  job was checked, whatever its D,
+- otherwise it is the first sample with D below W, and a sample with D from W to
+  2^23 - 1 ends the job with status LATE.
+
+The record reports the low 24 bits of the index of snapshot sample 0 (of millisecond 0 in
+mode 2). That is an acquisition index k in modes 0 and 1 and a tracking sample index in
+mode 2.
+
+Placement on a code epoch
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The aided searches apply no secondary code and no data symbol, so a coherent window should
+run from one code epoch to the next. The job names the epoch it predicts from the aiding.
+With T the tracking sample count at which the predicted epoch arrives (CM chip 0 of a CM
+period in mode 1, chip 0 of an L5 period in mode 2), the job sets start = T - 10,240 in
+mode 1 and start = T - 1,024 in mode 2, and a code phase that makes replica chip 0 the
+chip of that epoch. The epoch then lies near lag 1,024, and the coherent window of lag t
+covers snapshot samples t to t + 2,046 G - 1, exactly one CM period or one L5 period.
+In mode 1 the snapshot starts at the first acquisition sample that begins at or after
+start, so the epoch lies at lag 1,024 - (10 k - start) / 10 for a perfect prediction,
+between 1,023.1 and 1,024.
+
+Milliseconds of an aided L5 job
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A mode 2 job with N above 1 captures N snapshots one after the other into the same
+memory, millisecond n from 0 to N - 1, and searches each before the next is captured.
+Millisecond n waits for its start
+
+- s_0 = start, or with now set, the low 24 bits of the index of the first sample of
+  millisecond 0,
+- s_n = (s_0 + ``ACQ_L5_SPACING`` n + floor(n drift / 32)) mod 2^24 for n from 1, with
+  ``ACQ_L5_SPACING`` = 61,380 (three L5 periods) and drift the signed JOB3 field.
+
+The unit starts waiting for millisecond n + 1 in the cycle after the last power of
+millisecond n has been accumulated. The now bit applies to millisecond 0 only, and every
+later millisecond waits with the rule above for its s_n, including the LATE rule. Every
+millisecond captures S = 22,510 samples, and its snapshot sample j is the sample whose
+index is s_n + j in its low 24 bits.
+
+Drift follows the code Doppler. To keep every millisecond on a code epoch, the job sets
+drift to 32 (3 P - 61,380) rounded to an integer, with P the predicted length of an L5
+period in tracking samples (20,460 with no code Doppler). The range -16 to 15 covers
+code Doppler of about 8 ppm either way.
 
 Code spectrum
 ~~~~~~~~~~~~~
@@ -1993,15 +2050,20 @@ Aided search
 
 Modes 1 and 2 sum the products of the G segments of each bin before any inverse
 transform. Every result below depends only on the segment order m = 0 to G - 1 within a
-bin, and the bins are reported as if searched in order k = 0 to B - 1.
+bin, and the bins are reported as if searched in order k = 0 to B - 1. In mode 2 the
+steps from the code spectrum to the bin powers are done for each millisecond n in turn,
+on that millisecond's snapshot. The replicas of every millisecond are made again from
+the job's code phase, so they hold the same chips.
 
 Sum alignment
    The product exponent of window (m, k) is f = Ef + x, with x the code scale of
-   segment m. The reference F is f of segment 0, bin 0. With d = f - F, each product
-   component p gives w = p 2^d for d of 0 or above and w = floor(p / 2^-d) for d below 0.
+   segment m. The reference F is f of segment 0, bin 0 (of the same millisecond in
+   mode 2). With d = f - F, each product component p gives w = p 2^d for d of 0 or above
+   and w = floor(p / 2^-d) for d below 0.
 
 Frequency-domain sum
-   Segment 0 sets Z_k = clamp(w) for every component, and each later segment sets
+   Segment 0 (of every millisecond in mode 2) sets Z_k = clamp(w) for every component,
+   and each later segment sets
    Z_k = clamp(Z_k + w), where clamp limits to -2^18 to 2^18 - 1 (``ACQ_SUM_BITS``, 19).
    Both parts of all 4,096 points of a bin are summed this way.
 
@@ -2014,15 +2076,23 @@ Inverse transform
 
 Power and alignment
    Lag t, from 0 to 2,047, is output point t with p_t = Y_t.re^2 + Y_t.im^2. The reference
-   e0 is the bin exponent of bin 0. Each power is shifted by d = 2 (e - e0) - 10 exactly
-   as in mode 0, and A_t = w is the bin's power at lag t.
+   e0 is the bin exponent of bin 0 (of millisecond 0 in mode 2). Each power is shifted by
+   d = 2 (e - e0) - 10 exactly as in mode 0, giving w.
+
+Noncoherent sum
+   Mode 1 and millisecond 0 of mode 2 set A_t = w for every bin. Each later millisecond n
+   of mode 2 sets A_t = min(A_t + w, 2^32 - 1) for the same bin and lag, in the order
+   n = 1 to N - 1. After the last millisecond, A_t is the bin's power at lag t. A job with
+   N = 1 is therefore searched exactly as a one-millisecond job.
 
 A peak at lag t means that replica chip 0 (the first chip after ``code phase``) begins at
-snapshot sample t. Because every window starts 2,046 samples after the previous one and
-its replica 1,023 chips later in the stream, the same lag lines up in all segments.
+snapshot sample t (of every millisecond in mode 2). Because every window starts 2,046
+samples after the previous one and its replica 1,023 chips later in the stream, the same
+lag lines up in all segments.
 
 The saturated flag of the record is set if a min() of the power alignment or
-accumulation, or a clamp of the frequency-domain sum, limited its value.
+accumulation, or a clamp of the frequency-domain sum, limited its value in any
+millisecond.
 
 Peaks and noise
 ~~~~~~~~~~~~~~~
@@ -2077,7 +2147,8 @@ Result record (type 6)
 Bits 39:35 and 511:352 are 0. The lag and power of a peak are in the units of A above,
 and the true power scales as A x 2^(2 e0 + 10). In mode 0 the code spectrum scale is
 common to the job and left out of e0. In modes 1 and 2 e0 includes the code scale of
-segment 0.
+segment 0 (of millisecond 0 in mode 2). The start field is that of millisecond 0, and
+the starts of the later milliseconds follow from it by the rule above.
 
 The record leaves as four beats on four consecutive cycles. It is sent whatever the
 level of ``acq_record_ready``, and the ring drops and counts a record whose beat 0 finds
@@ -2111,8 +2182,9 @@ The page is 0x0800 to 0x08FF. Other addresses in it return SLVERR.
      - STATUS
      - RO
      - 0
-     - bit 0 slot occupied, bit 1 capturing, bit 2 searching, bits 7:4 status of the
-       last record, bits 15:8 its job tag, bit 16 its source
+     - bit 0 slot occupied, bit 1 capturing (waiting for a start or capturing, in any
+       millisecond), bit 2 searching, bits 7:4 status of the last record, bits 15:8 its
+       job tag, bit 16 its source
    * - 0x20
      - DONE
      - RO
@@ -2132,7 +2204,10 @@ The page is 0x0800 to 0x08FF. Other addresses in it return SLVERR.
 
 POST and CANCEL read as 0. A CANCEL is acted on one cycle after its request, like a
 POST. It is the only way to end a job whose band stream has stopped, short of a core
-reset.
+reset. In mode 2 a CANCEL ends the job while any millisecond waits or captures, and has
+no effect while a millisecond is searched. The record of a cancelled or late job carries
+start 0 and result fields 0 whatever millisecond it was in, and the powers of the earlier
+milliseconds are dropped.
 
 Interrupts
 ~~~~~~~~~~
@@ -2144,8 +2219,14 @@ Reset
 ~~~~~
 
 A core reset empties the slot, clears the job registers, STATUS and the counters, and
-ends any capture or search without a record. Snapshot, code spectrum, sum and
-accumulation memories are not cleared and are always written before they are read.
+ends any capture or search without a record, in mode 2 also between milliseconds.
+Snapshot, code spectrum, sum and accumulation memories are not cleared and are always
+written before they are read.
+
+The unit does not see channel states. A loop job whose channel is disabled while it runs
+goes on to its record, which carries the job's old generation tag, and the loop program
+discards it by that tag. A job whose band stream stops (a front end disabled) waits in
+its capture until a CANCEL or a core reset.
 
 Acquisition transform
 ~~~~~~~~~~~~~~~~~~~~~
