@@ -87,6 +87,8 @@ module ml_acq (
   wire snap_capturing;
   wire [ACQ_STATUS_BITS-1:0] job_status;
   wire [ACQ_TAG_JOB_BITS-1:0] job_tag;
+  wire slot_advance;
+  wire [ACQ_START_BITS-1:0] slot_start_next;
 
   ml_acq_regs u_regs (
       .clk              (clk),
@@ -107,6 +109,8 @@ module ml_acq (
       .job_tag          (job_tag),
       .searching        (searching),
       .snap_capturing   (snap_capturing),
+      .slot_advance     (slot_advance),
+      .slot_start_next  (slot_start_next),
       .slot_words       (job),
       .slot_full        (slot_full),
       .slot_source      (slot_source),
@@ -136,6 +140,7 @@ module ml_acq (
   wire [ML_LFSR_BITS-1:0] job_init1 = job2[ACQ_INIT_LSB+:ML_LFSR_BITS];
   wire [ACQ_INIT2_BITS-1:0] job_init2 = job3[ACQ_INIT_LSB+:ACQ_INIT2_BITS];
   wire [ACQ_PHASE_BITS-1:0] job_phase = job3[ACQ_PHASE_LSB+:ACQ_PHASE_BITS];
+  wire [ACQ_DRIFT_BITS-1:0] job_drift = job3[ACQ_DRIFT_LSB+:ACQ_DRIFT_BITS];
   wire [ACQ_FIRST_BIN_BITS-1:0] job_first_bin = job4[ACQ_FIRST_BIN_LSB+:ACQ_FIRST_BIN_BITS];
   wire [ACQ_SPACING_BITS-1:0] job_spacing = job4[ACQ_SPACING_LSB+:ACQ_SPACING_BITS];
   wire [ACQ_START_BITS-1:0] job_start = job5[ACQ_START_LSB+:ACQ_START_BITS];
@@ -145,7 +150,6 @@ module ml_acq (
     1'b0,
     job0[WORD_BITS-1:ACQ_NONCOHERENT_LSB+ACQ_NONCOHERENT_BITS],
     job2[WORD_BITS-1:ML_LFSR_BITS],
-    job3[WORD_BITS-1:ACQ_PHASE_LSB+ACQ_PHASE_BITS],
     job5[WORD_BITS-1]
   };
 
@@ -160,6 +164,7 @@ module ml_acq (
   wire job_aided;
   wire [ACQ_BINS_BITS-1:0] bin;
   wire [SEGMENT_BITS-1:0] segment;
+  wire [ACQ_MS_BITS-1:0] millisecond;
   wire [LENGTH_BITS-1:0] segment_start;
   wire [LENGTH_BITS-1:0] snap_length;
   wire [ACQ_RATE_BITS-1:0] bin_rate;
@@ -194,6 +199,7 @@ module ml_acq (
   wire fft_inverse;
   reg load_valid_q;
   reg [ACQ_FFT_WORD_BITS-1:0] load_data_q;
+  reg [ACQ_SUM_ALIGN_HIGH_BITS-1:0] load_align_q;  // upper bits of the aligned sum product
   reg [LOAD_COUNT_BITS-1:0] load_count;
 
   // READ ENGINE
@@ -259,7 +265,9 @@ module ml_acq (
       .rst_n           (rst_n),
       .snap_band       (job_band),
       .snap_track      (job_mode == ACQ_MODE_L5),
-      .snap_now        (job_now),
+      .snap_now        (job_now && millisecond == 0),
+      .snap_tens       (job_mode == ACQ_MODE_CM),
+      .snap_keep_first (millisecond != 0),
       .snap_start_index(job_start),
       .snap_length     (snap_length),
       .snap_arm        (state_entry && state == ACQ_ST_CAPTURE),
@@ -321,6 +329,8 @@ module ml_acq (
   // CODE SPECTRUM AND PRODUCT
   wire spec_load_valid;
   wire [ACQ_FFT_WORD_BITS-1:0] spec_load_data;
+  wire [ACQ_FFT_WORD_BITS-1:0] spec_align_low;
+  wire [ACQ_SUM_ALIGN_HIGH_BITS-1:0] spec_align_high;
 
   ml_acq_spectrum u_spectrum (
       .clk            (clk),
@@ -335,6 +345,9 @@ module ml_acq (
       .spec_data      (fft_read_data),
       .spec_load_valid(spec_load_valid),
       .spec_load_data (spec_load_data),
+      .spec_sum_shift (sum_shift),
+      .spec_align_low (spec_align_low),
+      .spec_align_high(spec_align_high),
       .spec_code_shift(spec_code_shift),
       .spec_busy      (spec_busy)
   );
@@ -344,6 +357,8 @@ module ml_acq (
   wire [2*ACQ_POWER_BITS-1:0] power_pair_data;
   wire [ACQ_LAG_BITS-1:0] power_pair_lag;
   wire acc_running = state == ACQ_ST_LAST_ACC || (state == ACQ_ST_LOAD && acc_pending);
+  wire [ACQ_SUM_BIN_BITS-1:0] power_bin = bin[ACQ_SUM_BIN_BITS-1:0] - 1'b1;
+  wire [ACQ_SUM_BIN_BITS-1:0] acc_area = job_aided ? power_bin : {ACQ_SUM_BIN_BITS{1'b0}};
 
   ml_acq_power u_power (
       .clk             (clk),
@@ -352,6 +367,7 @@ module ml_acq (
       .power_data_valid(read_arrive && acc_running),
       .power_data      (fft_read_data),
       .power_first     (acc_first),
+      .power_area      (acc_area),
       .power_shift     (acc_shift),
       .power_pair_valid(power_pair_valid),
       .power_pair_data (power_pair_data),
@@ -373,10 +389,10 @@ module ml_acq (
       .sum_scan(state == ACQ_ST_SUM_SCAN),
       .sum_load(state == ACQ_ST_SUM_LOAD),
       .sum_first(segment == 0),
-      .sum_shift(sum_shift),
       .sum_read_request(read_arrive),
       .sum_product_valid(load_valid_q),
-      .sum_product(load_data_q),
+      .sum_product_low(load_data_q),
+      .sum_product_high(load_align_q),
       .sum_load_valid(sum_load_valid),
       .sum_load_data(sum_load_data),
       .sum_scale(sum_scale),
@@ -435,10 +451,13 @@ module ml_acq (
       .job_first_bin     (job_first_bin),
       .job_spacing       (job_spacing),
       .job_bins          (job_bins),
+      .job_drift         (job_drift),
+      .job_start         (job_start),
       .profile_ms_chips  (profile_ms_chips),
       .profile_arm_slots (profile_arm_slots),
       .snap_done         (snap_done),
       .snap_late         (snap_late),
+      .snap_first_index  (snap_first_index),
       .capture_cancel    (capture_cancel),
       .read_quiet        (read_quiet),
       .load_valid_q      (load_valid_q),
@@ -462,6 +481,9 @@ module ml_acq (
       .job_status        (job_status),
       .bin               (bin),
       .segment           (segment),
+      .millisecond       (millisecond),
+      .slot_advance      (slot_advance),
+      .slot_start_next   (slot_start_next),
       .segment_start     (segment_start),
       .snap_length       (snap_length),
       .bin_rate          (bin_rate),
@@ -487,9 +509,13 @@ module ml_acq (
         load_next_valid = code_load_valid;
         load_next_data  = code_load_data;
       end
-      ACQ_ST_MULTIPLY, ACQ_ST_SUM: begin
+      ACQ_ST_MULTIPLY: begin
         load_next_valid = spec_load_valid;
         load_next_data  = spec_load_data;
+      end
+      ACQ_ST_SUM: begin
+        load_next_valid = spec_load_valid;
+        load_next_data  = spec_align_low;
       end
       ACQ_ST_SUM_LOAD: begin
         load_next_valid = sum_load_valid;
@@ -510,11 +536,15 @@ module ml_acq (
     if (!rst_n) begin
       load_valid_q <= 1'b0;
       load_data_q  <= {ACQ_FFT_WORD_BITS{1'b0}};
+      load_align_q <= {ACQ_SUM_ALIGN_HIGH_BITS{1'b0}};
       load_count   <= {LOAD_COUNT_BITS{1'b0}};
     end else begin
       load_valid_q <= load_next_valid;
       if (load_next_valid) begin
         load_data_q <= load_next_data;
+      end
+      if (load_next_valid && state == ACQ_ST_SUM) begin
+        load_align_q <= spec_align_high;
       end
       if (load_reset) begin
         load_count <= {LOAD_COUNT_BITS{1'b0}};

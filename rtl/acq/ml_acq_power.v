@@ -6,6 +6,7 @@ module ml_acq_power (
     power_data_valid,
     power_data,
     power_first,
+    power_area,
     power_shift,
     power_pair_valid,
     power_pair_data,
@@ -24,6 +25,7 @@ module ml_acq_power (
   input wire power_data_valid;
   input wire [ACQ_FFT_WORD_BITS-1:0] power_data;
   input wire power_first;
+  input wire [ACQ_SUM_BIN_BITS-1:0] power_area;  // accumulation area, the bin of an aided job
   input wire [SHIFT_BITS-1:0] power_shift;
   output wire power_pair_valid;
   output wire [2*ACQ_POWER_BITS-1:0] power_pair_data;
@@ -42,6 +44,7 @@ module ml_acq_power (
   localparam integer PAIR_BITS = PAIR_POINTS * ACQ_POWER_BITS;
   localparam integer BANK_ADDR_BITS = ACQ_ACC_ADDR_BITS - 1;
   localparam integer BANK_DEPTH = 1 << BANK_ADDR_BITS;
+  localparam integer AREAS = ACQ_AIDED_BINS_MAX;
   localparam [ACQ_POWER_BITS-1:0] POWER_MAX = {ACQ_POWER_BITS{1'b1}};
   localparam [SHIFT_BITS-1:0] SHIFT_LIMIT = ACQ_POWER_BITS[SHIFT_BITS-1:0];
 
@@ -152,7 +155,7 @@ module ml_acq_power (
 
   wire acc_read = valid_s2 && !high_pair_s2 && !power_first;
   wire acc_write = valid_s5 && high_pair_s5;
-  wire [ACQ_ACC_WORD_BITS*2-1:0] bank_read_data;
+  wire [ACQ_ACC_WORD_BITS*2*AREAS-1:0] bank_read_data;
 
   wire [PAIR_BITS-1:0] stored_pair = high_pair_s4 ? stored_s4[2*PAIR_BITS-1:PAIR_BITS] :
       stored_s4[PAIR_BITS-1:0];
@@ -161,27 +164,31 @@ module ml_acq_power (
   wire [ACQ_POWER_BITS:0] sum1 = power_first ? {1'b0, weight_s4[ACQ_POWER_BITS+:ACQ_POWER_BITS]} :
       stored_pair[ACQ_POWER_BITS+:ACQ_POWER_BITS] + weight_s4[ACQ_POWER_BITS+:ACQ_POWER_BITS];
 
-  // Word w sits in bank w[1]. The write of word w comes four cycles after its
-  // read, together with the read of word w+2, which is in the other bank.
+  // Word w of an area sits in bank w[1]. The write of word w comes four cycles
+  // after its read, together with the read of word w+2, which is in the other
+  // bank.
+  genvar area;
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
-      wire read_here = acc_read && read_word[1] == bank;
-      wire write_here = acc_write && write_word[1] == bank;
-      wire [BANK_ADDR_BITS-1:0] address = write_here ?
-          {write_word[ACQ_ACC_ADDR_BITS-1:2], write_word[0]} :
-          {read_word[ACQ_ACC_ADDR_BITS-1:2], read_word[0]};
-      ml_ram_sp #(
-          .WIDTH(ACQ_ACC_WORD_BITS),
-          .DEPTH(BANK_DEPTH)
-      ) u_ram (
-          .clk           (clk),
-          .ram_enable    (read_here || write_here),
-          .ram_write     (write_here),
-          .ram_address   (address),
-          .ram_write_data({sum_s5, low_pair_s5}),
-          .ram_read_data (bank_read_data[bank*ACQ_ACC_WORD_BITS+:ACQ_ACC_WORD_BITS])
-      );
+    for (area = 0; area < AREAS; area = area + 1) begin : g_area
+      for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+        wire read_here = acc_read && power_area == area && read_word[1] == bank;
+        wire write_here = acc_write && power_area == area && write_word[1] == bank;
+        wire [BANK_ADDR_BITS-1:0] address = write_here ?
+            {write_word[ACQ_ACC_ADDR_BITS-1:2], write_word[0]} :
+            {read_word[ACQ_ACC_ADDR_BITS-1:2], read_word[0]};
+        ml_ram_sp #(
+            .WIDTH(ACQ_ACC_WORD_BITS),
+            .DEPTH(BANK_DEPTH)
+        ) u_ram (
+            .clk           (clk),
+            .ram_enable    (read_here || write_here),
+            .ram_write     (write_here),
+            .ram_address   (address),
+            .ram_write_data({sum_s5, low_pair_s5}),
+            .ram_read_data (bank_read_data[(2*area+bank)*ACQ_ACC_WORD_BITS+:ACQ_ACC_WORD_BITS])
+        );
+      end
     end
   endgenerate
 
@@ -239,7 +246,7 @@ module ml_acq_power (
         read_word <= read_word + 1'b1;
       end
       if (valid_s3 && !high_pair_s3) begin
-        stored_s4 <= bank_read_data[read_bank_d1*ACQ_ACC_WORD_BITS+:ACQ_ACC_WORD_BITS];
+        stored_s4 <= bank_read_data[{power_area, read_bank_d1}*ACQ_ACC_WORD_BITS+:ACQ_ACC_WORD_BITS];
       end
 
       valid_s5     <= valid_s4;

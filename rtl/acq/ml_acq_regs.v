@@ -18,6 +18,8 @@ module ml_acq_regs (
     job_tag,
     searching,
     snap_capturing,
+    slot_advance,
+    slot_start_next,
     slot_words,
     slot_full,
     slot_source,
@@ -47,6 +49,8 @@ module ml_acq_regs (
   input wire [ACQ_TAG_JOB_BITS-1:0] job_tag;
   input wire searching;
   input wire snap_capturing;
+  input wire slot_advance;  // start of the next aided L5 millisecond
+  input wire [ACQ_START_BITS-1:0] slot_start_next;
   output wire [ML_ACQ_JOB_BITS-1:0] slot_words;
   output reg slot_full;
   output reg slot_source;
@@ -54,7 +58,8 @@ module ml_acq_regs (
   output wire cancel_now;
 
   localparam integer WORD_BITS = ML_AXIL_DATA_BITS;
-  localparam integer PACKED_BITS = 179;  // defined job bits of the six words
+  localparam integer PACKED_BITS = 184;  // defined job bits of the six words
+  localparam integer PACKED_START_LSB = 153 + ACQ_START_LSB;
   localparam integer COUNT_BITS = 32;
 
   // JOB PACKING
@@ -64,10 +69,9 @@ module ml_acq_regs (
     begin
       unpack_job = {
         1'b0,
-        job_bits[148+:31],
-        job_bits[116+:32],
-        5'd0,
-        job_bits[89+:27],
+        job_bits[153+:31],
+        job_bits[121+:32],
+        job_bits[89+:32],
         5'd0,
         job_bits[62+:27],
         job_bits[30+:32],
@@ -193,7 +197,7 @@ module ml_acq_regs (
   wire [PACKED_BITS-1:0] copied_packed = {
     slot_copied[5*WORD_BITS+:31],
     slot_copied[4*WORD_BITS+:32],
-    slot_copied[3*WORD_BITS+:27],
+    slot_copied[3*WORD_BITS+:32],
     slot_copied[2*WORD_BITS+:27],
     slot_copied[1*WORD_BITS+:32],
     slot_copied[0*WORD_BITS+:30]
@@ -201,7 +205,7 @@ module ml_acq_regs (
   wire [PACKED_BITS-1:0] loop_packed = {
     loop_job_data[5*WORD_BITS+:31],
     loop_job_data[4*WORD_BITS+:32],
-    loop_job_data[3*WORD_BITS+:27],
+    loop_job_data[3*WORD_BITS+:32],
     loop_job_data[2*WORD_BITS+:27],
     loop_job_data[1*WORD_BITS+:32],
     loop_job_data[0*WORD_BITS+:30]
@@ -211,11 +215,9 @@ module ml_acq_regs (
   wire unused_reserved = &{
     1'b0,
     loop_job_data[6*WORD_BITS-1],
-    loop_job_data[4*WORD_BITS-1-:5],
     loop_job_data[3*WORD_BITS-1-:5],
     loop_job_data[WORD_BITS-1-:2],
     slot_copied[6*WORD_BITS-1],
-    slot_copied[4*WORD_BITS-1-:5],
     slot_copied[3*WORD_BITS-1-:5],
     slot_copied[WORD_BITS-1-:2]
   };
@@ -274,6 +276,8 @@ module ml_acq_regs (
       end
       if (loop_taken) begin
         slot_job <= loop_packed;
+      end else if (slot_advance) begin
+        slot_job[PACKED_START_LSB+:ACQ_START_BITS] <= slot_start_next;
       end
     end
   end

@@ -11,10 +11,13 @@ module ml_acq_seq (
     job_first_bin,
     job_spacing,
     job_bins,
+    job_drift,
+    job_start,
     profile_ms_chips,
     profile_arm_slots,
     snap_done,
     snap_late,
+    snap_first_index,
     capture_cancel,
     read_quiet,
     load_valid_q,
@@ -38,6 +41,9 @@ module ml_acq_seq (
     job_status,
     bin,
     segment,
+    millisecond,
+    slot_advance,
+    slot_start_next,
     segment_start,
     snap_length,
     bin_rate,
@@ -75,10 +81,13 @@ module ml_acq_seq (
   input wire [ACQ_FIRST_BIN_BITS-1:0] job_first_bin;
   input wire [ACQ_SPACING_BITS-1:0] job_spacing;
   input wire [ACQ_BINS_BITS-1:0] job_bins;
+  input wire [ACQ_DRIFT_BITS-1:0] job_drift;
+  input wire [ACQ_START_BITS-1:0] job_start;
   input wire [ML_MS_CHIP_BITS-1:0] profile_ms_chips;
   input wire [1:0] profile_arm_slots;
   input wire snap_done;
   input wire snap_late;
+  input wire [ACQ_START_BITS-1:0] snap_first_index;
   input wire capture_cancel;
   input wire read_quiet;
   input wire load_valid_q;
@@ -102,6 +111,9 @@ module ml_acq_seq (
   output reg [ACQ_STATUS_BITS-1:0] job_status;
   output reg [ACQ_BINS_BITS-1:0] bin;
   output reg [SEGMENT_BITS-1:0] segment;
+  output reg [ACQ_MS_BITS-1:0] millisecond;
+  output wire slot_advance;
+  output wire [ACQ_START_BITS-1:0] slot_start_next;
   output wire [LENGTH_BITS-1:0] segment_start;
   output wire [LENGTH_BITS-1:0] snap_length;
   output reg [ACQ_RATE_BITS-1:0] bin_rate;
@@ -126,8 +138,10 @@ module ml_acq_seq (
       ACQ_BINS_MAX[ACQ_BINS_BITS-1:0];
   wire [ACQ_COHERENT_BITS-1:0] coherent_required = (job_mode == ACQ_MODE_CM) ?
       ACQ_CM_COHERENT[ACQ_COHERENT_BITS-1:0] : {{(ACQ_COHERENT_BITS - 1) {1'b0}}, 1'b1};
-  wire noncoherent_bad = job_aided ? job_noncoherent != {{(ACQ_NONCOHERENT_BITS - 1) {1'b0}}, 1'b1} :
-      (job_noncoherent == 0 || job_noncoherent > ACQ_NONCOHERENT_MAX[ACQ_NONCOHERENT_BITS-1:0]);
+  wire [ACQ_NONCOHERENT_BITS-1:0] noncoherent_max = (job_mode == ACQ_MODE_CM) ?
+      {{(ACQ_NONCOHERENT_BITS - 1) {1'b0}}, 1'b1} : (job_mode == ACQ_MODE_L5) ?
+      ACQ_L5_NONCOHERENT_MAX[ACQ_NONCOHERENT_BITS-1:0] : ACQ_NONCOHERENT_MAX[ACQ_NONCOHERENT_BITS-1:0];
+  wire noncoherent_bad = job_noncoherent == 0 || job_noncoherent > noncoherent_max;
   wire [ML_MS_CHIP_BITS-1:0] ms_chips_required = (job_mode == ACQ_MODE_L5) ?
       ACQ_L5_MS_CHIPS[ML_MS_CHIP_BITS-1:0] : ACQ_CA_MS_CHIPS[ML_MS_CHIP_BITS-1:0];
 
@@ -166,7 +180,7 @@ module ml_acq_seq (
 
   // SEGMENT EXPONENT AND SHIFT
   wire [EXP_SUM_BITS-1:0] segment_exponent = {1'b0, forward_exponent} + {1'b0, fft_exponent};
-  wire first_segment = bin == 0 && segment == 0;
+  wire first_segment = bin == 0 && segment == 0 && millisecond == 0;
   wire [EXP_SUM_BITS-1:0] reference_next = first_segment ? segment_exponent : reference_exponent;
   wire [SHIFT_BITS-1:0] exponent_gap = {1'b0, segment_exponent} - {1'b0, reference_next};
   wire [SHIFT_BITS-1:0] shift_next = {exponent_gap[SHIFT_BITS-2:0], 1'b0} -
@@ -174,6 +188,24 @@ module ml_acq_seq (
   wire last_segment = segment == segment_count - 1'b1;
   wire last_bin = bin == job_bins - 1'b1;
   wire bins_done = bin == job_bins;
+  wire last_millisecond = millisecond == job_noncoherent[ACQ_MS_BITS-1:0] - 1'b1 || !job_aided;
+
+  // NEXT MILLISECOND
+  // Start s(n+1) = s(n) + 61,380 + floor((fraction + drift) / 32), the fraction
+  // keeping n x drift mod 32. Millisecond 0 starts from its captured index, which
+  // also covers a job with now set.
+  localparam integer FRACTION_BITS = ACQ_DRIFT_BITS;
+  reg [FRACTION_BITS-1:0] drift_fraction;
+  wire [FRACTION_BITS:0] fraction_sum = {1'b0, drift_fraction} +
+      {job_drift[ACQ_DRIFT_BITS-1], job_drift};
+  wire fraction_high = fraction_sum[FRACTION_BITS] && !job_drift[ACQ_DRIFT_BITS-1];
+  wire fraction_low = fraction_sum[FRACTION_BITS] && job_drift[ACQ_DRIFT_BITS-1];
+  wire [ACQ_START_BITS-1:0] start_base = (millisecond == 0) ? snap_first_index : job_start;
+  wire [ACQ_START_BITS-1:0] start_step = fraction_high ? ACQ_L5_SPACING[ACQ_START_BITS-1:0] + 1'b1 :
+      fraction_low ? ACQ_L5_SPACING[ACQ_START_BITS-1:0] - 1'b1 : ACQ_L5_SPACING[ACQ_START_BITS-1:0];
+
+  assign slot_advance    = state == ACQ_ST_NEXT_MS;
+  assign slot_start_next = start_base + start_step;
 
   wire [SCALE_BITS-1:0] product_exponent = fft_exponent + code_scale;
   wire [SCALE_BITS-1:0] sum_reference_next = (bin == 0 && segment == 0) ? product_exponent :
@@ -228,9 +260,11 @@ module ml_acq_seq (
       end
       ACQ_ST_LAST_ACC: begin
         if (read_quiet && !power_busy && !state_entry) begin
-          state_next = (job_aided && !bins_done) ? ACQ_ST_SUM_SCAN : ACQ_ST_FINISH;
+          state_next = (job_aided && !bins_done) ? ACQ_ST_SUM_SCAN :
+              last_millisecond ? ACQ_ST_FINISH : ACQ_ST_NEXT_MS;
         end
       end
+      ACQ_ST_NEXT_MS: state_next = ACQ_ST_CAPTURE;
       ACQ_ST_FINISH: if (peak_done) state_next = ACQ_ST_RECORD;
       ACQ_ST_RECORD: if (record_beat == 2'd3) state_next = ACQ_ST_IDLE;
       default: state_next = ACQ_ST_IDLE;
@@ -246,6 +280,8 @@ module ml_acq_seq (
       job_status         <= ACQ_STATUS_OK;
       bin                <= {ACQ_BINS_BITS{1'b0}};
       segment            <= {SEGMENT_BITS{1'b0}};
+      millisecond        <= {ACQ_MS_BITS{1'b0}};
+      drift_fraction     <= {FRACTION_BITS{1'b0}};
       bin_rate           <= {ACQ_RATE_BITS{1'b0}};
       forward_exponent   <= {ACQ_EXPONENT_BITS{1'b0}};
       code_scale         <= {SCALE_BITS{1'b0}};
@@ -272,6 +308,8 @@ module ml_acq_seq (
         ACQ_ST_CHECK: begin
           job_status <= check_status;
           segment <= {SEGMENT_BITS{1'b0}};
+          millisecond <= {ACQ_MS_BITS{1'b0}};
+          drift_fraction <= {FRACTION_BITS{1'b0}};
           reference_exponent <= {EXP_SUM_BITS{1'b0}};
           job_saturated <= 1'b0;
           acc_pending <= 1'b0;
@@ -315,8 +353,8 @@ module ml_acq_seq (
           if (fft_done) begin
             reference_exponent <= reference_next;
             acc_pending        <= !job_aided;
-            acc_first          <= segment == 0;
-            acc_final          <= last_segment || job_aided;
+            acc_first          <= job_aided ? millisecond == 0 : segment == 0;
+            acc_final          <= job_aided ? last_millisecond : last_segment;
             acc_shift          <= shift_next;
             if (job_aided) begin
               bin <= bin + 1'b1;
@@ -328,6 +366,11 @@ module ml_acq_seq (
               bin_rate <= bin_rate + spacing_rate;
             end
           end
+        end
+        ACQ_ST_NEXT_MS: begin
+          millisecond    <= millisecond + 1'b1;
+          drift_fraction <= fraction_sum[FRACTION_BITS-1:0];
+          bin            <= {ACQ_BINS_BITS{1'b0}};
         end
         ACQ_ST_RECORD: begin
           record_beat <= record_beat + 1'b1;

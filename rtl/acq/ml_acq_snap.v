@@ -5,6 +5,8 @@ module ml_acq_snap (
     snap_band,
     snap_track,
     snap_now,
+    snap_tens,
+    snap_keep_first,
     snap_start_index,
     snap_length,
     snap_arm,
@@ -33,6 +35,8 @@ module ml_acq_snap (
   input wire [ML_BAND_BITS-1:0] snap_band;
   input wire snap_track;  // capture the tracking stream instead of the acquisition stream
   input wire snap_now;
+  input wire snap_tens;  // start named in tracking samples, ten to an acquisition sample
+  input wire snap_keep_first;  // later millisecond, the reported index stays
   input wire [ACQ_START_BITS-1:0] snap_start_index;
   input wire [ACQ_SNAP_INDEX_BITS-1:0] snap_length;
   input wire snap_arm;
@@ -93,9 +97,17 @@ module ml_acq_snap (
   reg [ACQ_SNAP_INDEX_BITS-1:0] cap_count;
   reg [3*ML_SAMPLE_BITS-1:0] cap_staging;
 
-  wire [ACQ_START_BITS-1:0] start_distance = in_index_s1 - snap_start_index;
-  wire start_match = snap_now || (start_distance == {ACQ_START_BITS{1'b0}});
-  wire start_passed = (start_distance != {ACQ_START_BITS{1'b0}}) && (start_distance < LATE_SPAN);
+  // An acquisition sample k begins at tracking sample 10 k, formed here as one
+  // three-input sum so that it stays a single carry chain.
+  wire [ACQ_START_BITS-1:0] index_eight = {in_index_s1[ACQ_START_BITS-4:0], 3'b000};
+  wire [ACQ_START_BITS-1:0] index_two = {in_index_s1[ACQ_START_BITS-2:0], 1'b0};
+  wire [ACQ_START_BITS-1:0] tens_distance = index_eight + index_two - snap_start_index;
+  wire [ACQ_START_BITS-1:0] start_distance = snap_tens ? tens_distance : in_index_s1 - snap_start_index;
+  wire [ACQ_START_BITS-1:0] start_window = snap_tens ? ACQ_CM_START_SPAN[ACQ_START_BITS-1:0] :
+      {{(ACQ_START_BITS - 1) {1'b0}}, 1'b1};
+  wire start_ahead = start_distance < start_window;
+  wire start_match = snap_now || start_ahead;
+  wire start_passed = !start_ahead && (start_distance < LATE_SPAN);
   wire cap_take = in_valid_s1 && ((cap_state == CAP_RUN) || (cap_state == CAP_WAIT && start_match));
   wire cap_last = cap_count == snap_length - 1'b1;
   wire [1:0] cap_lane = cap_count[1:0];
@@ -116,14 +128,16 @@ module ml_acq_snap (
         cap_state        <= CAP_IDLE;
         snap_first_index <= {ACQ_START_BITS{1'b0}};
       end else if (snap_arm) begin
-        cap_state        <= CAP_WAIT;
-        cap_count        <= {ACQ_SNAP_INDEX_BITS{1'b0}};
-        snap_first_index <= {ACQ_START_BITS{1'b0}};
+        cap_state <= CAP_WAIT;
+        cap_count <= {ACQ_SNAP_INDEX_BITS{1'b0}};
+        if (!snap_keep_first) begin
+          snap_first_index <= {ACQ_START_BITS{1'b0}};
+        end
       end else if (cap_state == CAP_WAIT && in_valid_s1 && !start_match && start_passed) begin
         cap_state <= CAP_IDLE;
         snap_late <= 1'b1;
       end else if (cap_take) begin
-        if (cap_state == CAP_WAIT) begin
+        if (cap_state == CAP_WAIT && !snap_keep_first) begin
           snap_first_index <= in_index_s1;
         end
         case (cap_lane)

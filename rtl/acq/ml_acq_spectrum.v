@@ -12,6 +12,9 @@ module ml_acq_spectrum (
     spec_data,
     spec_load_valid,
     spec_load_data,
+    spec_sum_shift,
+    spec_align_low,
+    spec_align_high,
     spec_code_shift,
     spec_busy
 );
@@ -30,11 +33,18 @@ module ml_acq_spectrum (
   input wire [ACQ_FFT_WORD_BITS-1:0] spec_data;
   output reg spec_load_valid;
   output wire [ACQ_FFT_WORD_BITS-1:0] spec_load_data;
+  input wire [ACQ_SUM_SHIFT_BITS-1:0] spec_sum_shift;
+  output wire [ACQ_FFT_WORD_BITS-1:0] spec_align_low;  // low 16 bits of each aligned part
+  output wire [ACQ_SUM_ALIGN_HIGH_BITS-1:0] spec_align_high;
   output wire [ACQ_CODE_SHIFT_BITS-1:0] spec_code_shift;
   output wire spec_busy;
 
   localparam integer POINTS = 4;
   localparam integer PARTS = 2 * POINTS;
+  localparam integer ALIGN_EXTRA_BITS = ACQ_SUM_ALIGN_BITS - ACQ_POINT_BITS;
+  localparam integer WIDE_BITS = ACQ_POINT_BITS + ACQ_SUM_ALIGN_BITS;
+  localparam signed [WIDE_BITS-1:0] ALIGN_MAX = (1 << (ACQ_SUM_ALIGN_BITS - 1)) - 1;
+  localparam signed [WIDE_BITS-1:0] ALIGN_MIN = -(1 << (ACQ_SUM_ALIGN_BITS - 1));
   localparam integer MAGNITUDE_BITS = ACQ_POINT_BITS - 1;
   localparam integer SHIFT_BITS = ACQ_CODE_SHIFT_BITS;
   localparam integer BANK_BITS = 2;
@@ -209,6 +219,36 @@ module ml_acq_spectrum (
     end
   end
 
+  // SUM ALIGNMENT
+  // The aligned part is limited to 20 bits, which keeps the clamp of the sum
+  // exact for any shift. It is formed here, ahead of the load register, so
+  // that the sum write cycle holds only the add and the clamp.
+  function automatic [ACQ_SUM_ALIGN_BITS-1:0] align;
+    input [ACQ_POINT_BITS-1:0] value;
+    input [ACQ_SUM_SHIFT_BITS-1:0] shift;
+    reg signed [WIDE_BITS-1:0] wide;
+    reg [ACQ_SUM_SHIFT_BITS-1:0] right;
+    begin
+      wide  = $signed({{ACQ_SUM_ALIGN_BITS{value[ACQ_POINT_BITS-1]}}, value});
+      right = -shift;
+      if (!shift[ACQ_SUM_SHIFT_BITS-1]) begin
+        if (shift >= ACQ_SUM_ALIGN_BITS[ACQ_SUM_SHIFT_BITS-1:0]) begin
+          wide = (value == {ACQ_POINT_BITS{1'b0}}) ? {WIDE_BITS{1'b0}} :
+              (value[ACQ_POINT_BITS-1] ? ALIGN_MIN : ALIGN_MAX);
+        end else begin
+          wide = wide <<< shift[4:0];
+          if (wide > ALIGN_MAX) wide = ALIGN_MAX;
+          if (wide < ALIGN_MIN) wide = ALIGN_MIN;
+        end
+      end else if (right >= ACQ_POINT_BITS[ACQ_SUM_SHIFT_BITS-1:0]) begin
+        wide = {WIDE_BITS{value[ACQ_POINT_BITS-1]}};
+      end else begin
+        wide = wide >>> right[3:0];
+      end
+      align = wide[ACQ_SUM_ALIGN_BITS-1:0];
+    end
+  endfunction
+
   // PRODUCT
   localparam integer TOTAL_BITS = ROUND_BITS;
   localparam [TOTAL_BITS-1:0] ROUNDING = 1 << (ACQ_PRODUCT_SHIFT - 1);
@@ -222,8 +262,13 @@ module ml_acq_spectrum (
       wire [TOTAL_BITS-1:0] total = {high[HIGH_SUM_BITS-1], high, {HALF_BITS{1'b0}}} +
           {{(TOTAL_BITS - LOW_SUM_BITS) {low[LOW_SUM_BITS-1]}}, low} + ROUNDING;
       wire unused_total = &{1'b0, total[TOTAL_BITS-1], total[ACQ_PRODUCT_SHIFT-1:0]};
-      assign spec_load_data[part_index*ACQ_POINT_BITS+:ACQ_POINT_BITS] =
-          total[ACQ_PRODUCT_SHIFT+:ACQ_POINT_BITS];
+      wire [ACQ_POINT_BITS-1:0] product = total[ACQ_PRODUCT_SHIFT+:ACQ_POINT_BITS];
+      wire [ACQ_SUM_ALIGN_BITS-1:0] aligned = align(product, spec_sum_shift);
+      assign spec_load_data[part_index*ACQ_POINT_BITS+:ACQ_POINT_BITS] = product;
+      assign spec_align_low[part_index*ACQ_POINT_BITS+:ACQ_POINT_BITS] =
+          aligned[ACQ_POINT_BITS-1:0];
+      assign spec_align_high[part_index*ALIGN_EXTRA_BITS+:ALIGN_EXTRA_BITS] =
+          aligned[ACQ_SUM_ALIGN_BITS-1:ACQ_POINT_BITS];
     end
   endgenerate
 

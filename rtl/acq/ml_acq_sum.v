@@ -8,10 +8,10 @@ module ml_acq_sum (
     sum_scan,
     sum_load,
     sum_first,
-    sum_shift,
     sum_read_request,
     sum_product_valid,
-    sum_product,
+    sum_product_low,
+    sum_product_high,
     sum_load_valid,
     sum_load_data,
     sum_scale,
@@ -29,10 +29,10 @@ module ml_acq_sum (
   input wire sum_scan;  // find the highest magnitude bit of the bin
   input wire sum_load;  // read the bin scaled for the inverse transform
   input wire sum_first;  // the first segment overwrites the bin
-  input wire [ACQ_SUM_SHIFT_BITS-1:0] sum_shift;
   input wire sum_read_request;
   input wire sum_product_valid;
-  input wire [ACQ_FFT_WORD_BITS-1:0] sum_product;
+  input wire [ACQ_FFT_WORD_BITS-1:0] sum_product_low;  // aligned parts, low 16 bits each
+  input wire [ACQ_SUM_ALIGN_HIGH_BITS-1:0] sum_product_high;
   output wire sum_load_valid;
   output wire [ACQ_FFT_WORD_BITS-1:0] sum_load_data;
   output wire [ACQ_SUM_SCALE_BITS-1:0] sum_scale;
@@ -43,43 +43,13 @@ module ml_acq_sum (
   localparam integer PARTS = 2 * POINTS;
   localparam integer WORD_BITS = PARTS * ACQ_SUM_BITS;
   localparam integer MAGNITUDE_BITS = ACQ_SUM_BITS - 1;
-  localparam integer WIDE_BITS = ACQ_POINT_BITS + ACQ_SUM_ALIGN_BITS;
+  localparam integer ALIGN_EXTRA_BITS = ACQ_SUM_ALIGN_BITS - ACQ_POINT_BITS;
   localparam integer TOTAL_BITS = ACQ_SUM_ALIGN_BITS + 1;
   localparam integer WORDS = ACQ_FFT_POINTS / POINTS;
   localparam [ACQ_FFT_ADDR_BITS-1:0] LAST_WORD = WORDS[ACQ_FFT_ADDR_BITS-1:0] - 1'b1;
-  localparam signed [WIDE_BITS-1:0] ALIGN_MAX = (1 << (ACQ_SUM_ALIGN_BITS - 1)) - 1;
-  localparam signed [WIDE_BITS-1:0] ALIGN_MIN = -(1 << (ACQ_SUM_ALIGN_BITS - 1));
   localparam signed [TOTAL_BITS-1:0] SUM_MAX = (1 << (ACQ_SUM_BITS - 1)) - 1;
   localparam signed [TOTAL_BITS-1:0] SUM_MIN = -(1 << (ACQ_SUM_BITS - 1));
 
-  // PRODUCT ALIGNMENT
-  // The aligned part is limited to 20 bits, which keeps the clamp of the sum
-  // exact for any shift.
-  function automatic [ACQ_SUM_ALIGN_BITS-1:0] align;
-    input [ACQ_POINT_BITS-1:0] value;
-    input [ACQ_SUM_SHIFT_BITS-1:0] shift;
-    reg signed [WIDE_BITS-1:0] wide;
-    reg [ACQ_SUM_SHIFT_BITS-1:0] right;
-    begin
-      wide  = $signed({{ACQ_SUM_ALIGN_BITS{value[ACQ_POINT_BITS-1]}}, value});
-      right = -shift;
-      if (!shift[ACQ_SUM_SHIFT_BITS-1]) begin
-        if (shift >= ACQ_SUM_ALIGN_BITS[ACQ_SUM_SHIFT_BITS-1:0]) begin
-          wide = (value == {ACQ_POINT_BITS{1'b0}}) ? {WIDE_BITS{1'b0}} :
-              (value[ACQ_POINT_BITS-1] ? ALIGN_MIN : ALIGN_MAX);
-        end else begin
-          wide = wide <<< shift[4:0];
-          if (wide > ALIGN_MAX) wide = ALIGN_MAX;
-          if (wide < ALIGN_MIN) wide = ALIGN_MIN;
-        end
-      end else if (right >= ACQ_POINT_BITS[ACQ_SUM_SHIFT_BITS-1:0]) begin
-        wide = {WIDE_BITS{value[ACQ_POINT_BITS-1]}};
-      end else begin
-        wide = wide >>> right[3:0];
-      end
-      align = wide[ACQ_SUM_ALIGN_BITS-1:0];
-    end
-  endfunction
 
   // READ AND WRITE COUNTERS
   reg scan_active;
@@ -192,8 +162,8 @@ module ml_acq_sum (
   end
 
   // PRODUCT SUM
-  // The product is held for two cycles, so the shift, the add and the clamp
-  // run in the write cycle straight into the macro.
+  // Both operands are registers, the aligned product in the load register and
+  // the stored sum in the read register.
   reg [PARTS-1:0] part_clamped;
   integer part;
   reg signed [TOTAL_BITS-1:0] total;
@@ -203,7 +173,10 @@ module ml_acq_sum (
 
   always @(*) begin
     for (part = 0; part < PARTS; part = part + 1) begin
-      aligned = align(sum_product[part*ACQ_POINT_BITS+:ACQ_POINT_BITS], sum_shift);
+      aligned = {
+        sum_product_high[part*ALIGN_EXTRA_BITS+:ALIGN_EXTRA_BITS],
+        sum_product_low[part*ACQ_POINT_BITS+:ACQ_POINT_BITS]
+      };
       previous = sum_first ? {ACQ_SUM_BITS{1'b0}} : stored_s2[part*ACQ_SUM_BITS+:ACQ_SUM_BITS];
       total = $signed({{(TOTAL_BITS - ACQ_SUM_BITS) {previous[ACQ_SUM_BITS-1]}}, previous}) +
           $signed({aligned[ACQ_SUM_ALIGN_BITS-1], aligned});

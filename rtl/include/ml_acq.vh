@@ -16,13 +16,14 @@ localparam [31:0] ACQ_JOB0_MASK = 32'h3FFF_FFFF;
 localparam integer ACQ_INIT_LSB = 0;  // 27 bits in JOB1 and JOB2, 13 bits in JOB3
 localparam integer ACQ_COHERENT_LSB = 27;  // JOB1, 5 bits
 localparam integer ACQ_PHASE_LSB = 13;  // JOB3, 14 bits
+localparam integer ACQ_DRIFT_LSB = 27;  // JOB3, 5 bits signed
 localparam integer ACQ_FIRST_BIN_LSB = 0;  // JOB4, 20 bits signed
 localparam integer ACQ_SPACING_LSB = 20;  // JOB4, 12 bits signed
 localparam integer ACQ_START_LSB = 0;  // JOB5, 24 bits
 localparam integer ACQ_BINS_LSB = 24;  // JOB5, 7 bits
 localparam [31:0] ACQ_JOB1_MASK = 32'hFFFF_FFFF;
 localparam [31:0] ACQ_JOB2_MASK = 32'h07FF_FFFF;
-localparam [31:0] ACQ_JOB3_MASK = 32'h07FF_FFFF;
+localparam [31:0] ACQ_JOB3_MASK = 32'hFFFF_FFFF;
 localparam [31:0] ACQ_JOB4_MASK = 32'hFFFF_FFFF;
 localparam [31:0] ACQ_JOB5_MASK = 32'h7FFF_FFFF;
 
@@ -33,6 +34,7 @@ localparam integer ACQ_NONCOHERENT_BITS = 5;
 localparam integer ACQ_COHERENT_BITS = 5;
 localparam integer ACQ_INIT2_BITS = 13;
 localparam integer ACQ_PHASE_BITS = 14;
+localparam integer ACQ_DRIFT_BITS = 5;
 localparam integer ACQ_FIRST_BIN_BITS = 20;
 localparam integer ACQ_SPACING_BITS = 12;
 localparam integer ACQ_START_BITS = 24;
@@ -85,6 +87,10 @@ localparam integer ACQ_L5_MS_CHIPS = 10230;
 localparam integer ACQ_CM_COHERENT = 20;  // milliseconds
 localparam integer ACQ_CM_SEGMENTS = 20;
 localparam integer ACQ_L5_SEGMENTS = 10;
+localparam integer ACQ_L5_NONCOHERENT_MAX = 10;  // milliseconds
+localparam integer ACQ_MS_BITS = 4;
+localparam integer ACQ_L5_SPACING = 61380;  // tracking samples between milliseconds
+localparam integer ACQ_CM_START_SPAN = 10;  // tracking samples an acquisition sample
 
 // SNAPSHOT
 localparam integer ACQ_SNAPSHOT_SAMPLES = 43008;
@@ -131,6 +137,7 @@ localparam integer ACQ_ACC_WORD_BITS = 128;
 // FREQUENCY-DOMAIN SUM MEMORY
 localparam integer ACQ_SUM_BITS = 19;  // each part of a summed point
 localparam integer ACQ_SUM_ALIGN_BITS = 20;  // aligned product part before the sum
+localparam integer ACQ_SUM_ALIGN_HIGH_BITS = 32;  // bits 19:16 of the eight aligned parts
 localparam integer ACQ_SUM_SHIFT_BITS = 7;  // signed product alignment
 localparam integer ACQ_SUM_SCALE_BITS = 2;  // right shift of a sum into the inverse
 localparam integer ACQ_SUM_TOP = 14;  // highest magnitude bit loaded into the inverse
@@ -170,3 +177,4 @@ localparam [ACQ_STATE_BITS-1:0] ACQ_ST_PHASE = 5'd14;
 localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SUM = 5'd15;
 localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SUM_SCAN = 5'd16;
 localparam [ACQ_STATE_BITS-1:0] ACQ_ST_SUM_LOAD = 5'd17;
+localparam [ACQ_STATE_BITS-1:0] ACQ_ST_NEXT_MS = 5'd18;
