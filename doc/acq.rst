@@ -287,12 +287,39 @@ A longer run of the weak-signal test (16 trials, seed 21) found all 16 within ha
 and one bin, with every record equal to the model. The 200-trial acceptance run is not
 part of this bench.
 
+The unit bench ``dv/unit/acq`` runs jobs against the reference model with a scoreboard
+that places every snapshot by the start rules of the specification, including the aided
+CM start in tracking samples and the starts of later aided L5 milliseconds. The starts
+the unit captures are probed in the snapshot unit and compared with those rules. The
+model has no noncoherent search yet, so the record of a job of several milliseconds is
+not compared bit exact and counts as an error, and ``acq_aided_l5_ms`` is listed known
+until the model has it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``acq_aided_l5_ms``
+     - aided L5 job of 3 ms with a Doppler of 3 to 6 kHz and the drift for it, capture
+       starts, peak lag and bin against the signal, code lag steady within half a sample
+       over the milliseconds, time limits (known, see above)
+   * - ``acq_aided_ms_end1``, ``acq_aided_ms_end2``
+     - a three-millisecond job ended by a core reset in millisecond 1 or 2, and one with
+       a CANCEL in the search of millisecond 0 (no effect) and one while millisecond 1 or 2
+       waits or captures, then a one-millisecond job with a drift field, bit exact
+   * - ``acq_aided_cm_epoch``
+     - two aided CM jobs named on a predicted CM epoch, start r tracking samples before an
+       acquisition sample, peak at lag 1,024 - r / 10 within half a chip, bit exact
+   * - ``acq_aided_rejects``
+     - adds N from 11 to 31 for aided L5 and a LATE aided CM start in tracking samples
+
 Known limits
 ------------
 
-- Powers are aligned to the exponent of the first segment (of bin 0 in the aided
-  modes). A bin whose exponent exceeds it by five or more can saturate at its peak,
-  which sets the saturated flag.
+- Powers are aligned to the exponent of the first segment (of bin 0 of millisecond 0 in
+  the aided modes). A bin whose exponent exceeds it by five or more can saturate at its
+  peak, which sets the saturated flag.
 - Frequency-domain sums are aligned to the product exponent of segment 0, bin 0, and
   clamped to 19 bits. A strong signal with a product exponent well above that reference
   can clamp and sets the saturated flag.

@@ -32,7 +32,8 @@ module ml_acq_checker (
   localparam logic [4:0] StateCheck = 5'd1;
   localparam logic [4:0] StateCapture = 5'd2;
   localparam logic [4:0] StateMultiply = 5'd9;
-  localparam logic [4:0] StateLast = 5'd17;
+  localparam logic [4:0] StateNextMs = 5'd18;
+  localparam logic [4:0] StateLast = StateNextMs;
   localparam logic [4:0] StatePhase = 5'd14;
 
   default clocking cb @(posedge clk);
@@ -128,6 +129,9 @@ module ml_acq_checker (
 
   cover_acq_aided_sum :
   cover property (@(posedge clk) disable iff (!rst_n) state >= StatePhase);
+
+  cover_acq_next_millisecond :
+  cover property (@(posedge clk) disable iff (!rst_n) state == StateNextMs);
 
   cover_acq_record_ok :
   cover property (@(posedge clk) disable iff (!rst_n)

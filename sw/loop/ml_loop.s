@@ -927,20 +927,46 @@ ho_align:
 
 ; AIDED JOB
 ; The replica starts A_CHIP_LEAD chips after this epoch's chip, which is 0 at a
-; CM epoch and A_HALF_CHIPS at the other 10 ms dumps.
+; CM epoch and A_HALF_CHIPS at the other 10 ms dumps. On L2 the job is posted
+; only at a dump between CM epochs, so that the lead reaches the next CM epoch
+; and the code phase is the lead less the half period.
 ho_post:
         mfs  r23, epoch
         srli r24, r29, 31
         add  r23, r23, r24
         andi r23, r23, 1
         ld   r24, [r4 + A_HALF_CHIPS]
+        beq  r24, r0, ho_phase
+        beq  r23, r0, ho_send
+ho_phase:
         mul  r23, r24
         mfp  r23, 0
         ld   r24, [r4 + A_CHIP_LEAD]
-        add  r23, r23, r24
+        sub  r23, r24, r23
         slli r23, r23, 13
         ldc  r24, W_INIT2
         or   r23, r23, r24
+
+; Drift of an aided L5 job of several milliseconds: 32 (3 P - 61,380) with P the
+; period in samples, about -1,964,160 / 2^31 of the aided code rate offset, which
+; is the carrier rate times W_AID / 2^23. Other modes ignore the field.
+        srai r26, r18, 16
+        ldc  r27, W_AID
+        extu r27, r27, r0, 0, 24
+        mul  r26, r27
+        mfp  r26, 14
+        addi r27, r0, 1918
+        mul  r26, r27
+        mfp  r26, 21
+        addi r26, r26, 1
+        srai r26, r26, 1
+        sub  r26, r0, r26
+        addi r27, r0, 15
+        min  r26, r26, r27
+        addi r27, r0, -16
+        max  r26, r26, r27
+        slli r26, r26, 27
+        or   r23, r23, r26
         mts  job3, r23
         ldc  r23, W_INIT0
         ld   r24, [r4 + A_JOB1]

@@ -126,8 +126,9 @@ task automatic test_aided_cm(int seed);
   signals[1].fill(length, acq_data[1]);
   sprinkle_marks(1, 50);
 
-  job = make_aided_job(ACQ_MODE_CM, prn, ML_ARM_DATA, code_phase, index_ahead(ahead), centre,
-                       CmSpacing, AcqRate);
+  job = make_aided_job(ACQ_MODE_CM, prn, ML_ARM_DATA, code_phase,
+                       (ACQ_CM_START_SPAN * index_ahead(ahead)) & StartMask, centre, CmSpacing,
+                       AcqRate);
   check(model.check(job) == ACQ_STATUS_OK, "aided CM job fails the model's checks");
   post(job, from_loop);
   wait_records(records_checked + 1);
@@ -278,7 +279,9 @@ task automatic test_aided_rejects();
         status = ACQ_STATUS_BAD_LENGTH;
       end
       6: begin
-        job.set(0, ACQ_NONCOHERENT_LSB, ACQ_NONCOHERENT_BITS, 2 + $urandom % 19);
+        job.set(0, ACQ_NONCOHERENT_LSB, ACQ_NONCOHERENT_BITS,
+                mode == ACQ_MODE_CM ? 2 + $urandom % 30 :
+                ACQ_L5_NONCOHERENT_MAX + 1 + $urandom % (31 - ACQ_L5_NONCOHERENT_MAX));
         status = ACQ_STATUS_BAD_LENGTH;
       end
       7: begin
@@ -332,6 +335,17 @@ task automatic test_aided_rejects();
   wait_records(expected, 10 * TrackCycles);
   check(ml_acq_model::record_status(seen[seen.size()-1].bits) == ACQ_STATUS_LATE,
         "aided L5 job with a past tracking index not LATE");
+
+  // Aided CM starts in tracking samples: ten or more behind the next acquisition sample
+  // is LATE
+  job = make_aided_job(ACQ_MODE_CM, 6, ML_ARM_DATA, 0,
+                       (ACQ_CM_START_SPAN * index_ahead(0) - 10 - $urandom % 5000) & StartMask,
+                       0.0, CmSpacing, AcqRate);
+  post(job, 0);
+  expected++;
+  wait_records(expected, 3 * SampleCycles);
+  check(ml_acq_model::record_status(seen[seen.size()-1].bits) == ACQ_STATUS_LATE,
+        "aided CM job with a start ten tracking samples behind not LATE");
 
   // A legal aided job of five bins ended by CANCEL while capturing
   job = make_aided_job(ACQ_MODE_L5, 3, ML_ARM_PILOT, 0, 0, 0.0, L5Spacing, TrackRate);

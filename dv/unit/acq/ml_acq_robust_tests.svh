@@ -43,6 +43,13 @@ function automatic longint next_stream_sample(int mode);
   return aided_cm(mode) ? longint'(acq_count) : longint'(track_count);
 endfunction
 
+// Start field of an aided job whose snapshot begins at stream sample first, named in
+// tracking samples in both modes
+function automatic int unsigned aided_start(int mode, longint first);
+  if (aided_cm(mode)) return (ACQ_CM_START_SPAN * stream_index(0, first)) & StartMask;
+  return stream_index(1, first) & StartMask;
+endfunction
+
 // Fill the job's band so that chip code_phase lies at lag of a snapshot from sample first
 function automatic ml_acq_signal aided_band_signal(int mode, int prn, real cn0, real doppler,
                                                    int code_phase, real lag, longint first);
@@ -92,7 +99,7 @@ task automatic test_aided_low(int seed, int mode);
   bit require_hit = $test$plusargs("require_hit");
   int ahead = 40;
   longint first = next_stream_sample(mode) + ahead;
-  int unsigned start = stream_index(!aided_cm(mode), first) & StartMask;
+  int unsigned start = aided_start(mode, first);
   ml_acq_signal signal;
   ml_acq_job job;
   ml_acq_record_t record;
@@ -209,7 +216,7 @@ task automatic test_aided_reset(int seed, int mode);
     real clean_centre = clean_doppler + uniform(-0.2, 0.2) * spacing_hz;
     int ahead = 40;
     longint first = next_stream_sample(mode) + ahead;
-    int unsigned start = stream_index(tracking, first) & StartMask;
+    int unsigned start = aided_start(mode, first);
     bit keep_loop_job = point != 1;
     int records = records_checked;
     ml_acq_signal clean;

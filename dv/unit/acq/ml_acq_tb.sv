@@ -164,6 +164,45 @@ module ml_acq_tb;
     return acq_data[band][k%acq_data[band].size()];
   endfunction
 
+  // AIDED L5 MILLISECONDS
+  function automatic int job_milliseconds(ml_acq_job job);
+    return (job.mode() == ACQ_MODE_L5) ? job.noncoherent() : 1;
+  endfunction
+
+  function automatic int job_drift(ml_acq_job job);
+    return int'($signed(job.word[3][ACQ_DRIFT_LSB+:ACQ_DRIFT_BITS]));
+  endfunction
+
+  // Start s(n) of millisecond n from s(0), by the rule of the specification
+  function automatic int unsigned millisecond_start(ml_acq_job job, int unsigned first_start,
+                                                    int n);
+    longint carry = (longint'(n) * longint'(job_drift(job))) >>> 5;
+    return 32'((longint'(first_start) + longint'(ACQ_L5_SPACING) * n + carry) & StartMask);
+  endfunction
+
+  // Checks of the job before its length. An aided L5 job of 2 to 10 milliseconds
+  // passes the rules that a one-millisecond job passes.
+  function automatic bit [3:0] expected_check(ml_acq_job job);
+    ml_acq_job single;
+    int count = job.noncoherent();
+    if (job.mode() != ACQ_MODE_L5 || count < 2 || count > ACQ_L5_NONCOHERENT_MAX)
+      return model.check(job);
+    single = new();
+    single.word = job.word;
+    single.set(0, ACQ_NONCOHERENT_LSB, ACQ_NONCOHERENT_BITS, 1);
+    return model.check(single);
+  endfunction
+
+  // CAPTURE STARTS
+  // Index of the first sample of every snapshot the unit captures, probed inside the
+  // snapshot unit because no port shows the starts of later milliseconds.
+  int unsigned capture_starts[$];
+
+  always @(posedge clk) begin
+    if (rst_n && u_acq.u_snap.cap_take && u_acq.u_snap.cap_state == 2'd1)
+      capture_starts.push_back(32'(u_acq.u_snap.in_index_s1));
+  end
+
   // MONITOR
   // Samples inputs and outputs of each cycle at the rising edge that ends it.
   ml_acq_model model = new();
@@ -191,6 +230,9 @@ module ml_acq_tb;
   int jobs_rejected = 0;
   longint search_cycles_max = 0;
   longint search_cycles_last = 0;
+  longint job_cycles_last = 0;  // from the first sample of millisecond 0
+  int milliseconds_uncompared = 0;
+  int unsigned millisecond_first[$];  // stream positions of the last job's milliseconds
   int unsigned snapshot_first_last = 0;
   ml_acq_record_t expected_last;
   bit first_after_reset = 1;
@@ -230,6 +272,8 @@ module ml_acq_tb;
       cancel_pending = 0;
       if (cancel_now && entered.size() > 0 && entered[0].cancel_tick < 0)
         entered[0].cancel_tick = tick;
+      else if (cancel_now && entered.size() > 0 && entered[0].cancel_tick2 < 0)
+        entered[0].cancel_tick2 = tick;
       if (acq_reg_request) begin
         check(!request_pending, "second register request while one is open");
         request_pending = 1;
@@ -299,6 +343,7 @@ module ml_acq_tb;
     entry.next_sample = acq_count;
     entry.next_track = track_count;
     entry.cancel_tick = -1;
+    entry.cancel_tick2 = -1;
     entered.push_back(entry);
     slot_occupied = 1;
   endfunction
@@ -320,7 +365,7 @@ module ml_acq_tb;
       return;
     end
     entry = entered.pop_front();
-    status = model.check(entry.job);
+    status = expected_check(entry.job);
     tracking = tracking_job(entry.job);
     next = tracking ? entry.next_track : entry.next_sample;
 
@@ -331,6 +376,8 @@ module ml_acq_tb;
             tracking, longint'(first) + entry.job.snapshot_samples() - 1
         ))
       status = ACQ_STATUS_CANCELLED;
+    if (status == ACQ_STATUS_OK && job_milliseconds(entry.job) > 1)
+      status = later_cancel(entry, first);
     if (status == ACQ_STATUS_OK && entry.job.now()) begin
       int unsigned reported = ml_acq_model::record_start(record.bits);
       bit placed = 0;
@@ -353,6 +400,9 @@ module ml_acq_tb;
     if (status != ACQ_STATUS_OK) begin
       expected = model.rejected(entry.job, status);
       jobs_rejected++;
+    end else if (job_milliseconds(entry.job) > 1) begin
+      expected = check_milliseconds(entry, record, first);
+      jobs_ok++;
     end else begin
       int samples = entry.job.snapshot_samples();
       snapshot = new[samples];
@@ -361,6 +411,8 @@ module ml_acq_tb;
       expected = model.search(entry.job, snapshot, stream_index(tracking, first) & StartMask);
       search_cycles_last = longint'(record.tick) -
           stream_tick(tracking, longint'(first) + samples - 1);
+      job_cycles_last = longint'(record.tick) - stream_tick(tracking, longint'(first));
+      millisecond_first = {first};
       if (search_cycles_last > search_cycles_max) search_cycles_max = search_cycles_last;
       snapshot_first_last = first;
       jobs_ok++;
@@ -415,17 +467,93 @@ module ml_acq_tb;
     dumps++;
   endfunction
 
-  // LATE for a job waiting for its start index, and the snapshot position
+  // LATE for a job waiting for its start index, and the snapshot position. An aided CM
+  // job names its start in tracking samples, and acquisition sample k begins at tracking
+  // sample 10 k.
   function automatic bit [3:0] late_status(ml_acq_entry_t entry, output int unsigned first);
     bit tracking = tracking_job(entry.job);
+    bit tens = entry.job.mode() == ACQ_MODE_CM;
+    int unsigned window = tens ? ACQ_CM_START_SPAN : 1;
     int unsigned count = tracking ? entry.next_track : entry.next_sample;
-    int unsigned next = stream_index(tracking, count) & StartMask;
-    int unsigned distance = (next - entry.job.start()) & StartMask;
+    int unsigned index = stream_index(tracking, count);
+    int unsigned position = (tens ? ACQ_CM_START_SPAN * index : index) & StartMask;
+    int unsigned distance = (position - entry.job.start()) & StartMask;
     first = count;
-    if (entry.job.now()) return ACQ_STATUS_OK;
-    if (distance >= 1 && distance < (1 << 23)) return ACQ_STATUS_LATE;
-    first = count + ((entry.job.start() - next) & StartMask);
+    if (entry.job.now() || distance < window) return ACQ_STATUS_OK;
+    if (distance < (1 << 23)) return ACQ_STATUS_LATE;
+    if (tens) first = count + ((1 << ACQ_START_BITS) - distance + window - 1) / window;
+    else first = count + ((1 << ACQ_START_BITS) - distance);
     return ACQ_STATUS_OK;
+  endfunction
+
+  // A CANCEL in a later millisecond of an aided L5 job. The unit searches millisecond
+  // n - 1 and then waits for millisecond n. The bench takes the search to last at least
+  // MillisecondSearchMin and at most MillisecondSearchMax cycles after the last sample of
+  // the capture, so a CANCEL between the two has no outcome it can name and is refused.
+  localparam int MillisecondSearchMin = 400_000;
+  localparam int MillisecondSearchMax = 700_000;
+
+  function automatic bit [3:0] later_cancel(ml_acq_entry_t entry, int unsigned first);
+    int samples = entry.job.snapshot_samples();
+    int unsigned first_start = stream_index(1, first) & StartMask;
+    int ticks[2] = '{entry.cancel_tick, entry.cancel_tick2};
+    foreach (ticks[c]) begin
+      if (ticks[c] < 0) continue;
+      for (int n = 1; n < job_milliseconds(entry.job); n++) begin
+        longint previous_end = stream_tick(1, longint'(first) + ((millisecond_start(
+            entry.job, first_start, n - 1) - first_start) & StartMask) + samples - 1);
+        longint this_end = stream_tick(1, longint'(first) + ((millisecond_start(
+            entry.job, first_start, n) - first_start) & StartMask) + samples - 1);
+        if (ticks[c] > previous_end && ticks[c] <= this_end) begin
+          if (ticks[c] <= previous_end + MillisecondSearchMin) break;
+          check(ticks[c] > previous_end + MillisecondSearchMax, $sformatf(
+                "CANCEL %0d cycles after the capture of millisecond %0d, near the end of its search",
+                ticks[c] - previous_end, n - 1));
+          return ACQ_STATUS_CANCELLED;
+        end
+      end
+    end
+    return ACQ_STATUS_OK;
+  endfunction
+
+  // A completed aided L5 job of N milliseconds. The starts the unit captured are checked
+  // against the specification, the snapshots are gathered and the record's header against
+  // the job. The reference model has no noncoherent search yet, so the powers and peaks are
+  // not compared, and every such record counts as an error until it has.
+  function automatic ml_acq_record_t check_milliseconds(ml_acq_entry_t entry,
+                                                        ml_acq_seen_t record, int unsigned first);
+    int count = job_milliseconds(entry.job);
+    int samples = entry.job.snapshot_samples();
+    int unsigned first_start = stream_index(1, first) & StartMask;
+    ml_acq_record_t expected = record.bits;
+
+    millisecond_first.delete();
+    check(capture_starts.size() >= count, $sformatf(
+          "%0d captures seen for a job of %0d milliseconds", capture_starts.size(), count));
+    for (int n = 0; n < count; n++) begin
+      int unsigned start = millisecond_start(entry.job, first_start, n);
+      millisecond_first.push_back(first + ((start - first_start) & StartMask));
+      if (capture_starts.size() >= count)
+        check(capture_starts[capture_starts.size()-count+n] == start, $sformatf(
+              "millisecond %0d captured from index %0d, expected %0d",
+              n, capture_starts[capture_starts.size()-count+n], start));
+    end
+    check(ml_acq_model::record_status(record.bits) == ACQ_STATUS_OK,
+          "job of several milliseconds not completed");
+    check(ml_acq_model::record_start(record.bits) == first_start, $sformatf(
+          "record start %0d, millisecond 0 began at %0d",
+          ml_acq_model::record_start(record.bits), first_start));
+    check(record.bits[27:0] == model.header(entry.job, ACQ_STATUS_OK)[27:0],
+          "record header differs from the job");
+    check(record.bits[39:35] == 0 && record.bits[511:352] == 0, "reserved record bits set");
+    search_cycles_last = longint'(record.tick) -
+        stream_tick(1, longint'(millisecond_first[count-1]) + samples - 1);
+    job_cycles_last = longint'(record.tick) - stream_tick(1, longint'(first));
+    if (search_cycles_last > search_cycles_max) search_cycles_max = search_cycles_last;
+    snapshot_first_last = first;
+    milliseconds_uncompared++;
+    fail($sformatf("record of a %0d-millisecond job not compared with the model", count));
+    return expected;
   endfunction
 
   // REGISTER BUS
@@ -545,6 +673,7 @@ module ml_acq_tb;
   `include "ml_acq_tests.svh"
   `include "ml_acq_aided_tests.svh"
   `include "ml_acq_robust_tests.svh"
+  `include "ml_acq_ms_tests.svh"
 
   initial begin
     int seed;
@@ -583,6 +712,9 @@ module ml_acq_tb;
       "aided_low_cm": test_aided_low(seed, ACQ_MODE_CM);
       "aided_low_l5": test_aided_low(seed, ACQ_MODE_L5);
       "reset_ready": test_reset_ready();
+      "aided_l5_ms": test_aided_l5_ms(seed);
+      "aided_ms_end": test_aided_ms_end(seed);
+      "aided_cm_epoch": test_aided_cm_epoch(seed);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

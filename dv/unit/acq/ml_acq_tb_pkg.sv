@@ -27,6 +27,7 @@ package ml_acq_tb_pkg;
     int unsigned next_sample;
     int unsigned next_track;
     int          cancel_tick;  // cycle a CANCEL was acted on, -1 for none
+    int          cancel_tick2;  // cycle of a second CANCEL, -1 for none
   } ml_acq_entry_t;
 
   // C/A-mode job of a satellite with every field named

@@ -537,7 +537,8 @@ module ml_acq_smoke_tb;
     stream_band = mode;
     stream_track = mode == 2;
     stream_base = sample_index + 200;
-    job.start = stream_base & 32'hFF_FFFF;
+    // Aided CM names its start in tracking samples, ten to an acquisition sample
+    job.start = (mode == 1 ? 10 * stream_base : stream_base) & 32'hFF_FFFF;
     post_job(job);
     search_aided(profile, job, snapshot, expected);
     expected_bits = record_bits(job, 0, expected, stream_base);
