@@ -1959,11 +1959,12 @@ Millisecond n waits for its start
 
 - s_0 = start, or with now set, the low 24 bits of the index of the first sample of
   millisecond 0,
-- s_n = (s_0 + ``ACQ_L5_SPACING`` n + floor(n drift / 32)) mod 2^24 for n from 1, with
-  ``ACQ_L5_SPACING`` = 61,380 (three L5 periods) and drift the signed JOB3 field.
+- s_n = (s_0 + ``ACQ_L5_SPACING`` n + floor((n drift + 16) / 32)) mod 2^24 for n from 1,
+  with ``ACQ_L5_SPACING`` = 61,380 (three L5 periods) and drift the signed JOB3 field, so
+  the drift is rounded to whole samples with halves up.
 
-The unit starts waiting for millisecond n + 1 in the cycle after the last power of
-millisecond n has been accumulated. The now bit applies to millisecond 0 only, and every
+The unit starts waiting for millisecond n + 1 within four cycles after the last power
+of millisecond n has been accumulated. The now bit applies to millisecond 0 only, and every
 later millisecond waits with the rule above for its s_n, including the LATE rule. Every
 millisecond captures S = 22,510 samples, and its snapshot sample j is the sample whose
 index is s_n + j in its low 24 bits.

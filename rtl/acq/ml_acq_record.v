@@ -62,22 +62,24 @@ module ml_acq_record (
     record[ACQ_REC_SOURCE_BIT] = slot_source;
     record[ACQ_JOB_LSB+:ACQ_TAG_JOB_BITS] = job_tag;
     record[ACQ_STATUS_LSB+:ACQ_STATUS_BITS] = job_status;
-    // A job ended late or cancelled after its first millisecond still holds
-    // the exponent, start and flag of the earlier ones.
-    if (job_status == ACQ_STATUS_OK) begin
-      record[ACQ_EXPONENT_LSB+:ACQ_EXPONENT_BITS] = reference_exponent[EXP_SUM_BITS-1] ?
-          {ACQ_EXPONENT_BITS{1'b1}} : reference_exponent[ACQ_EXPONENT_BITS-1:0];
-      record[ACQ_REC_SATURATED_BIT] = job_saturated;
-      record[ACQ_REC_START_LSB+:ACQ_START_BITS] = snap_first_index;
-      record[ACQ_NOISE_LSB+:ACQ_POWER_BITS] = peak_noise;
-      for (peak = 0; peak < ACQ_PEAKS; peak = peak + 1) begin
-        record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_POWER_LSB+:ACQ_POWER_BITS] =
-            peak_entries[peak*ENTRY_BITS+ACQ_LAG_BITS+ACQ_BINS_BITS+:ACQ_POWER_BITS];
-        record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_LAG_LSB+:ACQ_LAG_BITS] =
-            peak_entries[peak*ENTRY_BITS+ACQ_BINS_BITS+:ACQ_LAG_BITS];
-        record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_BIN_LSB+:ACQ_BINS_BITS] =
-            peak_entries[peak*ENTRY_BITS+:ACQ_BINS_BITS];
-      end
+    record[ACQ_EXPONENT_LSB+:ACQ_EXPONENT_BITS] = reference_exponent[EXP_SUM_BITS-1] ?
+        {ACQ_EXPONENT_BITS{1'b1}} : reference_exponent[ACQ_EXPONENT_BITS-1:0];
+    record[ACQ_REC_SATURATED_BIT] = job_saturated;
+    record[ACQ_REC_START_LSB+:ACQ_START_BITS] = snap_first_index;
+    record[ACQ_NOISE_LSB+:ACQ_POWER_BITS] = peak_noise;
+    for (peak = 0; peak < ACQ_PEAKS; peak = peak + 1) begin
+      record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_POWER_LSB+:ACQ_POWER_BITS] =
+          peak_entries[peak*ENTRY_BITS+ACQ_LAG_BITS+ACQ_BINS_BITS+:ACQ_POWER_BITS];
+      record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_LAG_LSB+:ACQ_LAG_BITS] =
+          peak_entries[peak*ENTRY_BITS+ACQ_BINS_BITS+:ACQ_LAG_BITS];
+      record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_BIN_LSB+:ACQ_BINS_BITS] =
+          peak_entries[peak*ENTRY_BITS+:ACQ_BINS_BITS];
+    end
+
+    // A job ended late or cancelled after its first millisecond still holds the
+    // exponent, start and flag of the earlier ones, so every result field is cleared.
+    if (job_status != ACQ_STATUS_OK) begin
+      record[ML_RECORD_BITS-1:ACQ_EXPONENT_LSB] = {(ML_RECORD_BITS - ACQ_EXPONENT_LSB) {1'b0}};
     end
   end
 

@@ -192,9 +192,10 @@ module ml_acq_seq (
 
   // NEXT MILLISECOND
   // Start s(n+1) = s(n) + 61,380 + floor((fraction + drift) / 32), the fraction
-  // keeping n x drift mod 32. Millisecond 0 starts from its captured index, which
-  // also covers a job with now set.
+  // keeping (n x drift + 16) mod 32 so that the drift is rounded. Millisecond 0
+  // starts from its captured index, which also covers a job with now set.
   localparam integer FRACTION_BITS = ACQ_DRIFT_BITS;
+  localparam [FRACTION_BITS-1:0] FRACTION_HALF = 1 << (FRACTION_BITS - 1);
   reg [FRACTION_BITS-1:0] drift_fraction;
   wire [FRACTION_BITS:0] fraction_sum = {1'b0, drift_fraction} +
       {job_drift[ACQ_DRIFT_BITS-1], job_drift};
@@ -309,7 +310,7 @@ module ml_acq_seq (
           job_status <= check_status;
           segment <= {SEGMENT_BITS{1'b0}};
           millisecond <= {ACQ_MS_BITS{1'b0}};
-          drift_fraction <= {FRACTION_BITS{1'b0}};
+          drift_fraction <= FRACTION_HALF;
           reference_exponent <= {EXP_SUM_BITS{1'b0}};
           job_saturated <= 1'b0;
           acc_pending <= 1'b0;

@@ -36,9 +36,10 @@ endfunction
 // AIDED L5 OVER SEVERAL MILLISECONDS
 // A job of N milliseconds (+milliseconds, 3 unless given) with a Doppler large enough that
 // the drift field is not 0. The scoreboard checks every capture start against the rule
-// of the specification. Here the peak is checked against the signal in millisecond 0, the
-// code lag is checked to stay within half a sample over the milliseconds, and the job
-// against its time limits.
+// of the specification. Here the peak is checked against the signal in millisecond 0, and
+// the code lag of millisecond n must stay within half a sample of millisecond 0's, plus
+// the rounding of the drift field (n / 64), which a drift of 0 would exceed after a few
+// milliseconds. The job is checked against its time limits.
 task automatic test_aided_l5_ms(int seed);
   int count = 3;
   real cn0 = 50.0;
@@ -50,8 +51,7 @@ task automatic test_aided_l5_ms(int seed);
   int code_phase = int'($urandom % 300);
   int arm = int'($urandom % 2);
   longint first = longint'(track_count) + 60;
-  real lag_low = 1.0e9;
-  real lag_high = -1.0e9;
+  real lag_first = 0.0;
   ml_acq_signal signal;
   ml_acq_job job;
   real lag_error, bin_error;
@@ -71,13 +71,14 @@ task automatic test_aided_l5_ms(int seed);
     real lag_true = real'(code_phase) - position;
     lag_true -= real'(L5PeriodChips) * $floor(lag_true / real'(L5PeriodChips));
     lag_true = lag_true * TrackRate / signal.chip_rate() + 0.5;
-    if (lag_true < lag_low) lag_low = lag_true;
-    if (lag_true > lag_high) lag_high = lag_true;
+    if (n == 0) lag_first = lag_true;
+    $display("aided L5 %0d ms: drift %0d, millisecond %0d from stream sample %0d, code lag %.3f",
+             count, job_drift(job), n, millisecond_first[n], lag_true);
+    check(((lag_true > lag_first) ? lag_true - lag_first : lag_first - lag_true) <=
+          0.5 + real'(n) / 64.0 + 0.01, $sformatf(
+          "code lag of millisecond %0d is %.3f samples from millisecond 0's", n,
+          lag_true - lag_first));
   end
-  $display("aided L5 %0d ms: drift %0d, code lag %.3f to %.3f over the milliseconds", count,
-           job_drift(job), lag_low, lag_high);
-  check(lag_high - lag_low < 0.5, $sformatf(
-        "code lag moves %.3f samples over the milliseconds", lag_high - lag_low));
   aided_placement(job, signal, ACQ_MODE_L5, lag_error, bin_error);
   hit = lag_error >= -0.5 && lag_error <= 0.5 && bin_error >= -1.0 && bin_error <= 1.0;
   $display(
@@ -134,7 +135,7 @@ task automatic test_aided_ms_end(int seed);
       repeat (MillisecondSamples * TrackCycles) @(negedge clk);
       check(records_checked == records, "record of a job ended by a core reset");
     end else begin
-      longint ignored = first + ACQ_SNAPSHOT_SAMPLES / 2 + 22_000;
+      longint ignored = first + job.snapshot_samples() + 8_000;
       longint taken = later_first - 5_000 + longint'($urandom % 25_000);
       while (longint'(track_count) < ignored) @(negedge clk);
       reg_read(ACQ_REG_STATUS, value);

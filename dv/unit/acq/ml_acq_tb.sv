@@ -176,7 +176,7 @@ module ml_acq_tb;
   // Start s(n) of millisecond n from s(0), by the rule of the specification
   function automatic int unsigned millisecond_start(ml_acq_job job, int unsigned first_start,
                                                     int n);
-    longint carry = (longint'(n) * longint'(job_drift(job))) >>> 5;
+    longint carry = (longint'(n) * longint'(job_drift(job)) + 16) >>> 5;
     return 32'((longint'(first_start) + longint'(ACQ_L5_SPACING) * n + carry) & StartMask);
   endfunction
 
