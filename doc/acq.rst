@@ -196,11 +196,19 @@ CM and 42% for aided L5. The two transforms
 take 86% of every C/A segment, so the margin holds only while a transform takes 6,204
 cycles.
 
+An aided L5 job of N milliseconds repeats the capture and the search for each
+millisecond. Millisecond n + 1 starts 61,380 samples (3 ms) after millisecond n, and a
+millisecond is captured in 1.1 ms and searched in 1.15 ms, so the unit waits about
+0.75 ms for the next start. The spacing cannot be two periods, because capture and
+search together take 2.25 ms. A job of 10 ms therefore ends about 29.3 ms after its first
+sample, against the 35 ms figure.
+
 Flip-flops
 ----------
 
-Yosys counts 2,440 flop bits in ``ml_acq`` with ``ml_fft`` as a black box, against a
-budget of 2,500.
+Yosys counts 2,487 flop bits in ``ml_acq`` without those of ``ml_fft`` (4,736 with its
+2,249), against a budget of 2,500 (``scripts/elab.sh rtl/acq/ml_acq.f ml_acq``, the unit
+part of ``make elab``).
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +222,7 @@ budget of 2,500.
    * - ``ml_acq_spectrum``
      - 357
    * - ``ml_acq_regs``
-     - 298
+     - 304
    * - ``ml_acq_sum``
      - 196
    * - ``ml_acq_snap``
@@ -222,9 +230,9 @@ budget of 2,500.
    * - ``ml_acq_code``
      - 167
    * - ``ml_acq`` (read engine, load register)
-     - 159
+     - 191
    * - ``ml_acq_seq``
-     - 102
+     - 111
    * - ``ml_acq_wipe``
      - 91
    * - ``ml_acq_record``
@@ -232,9 +240,10 @@ budget of 2,500.
 
 The largest groups are the accumulation pipeline (mostly the SRAM read register and the
 two 64-bit write halves), the product pipeline, the peak entries with the divider, the
-job slot (179 bits) and the load data register (128 bits), which is shared by the
-replica, the wipe-off, the product and the scaled sums. In an aided product pass the
-load register holds the product for the sum unit and the transform load is held off.
+job slot (184 bits) and the load data register (128 bits, with 32 more for the aligned
+sum product), which is shared by the replica, the wipe-off, the product and the scaled
+sums. In an aided product pass the load register holds the aligned product for the sum
+unit and the transform load is held off.
 Moving the staged job into the register file, reading lag words twice instead of holding
 the high pair, and deriving the segment start and snapshot length from the segment count
 gave back the flops that the sum unit needs.
