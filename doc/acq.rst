@@ -329,6 +329,12 @@ Known limits
 - Powers are aligned to the exponent of the first segment (of bin 0 of millisecond 0 in
   the aided modes). A bin whose exponent exceeds it by five or more can saturate at its
   peak, which sets the saturated flag.
-- Frequency-domain sums are aligned to the product exponent of segment 0, bin 0, and
-  clamped to 19 bits. A strong signal with a product exponent well above that reference
+- The starts of the later milliseconds of an aided L5 job are whole samples, so the code
+  of millisecond n can sit up to half a sample (plus n/64 from the drift field) away from
+  millisecond 0's lag, which widens the summed peak slightly.
+- The alignment shift of the sum product now follows the rounding add in the second
+  product stage. That stage and the 20-bit add and clamp of the sum write have not been
+  through the layout flow.
+- Frequency-domain sums are aligned to the product exponent of segment 0, bin 0 (of
+  each millisecond of an aided L5 job), and clamped to 19 bits. A strong signal with a product exponent well above that reference
   can clamp and sets the saturated flag.

@@ -338,6 +338,12 @@ static inline int32_t ml_dump_corr_q(const ml_record_t *record, unsigned k) {
 #define ML_REG_ACQ_REJECTS         0x0824u
 #define ML_REG_ACQ_CANCEL          0x0828u
 
+/* ACQUISITION JOB FIELDS */
+#define ML_ACQ_JOB0_NONCOHERENT_LSB 25u
+#define ML_ACQ_JOB3_DRIFT_LSB       27u    /* signed, 5 bits */
+#define ML_ACQ_L5_NONCOHERENT_MAX   10u
+#define ML_ACQ_L5_SPACING           61380u /* tracking samples between milliseconds */
+
 /* TIME PAGE */
 #define ML_REG_TIME_SAMPLE         0x0900u
 #define ML_REG_TIME_CYCLE          0x0904u
