@@ -470,7 +470,7 @@ module ml_acq_smoke_tb;
     check(value == 32'h3FFF_FFFF, "JOB0 reserved bits");
     reg_write(8'h0C, 32'hFFFF_FFFF);
     reg_read(8'h0C, value);
-    check(value == 32'h07FF_FFFF, "JOB3 reserved bits");
+    check(value == 32'hFFFF_FFFF, "JOB3 with the drift field reads back whole");
     reg_read(8'h24, value);
     check(value == 20, $sformatf("REJECTS %0d", value));
     reg_read(8'h1C, value);
