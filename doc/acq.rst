@@ -184,12 +184,18 @@ segment-outer order with one sum per bin in SRAM.
      - 5,946,862 cycles, 11.18 ms
    * - aided CM, 5 bins, 20 ms coherent
      - 3 ms
-     - 1,175,739 cycles, 2.21 ms
+     - 1,173,739 cycles, 2.21 ms
    * - aided L5, 5 bins, 1 ms at 20.46 Msps
      - 2 ms
-     - 612,134 cycles, 1.15 ms
+     - 610,198 cycles, 1.15 ms
+   * - aided L5, 5 bins, 10 ms noncoherent, from the first sample
+     - 35 ms
+     - 15,558,xxx cycles, 29.25 ms
 
-The time is counted from the last snapshot sample to beat 0 of the record. The capture
+The aided figures come from ``acq_aided_cm_epoch`` and ``acq_aided_l5_ms`` (``make test``)
+and from ``acq_aided_time_l5x10`` (``make acq-aided-trials``). The time is counted from the
+last snapshot sample to beat 0 of the record, except for the 10 ms job, whose time is
+counted from its first sample. The capture
 itself follows the sample stream and takes S samples (11 ms for a C/A job with N = 10,
 21 ms for aided CM and 1.1 ms for aided L5). The margins are 6% for C/A, 26% for aided
 CM and 42% for aided L5. The two transforms

@@ -24,7 +24,11 @@ module ml_acq_checker (
     input logic [  4:0] state,
     input logic         power_pair_valid,
     input logic         job_aided,
-    input logic         copy_active
+    input logic         copy_active,
+    input logic [  1:0] job_mode,
+    input logic [  4:0] job_noncoherent,
+    input logic [  3:0] millisecond,
+    input logic         slot_advance
 );
 
   // Sequencer states that never see a lag power: idle, check and capture.
@@ -103,6 +107,20 @@ module ml_acq_checker (
 
   a_state_legal :
   assert property (state <= StateLast);
+
+  // Later milliseconds belong to aided L5 jobs and stay below N. The slot start moves
+  // only between milliseconds, and the capture of the next one follows at once.
+  localparam logic [1:0] ModeL5 = 2'd2;
+
+  a_millisecond_l5 :
+  assert property (millisecond != 0 |-> job_mode == ModeL5 &&
+      {1'b0, millisecond} < job_noncoherent);
+
+  a_advance_between :
+  assert property (slot_advance |-> state == StateNextMs);
+
+  a_next_capture :
+  assert property (state == StateNextMs |=> state == StateCapture);
 
   // Products go to the inverse only in C/A jobs and to the sums only in aided ones.
   a_multiply_ca :
