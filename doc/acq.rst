@@ -190,7 +190,7 @@ segment-outer order with one sum per bin in SRAM.
      - 610,198 cycles, 1.15 ms
    * - aided L5, 5 bins, 10 ms noncoherent, from the first sample
      - 35 ms
-     - 15,558,xxx cycles, 29.25 ms
+     - 15,558,553 cycles, 29.25 ms
 
 The aided figures come from ``acq_aided_cm_epoch`` and ``acq_aided_l5_ms`` (``make test``)
 and from ``acq_aided_time_l5x10`` (``make acq-aided-trials``). The time is counted from the
@@ -301,6 +301,11 @@ bound into the unit, its register page and its sum unit.
 A longer run of the weak-signal test (16 trials, seed 21) found all 16 within half a chip
 and one bin, with every record equal to the model. The 200-trial acceptance run is not
 part of this bench.
+
+The ``l5x10`` lines of ``make acq-aided-trials`` run 10 ms aided L5 jobs at 40 dB-Hz.
+Seeds 1 to 6 and 9 to 13 have been run, and all 11 placed the peak within half a chip and
+one bin (lag errors from -0.32 to 0.27 chip). The other 39 seeds have not been run. Their
+records are not compared with the model yet, so each of these runs reports that error.
 
 The unit bench ``dv/unit/acq`` runs jobs against the reference model with a scoreboard
 that places every snapshot by the start rules of the specification, including the aided
