@@ -926,10 +926,12 @@ ho_align:
         jmp  ho_slew
 
 ; AIDED JOB
-; The replica starts A_CHIP_LEAD chips after this epoch's chip, which is 0 at a
-; CM epoch and A_HALF_CHIPS at the other 10 ms dumps. On L2 the job is posted
-; only at a dump between CM epochs, so that the lead reaches the next CM epoch
-; and the code phase is the lead less the half period.
+; The replica starts A_CHIP_LEAD chips after the local chip at the reference
+; sample, the dump plus A_HALF_CHIPS x A_SAMPLE_RATIO samples. On L5 that is the
+; dump's own chip 0. On L2 the job is posted only at a dump between CM epochs,
+; whose chip is A_HALF_CHIPS, so the reference is a quarter period on and the
+; replica starts at the next CM epoch, code phase 0. The reference keeps the
+; sample count of the result within the multiplier's range.
 ho_post:
         mfs  r23, epoch
         srli r24, r29, 31
@@ -939,10 +941,9 @@ ho_post:
         beq  r24, r0, ho_phase
         beq  r23, r0, ho_send
 ho_phase:
-        mul  r23, r24
-        mfp  r23, 0
-        ld   r24, [r4 + A_CHIP_LEAD]
-        sub  r23, r24, r23
+        ld   r23, [r4 + A_CHIP_LEAD]
+        srli r24, r24, 1
+        sub  r23, r23, r24
         slli r23, r23, 13
         ldc  r24, W_INIT2
         or   r23, r23, r24
@@ -1009,7 +1010,11 @@ ho_phase:
         slli r24, r24, 3
         st   r0, [r24 + ACQ_RESULTS]
         addi r6, r0, 2
-        add  r8, r11, r0
+        ld   r24, [r4 + A_HALF_CHIPS]
+        ld   r25, [r4 + A_SAMPLE_RATIO]
+        mul  r24, r25
+        mfp  r24, 0
+        add  r8, r11, r24
         jmp  ho_send
 
 ; RESULT
