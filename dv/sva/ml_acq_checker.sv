@@ -108,13 +108,14 @@ module ml_acq_checker (
   a_state_legal :
   assert property (state <= StateLast);
 
-  // Later milliseconds belong to aided L5 jobs and stay below N. The slot start moves
-  // only between milliseconds, and the capture of the next one follows at once.
+  // Later milliseconds belong to aided L5 jobs and stay below N. The count keeps its
+  // value from the end of a job to the check of the next. The slot start moves only
+  // between milliseconds, and the capture of the next one follows at once.
   localparam logic [1:0] ModeL5 = 2'd2;
 
   a_millisecond_l5 :
-  assert property (millisecond != 0 |-> job_mode == ModeL5 &&
-      {1'b0, millisecond} < job_noncoherent);
+  assert property (millisecond != 0 && state != StateIdle && state != StateCheck |->
+      job_mode == ModeL5 && {1'b0, millisecond} < job_noncoherent);
 
   a_advance_between :
   assert property (slot_advance |-> state == StateNextMs);
