@@ -321,7 +321,7 @@ until the model has it.
    * - Test
      - Content
    * - ``acq_aided_l5_ms``
-     - aided L5 job of 3 ms with a Doppler of 3 to 6 kHz and the drift for it, capture
+     - aided L5 job of 5 ms with a Doppler of 3 to 6 kHz and the drift for it, capture
        starts, peak lag and bin against the signal, code lag steady within half a sample
        over the milliseconds, time limits (known, see above)
    * - ``acq_aided_ms_end1``, ``acq_aided_ms_end2``
