@@ -303,8 +303,9 @@ and one bin, with every record equal to the model. The 200-trial acceptance run 
 part of this bench.
 
 The ``l5x10`` lines of ``make acq-aided-trials`` run 10 ms aided L5 jobs at 40 dB-Hz.
-Seeds 1 to 6 and 9 to 16 have been run, and all 14 placed the peak within half a chip and
-one bin (lag errors from -0.32 to 0.34 chip). The other 36 seeds have not been run. Their
+Seeds 1 to 6 and 9 to 19 have been run, and all 17 placed the peak within half a chip and
+one bin (lag errors from -0.32 to 0.34 chip). The other 33 seeds have not been run, so the
+95% figure at 40 dB-Hz is not yet established by the full set. Their
 records are not compared with the model yet, so each of these runs reports that error.
 
 The unit bench ``dv/unit/acq`` runs jobs against the reference model with a scoreboard
