@@ -24,7 +24,11 @@ module ml_acq_checker (
     input logic [  4:0] state,
     input logic         power_pair_valid,
     input logic         job_aided,
-    input logic         copy_active
+    input logic         copy_active,
+    input logic [  1:0] job_mode,
+    input logic [  4:0] job_noncoherent,
+    input logic [  3:0] millisecond,
+    input logic         slot_advance
 );
 
   // Sequencer states that never see a lag power: idle, check and capture.
@@ -32,7 +36,8 @@ module ml_acq_checker (
   localparam logic [4:0] StateCheck = 5'd1;
   localparam logic [4:0] StateCapture = 5'd2;
   localparam logic [4:0] StateMultiply = 5'd9;
-  localparam logic [4:0] StateLast = 5'd17;
+  localparam logic [4:0] StateNextMs = 5'd18;
+  localparam logic [4:0] StateLast = StateNextMs;
   localparam logic [4:0] StatePhase = 5'd14;
 
   default clocking cb @(posedge clk);
@@ -103,6 +108,21 @@ module ml_acq_checker (
   a_state_legal :
   assert property (state <= StateLast);
 
+  // Later milliseconds belong to aided L5 jobs and stay below N. The count keeps its
+  // value from the end of a job to the check of the next. The slot start moves only
+  // between milliseconds, and the capture of the next one follows at once.
+  localparam logic [1:0] ModeL5 = 2'd2;
+
+  a_millisecond_l5 :
+  assert property (millisecond != 0 && state != StateIdle && state != StateCheck |->
+      job_mode == ModeL5 && {1'b0, millisecond} < job_noncoherent);
+
+  a_advance_between :
+  assert property (slot_advance |-> state == StateNextMs);
+
+  a_next_capture :
+  assert property (state == StateNextMs |=> state == StateCapture);
+
   // Products go to the inverse only in C/A jobs and to the sums only in aided ones.
   a_multiply_ca :
   assert property (state == StateMultiply |-> !job_aided);
@@ -128,6 +148,9 @@ module ml_acq_checker (
 
   cover_acq_aided_sum :
   cover property (@(posedge clk) disable iff (!rst_n) state >= StatePhase);
+
+  cover_acq_next_millisecond :
+  cover property (@(posedge clk) disable iff (!rst_n) state == StateNextMs);
 
   cover_acq_record_ok :
   cover property (@(posedge clk) disable iff (!rst_n)

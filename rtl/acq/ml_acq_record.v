@@ -75,6 +75,12 @@ module ml_acq_record (
       record[ACQ_PEAK_LSB+peak*ACQ_PEAK_BITS+ACQ_PEAK_BIN_LSB+:ACQ_BINS_BITS] =
           peak_entries[peak*ENTRY_BITS+:ACQ_BINS_BITS];
     end
+
+    // A job ended late or cancelled after its first millisecond still holds the
+    // exponent, start and flag of the earlier ones, so every result field is cleared.
+    if (job_status != ACQ_STATUS_OK) begin
+      record[ML_RECORD_BITS-1:ACQ_EXPONENT_LSB] = {(ML_RECORD_BITS - ACQ_EXPONENT_LSB) {1'b0}};
+    end
   end
 
   assign record_first = record_active && record_beat == 2'd0;

@@ -929,21 +929,48 @@ ho_align:
         jmp  ho_slew
 
 ; AIDED JOB
-; The replica starts A_CHIP_LEAD chips after this epoch's chip, which is 0 at a
-; CM epoch and A_HALF_CHIPS at the other 10 ms dumps.
+; The replica starts A_CHIP_LEAD chips after the local chip at the reference
+; sample, the dump plus A_HALF_CHIPS x A_SAMPLE_RATIO samples. On L5 that is the
+; dump's own chip 0. On L2 the job is posted only at a dump between CM epochs,
+; whose chip is A_HALF_CHIPS, so the reference is a quarter period on and the
+; replica starts at the next CM epoch, code phase 0. The reference keeps the
+; sample count of the result within the multiplier's range.
 ho_post:
         mfs  r23, epoch
         srli r24, r29, 31
         add  r23, r23, r24
         andi r23, r23, 1
         ld   r24, [r4 + A_HALF_CHIPS]
-        mul  r23, r24
-        mfp  r23, 0
-        ld   r24, [r4 + A_CHIP_LEAD]
-        add  r23, r23, r24
+        beq  r24, r0, ho_phase
+        beq  r23, r0, ho_send
+ho_phase:
+        ld   r23, [r4 + A_CHIP_LEAD]
+        srli r24, r24, 1
+        sub  r23, r23, r24
         slli r23, r23, 13
         ldc  r24, W_INIT2
         or   r23, r23, r24
+
+; Drift of an aided L5 job of several milliseconds: 32 (3 P - 61,380) with P the
+; period in samples, about -1,964,160 / 2^31 of the aided code rate offset, which
+; is the carrier rate times W_AID / 2^23. Other modes ignore the field.
+        srai r26, r18, 16
+        ldc  r27, W_AID
+        extu r27, r27, r0, 0, 24
+        mul  r26, r27
+        mfp  r26, 14
+        addi r27, r0, 1918
+        mul  r26, r27
+        mfp  r26, 21
+        addi r26, r26, 1
+        srai r26, r26, 1
+        sub  r26, r0, r26
+        addi r27, r0, 15
+        min  r26, r26, r27
+        addi r27, r0, -16
+        max  r26, r26, r27
+        slli r26, r26, 27
+        or   r23, r23, r26
         mts  job3, r23
         ldc  r23, W_INIT0
         ld   r24, [r4 + A_JOB1]
@@ -986,7 +1013,11 @@ ho_post:
         slli r24, r24, 3
         st   r0, [r24 + ACQ_RESULTS]
         addi r6, r0, 2
-        add  r8, r11, r0
+        ld   r24, [r4 + A_HALF_CHIPS]
+        ld   r25, [r4 + A_SAMPLE_RATIO]
+        mul  r24, r25
+        mfp  r24, 0
+        add  r8, r11, r24
         jmp  ho_send
 
 ; RESULT

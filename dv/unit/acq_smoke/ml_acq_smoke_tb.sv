@@ -470,7 +470,7 @@ module ml_acq_smoke_tb;
     check(value == 32'h3FFF_FFFF, "JOB0 reserved bits");
     reg_write(8'h0C, 32'hFFFF_FFFF);
     reg_read(8'h0C, value);
-    check(value == 32'h07FF_FFFF, "JOB3 reserved bits");
+    check(value == 32'hFFFF_FFFF, "JOB3 with the drift field reads back whole");
     reg_read(8'h24, value);
     check(value == 20, $sformatf("REJECTS %0d", value));
     reg_read(8'h1C, value);
@@ -537,7 +537,8 @@ module ml_acq_smoke_tb;
     stream_band = mode;
     stream_track = mode == 2;
     stream_base = sample_index + 200;
-    job.start = stream_base & 32'hFF_FFFF;
+    // Aided CM names its start in tracking samples, ten to an acquisition sample
+    job.start = (mode == 1 ? 10 * stream_base : stream_base) & 32'hFF_FFFF;
     post_job(job);
     search_aided(profile, job, snapshot, expected);
     expected_bits = record_bits(job, 0, expected, stream_base);
