@@ -503,16 +503,19 @@ local chip at the dump epoch is 0 on L5 and, on L2C, 0 at a CM epoch and 10,230 
 other dumps. The replica starts at that chip plus the chip lead. A peak at lag t means that
 the replica's first chip began at tracking sample r (S + t), where S is the start field of
 the record and r is 10 on L2 and 1 on L5, so the code offset is the chip lead less the
-chips the local code advanced from its epoch to that sample. The L2 job snapshots at once,
-because the acquisition index counts tracking samples divided by ten and cannot be formed
-from the 16-bit block field. The L5 index is the tracking sample count itself, so its
-snapshot is named to start 19,436 samples after the epoch, 1,024 samples before the next
-one, and the chip lead of 10,230 (one whole period) puts that next epoch at lag 1,024.
-The search applies no secondary code, so the coherent millisecond must run from one
-epoch to the next. An NH20 chip change inside it would split the peak into bins on
-either side of the true one, two bins off for a change at three quarters of the
-millisecond. On L2 the 20 ms window crosses the CM epoch 600 chips before its end, which
-costs at most 0.5 dB when the data symbol changes there.
+chips the local code advanced from its epoch to that sample. Both jobs name their
+snapshot on a predicted code epoch, because the search applies no secondary code or data
+symbol and a coherent window must run from one epoch to the next. The L5 snapshot is
+named to start 19,436 samples after the dump's epoch, 1,024 samples before the next one,
+and the chip lead of 10,230 (one whole period) puts that next epoch at lag 1,024. An NH20
+chip change inside the millisecond would otherwise split the peak into bins on either
+side of the true one. The L5 job sums ten such milliseconds in power, and its drift field
+follows the code Doppler from the carrier aiding, so every millisecond stays on an epoch.
+The L2 job is posted only at a dump between CM epochs. Its reference sample is half a CM
+period later, at the next CM epoch, and the code phase (chip lead less half of word 7)
+starts the replica at that epoch's chip 0, so the 20 ms window holds exactly one CM
+period. Keeping the reference within half a period also keeps the sample count of the
+result within the multiplier's range.
 
 .. list-table::
    :header-rows: 1
@@ -523,8 +526,8 @@ costs at most 0.5 dB when the data symbol changes there.
      - L5 (aided L5)
    * - 0
      - JOB0 without the tags
-     - mode 1, L2C profile, data arm, now, N 1
-     - mode 2, L5 profile, pilot arm, N 1
+     - mode 1, L2C profile, data arm, N 1
+     - mode 2, L5 profile, pilot arm, N 10
    * - 1
      - coherent field of JOB1
      - 20
@@ -534,12 +537,12 @@ costs at most 0.5 dB when the data symbol changes there.
      - 10 (19.5 Hz), 5
      - 10 (195 Hz), 5
    * - 4
-     - snapshot start after the epoch, samples
-     - unused
+     - snapshot start after the dump, samples
+     - 194,360
      - 19,436
    * - 5
      - chip lead
-     - 600
+     - 5,115
      - 10,230
    * - 6
      - tracking samples a snapshot sample, r
@@ -572,11 +575,11 @@ costs at most 0.5 dB when the data symbol changes there.
    * - 13
      - peak over noise, as a power of two
      - 3
-     - 3
+     - 2
    * - 14
      - timeout in dumps
      - 8
-     - 12
+     - 40
 
 A refused ``nco`` leaves the previous offset running, and the next dump accounts for it.
 A refused ``job`` is posted again at the next dump. These settings assume the dump

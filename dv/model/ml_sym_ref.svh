@@ -1,3 +1,5 @@
+`ifndef ML_SYM_REF_SVH
+`define ML_SYM_REF_SVH
 // SPECIFICATION CONSTANTS
 localparam int RefChannels = 24;
 localparam int RefIndexes = 128;  // 32 x band + channel
@@ -694,3 +696,4 @@ class ml_sym_ref;
     place(st, value, 0);
   endfunction
 endclass
+`endif

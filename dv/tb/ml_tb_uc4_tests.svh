@@ -95,18 +95,19 @@ function automatic bit [10:0] uc4_word(int band, int channel, int word);
   return 11'(512 * band + LOOP_CHANNEL_WORDS * channel + word);
 endfunction
 
-// Aided job settings of a band, as the loop program's note tabulates them
+// Aided job settings of a band, as the loop program's note tabulates them, except that
+// aided L5 sums one millisecond instead of ten to keep the run short
 task automatic uc4_write_aided_settings(int band);
   bit cm = band == ML_BAND_L2;
   bit [31:0] words[15];
   words[0] = cm ? (32'(ML_BAND_L2) | 32'(1) << 2 | 32'(KIND_L2C) << 4 | 32'(0) << 6 |
-                   32'(1) << 7 | 32'(1) << 25) :
+                   32'(1) << 25) :
       (32'(ML_BAND_L5) | 32'(2) << 2 | 32'(KIND_L5) << 4 | 32'(1) << 6 | 32'(1) << 25);
   words[1] = cm ? 32'(20) << 27 : 32'(1) << 27;
   words[2] = 32'(10) << 20;
   words[3] = 32'(5) << 24;
-  words[4] = cm ? 0 : 19436;
-  words[5] = cm ? 600 : 10230;
+  words[4] = cm ? 194360 : 19436;
+  words[5] = cm ? 5115 : 10230;
   words[6] = cm ? 10 : 1;
   words[7] = cm ? 10230 : 0;
   words[8] = 320;

@@ -237,6 +237,7 @@ class ml_loop_scenario;
       if (distance >= (64'd1 << 23)) status = 7;
       snapshot_index = earliest + distance;
     end
+    if (mode == 1 && !now) snapshot_index = (snapshot_index + ratio - 1) / ratio;
     snapshot_sample = snapshot_index * ratio;
 
     // True chip position at the snapshot start, then the arrival of chip q
@@ -280,7 +281,8 @@ class ml_loop_scenario;
       r[159:128] = 32'(longint'(power));
     end
     result.data = r;
-    arrival = snapshot_sample + ((mode == 1) ? 429700 + 61380 : 22510 + 40920);
+    arrival = snapshot_sample + ((mode == 1) ? 429700 + 61380 :
+        61380 * (int'(w[0][29:25]) - 1) + 22510 + 40920);
     result.due_block = int'(arrival / ML_BLOCK_SAMPLES) + 1;
     acq_results.push_back(result);
   endfunction

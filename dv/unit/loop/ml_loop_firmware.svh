@@ -165,20 +165,22 @@ class ml_loop_firmware;
   endfunction
 
   // AIDED JOB SETTINGS OF A BAND
-  // Aided CM: 5 bins of 19.5 Hz over 20 ms, snapshot at once, replica 600 chips
-  // ahead. Aided L5: 5 bins of 195 Hz over 1 ms, snapshot 1,024 samples before
-  // the next epoch and replica one period ahead, so that epoch is expected at lag
-  // 1,024 and the coherent millisecond holds no secondary code edge.
+  // Aided CM: 5 bins of 19.5 Hz over 20 ms, snapshot named 10,240 samples before a
+  // CM epoch and replica starting at that epoch, so the window holds one CM period.
+  // Aided L5: 5 bins of 195 Hz over 1 ms, ten such milliseconds summed in power,
+  // each snapshot 1,024 samples before an epoch and replica one period ahead, so
+  // that epoch is expected at lag 1,024 and no millisecond holds a secondary code
+  // edge.
   static function void aided_words(int band, output bit [31:0] w[16]);
     bit cm = (band == ML_BAND_L2);
     foreach (w[i]) w[i] = '0;
-    w[0]  = cm ? (32'd1 | 32'd1 << 2 | 32'd1 << 4 | 32'd0 << 6 | 32'd1 << 7 | 32'd1 << 25) :
-                 (32'd2 | 32'd2 << 2 | 32'd2 << 4 | 32'd1 << 6 | 32'd1 << 25);
+    w[0]  = cm ? (32'd1 | 32'd1 << 2 | 32'd1 << 4 | 32'd0 << 6 | 32'd1 << 25) :
+                 (32'd2 | 32'd2 << 2 | 32'd2 << 4 | 32'd1 << 6 | 32'd10 << 25);
     w[1]  = cm ? 32'd20 << 27 : 32'd1 << 27;
     w[2]  = 32'd10 << 20;
     w[3]  = 32'd5 << 24;
-    w[4]  = cm ? 32'd0 : 32'd19436;
-    w[5]  = cm ? 32'd600 : 32'd10230;
+    w[4]  = cm ? 32'd194360 : 32'd19436;
+    w[5]  = cm ? 32'd5115 : 32'd10230;
     w[6]  = cm ? 32'd10 : 32'd1;
     w[7]  = cm ? 32'd10230 : 32'd0;
     w[8]  = 32'd320;
@@ -186,8 +188,8 @@ class ml_loop_firmware;
     w[10] = 32'd2;
     w[11] = cm ? 32'd1023 : 32'd10230;
     w[12] = cm ? 32'd204600 : 32'd20460;
-    w[13] = 32'd3;
-    w[14] = cm ? 32'd8 : 32'd12;
+    w[13] = cm ? 32'd3 : 32'd2;
+    w[14] = cm ? 32'd8 : 32'd40;
   endfunction
 
   // Lanes 4 to 7 of CL tracking: E, P, L and gated on the pilot, E, P, L on the
