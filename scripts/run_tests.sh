@@ -172,10 +172,13 @@ run_one() {
     echo "0s|missing binary" >"${log%.log}.result"
     return 0
   fi
+  # The CPU seconds of every run are kept for profiling the list.
+  local TIMEFORMAT='%3U %3S' cpu
   # shellcheck disable=SC2086
-  timeout --kill-after=10 "$timeout_seconds" "$binary" \
+  { time timeout --kill-after=10 "$timeout_seconds" "$binary" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args \
-    </dev/null >"$log" 2>&1 || status=$?
+    </dev/null >"$log" 2>&1 || status=$?; } 2>"${log%.log}.cpu"
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "${log%.log}.cpu")
   local verdict=pass
   if ((status == 124 || status == 137)); then
     verdict="time-out after ${timeout_seconds}s"
@@ -186,7 +189,7 @@ run_one() {
   elif ! grep -q 'TEST PASSED' "$log"; then
     verdict="no TEST PASSED line"
   fi
-  echo "$((SECONDS - start))s|$verdict" >"${log%.log}.result"
+  echo "$((SECONDS - start))s, ${cpu}s CPU|$verdict" >"${log%.log}.result"
 }
 
 run_check() {
