@@ -12,12 +12,14 @@ TESTS ?=
   loop-top-long uc5-long acq-top-long uc4-long acq-aided-trials m05-proof formal \
   coverage synth place clean
 
-# Lint, elab, the mutants and the tests share one job pool, so two cores
-# never idle while the top-level testbench builds. The test summary still
-# comes last.
+# Lint, elab, formal, the mutants and the tests share one job pool, so two
+# cores never idle while the top-level testbench builds. The tests are built
+# with coverage once, and their run gives the coverage figures. The test
+# summary still comes last.
 ci:
 	python3 scripts/mutants.py prepare
-	CHECKS="lint elab formal" MUTANT_LIST=build/mutants/mutants.list scripts/run_tests.sh
+	CHECKS="lint elab formal" MUTANT_LIST=build/mutants/mutants.list COVERAGE=yes \
+	  scripts/run_tests.sh
 
 lint:
 	scripts/lint.sh $(FILELIST) $(TOP)
@@ -88,10 +90,10 @@ m05-proof:
 formal:
 	dv/formal/run.sh
 
-# Line and branch coverage of rtl/ and the test plan's cover points over every
-# test not marked known, outside CI (about two hours on eight cores)
+# The tests built with coverage, then line and branch coverage of rtl/ and the
+# test plan's cover points over those not marked known, as in CI
 coverage:
-	scripts/coverage.sh
+	COVERAGE=yes scripts/run_tests.sh $(TESTS)
 
 # OpenROAD flow synthesis and floorplan of the whole block on ASAP7, outside CI
 synth:
@@ -111,4 +113,4 @@ place:
 	  openroad -no_init -exit syn/report_place.tcl | grep -v WARNING | tee build/syn/place_timing.txt
 
 clean:
-	rm -rf build/tests build/elab build/coverage
+	rm -rf build/tests build/elab

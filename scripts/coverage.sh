@@ -1,58 +1,54 @@
 #!/usr/bin/env bash
 set -euo pipefail
 
-build_root=${BUILD_ROOT:-build/coverage}
-test_list=${TEST_LIST:-dv/tests/tests.list}
-exclusions=dv/coverage/exclusions.tsv
-run=${RUN:-yes}
-target=90
-
-mkdir -p "$build_root"
-build_root=$(cd "$build_root" && pwd)
-data_dir=$build_root/data
-merge_dir=$build_root/merge
-
-# TESTS
-# Every test of the list that is not marked known, unless names are given
-if (($# > 0)); then
-  tests=("$@")
-else
-  mapfile -t tests < <(awk '!/^#/ && NF >= 3 && $NF != "known" { print $1 }' "$test_list")
-fi
-if ((${#tests[@]} == 0)); then
-  echo "error: no tests to run" >&2
+# Merges the coverage data that scripts/run_tests.sh wrote with COVERAGE=yes
+# and checks it against the targets.
+# Usage: scripts/coverage.sh BUILD_ROOT TEST...
+if (($# < 2)); then
+  echo "usage: $0 BUILD_ROOT TEST..." >&2
   exit 2
 fi
+build_root=$(cd "$1" && pwd)
+shift
+tests=("$@")
+exclusions=dv/coverage/exclusions.tsv
+target=90
 
-# SCOPE
-# Only rtl/ is measured, so the testbench, models and checkers carry no line
-# points. Their cover properties are user points and stay in.
-vlt=$build_root/scope.vlt
-{
-  echo '`verilator_config'
-  echo 'coverage_off -file "dv/*"'
-} >"$vlt"
+data_dir=$build_root/data
+out_dir=$build_root/coverage
+merge_dir=$out_dir/merge
+rm -rf "$out_dir"
+mkdir -p "$merge_dir"
+report=$out_dir/summary.txt
+: >"$report"
+status=0
+
+fail() {
+  echo "coverage: $*" | tee -a "$report"
+  status=1
+}
 
 # EXCLUSIONS
-# Applied to the data rather than to the build, so that RUN=no reports a
-# finished run again after this table changes.
-excluded=$build_root/exclusions.txt
+# A row names its first line by number and by a piece of its text, so a row
+# that an RTL edit moved fails here instead of excluding the wrong lines.
+excluded=$out_dir/exclusions.txt
 : >"$excluded"
-while IFS=$'\t' read -r file lines reason; do
+row=0
+while IFS=$'\t' read -r file lines text reason; do
+  row=$((row + 1))
   [[ -z $file || $file == \#* ]] && continue
-  if [[ $file != rtl/* || ! -f $file || ! $lines =~ ^[0-9]+(-[0-9]+)?$ || -z $reason ]]; then
-    echo "error: $exclusions: bad row '$file $lines $reason'" >&2
+  if [[ $file != rtl/* || ! -f $file || ! $lines =~ ^[0-9]+(-[0-9]+)?$ || -z $text ||
+    -z $reason ]]; then
+    echo "error: $exclusions:$row: a row needs a file of rtl/, lines, text and a reason" >&2
     exit 2
   fi
-  echo "$file ${lines%-*} ${lines#*-}" >>"$excluded"
+  first=${lines%-*}
+  if [[ $(sed -n "${first}p" "$file") != *"$text"* ]]; then
+    echo "error: $exclusions:$row: line $first of $file no longer holds '$text'" >&2
+    exit 2
+  fi
+  echo "$file $first ${lines#*-}" >>"$excluded"
 done <"$exclusions"
-
-# RUN
-status=0
-if [[ $run == yes ]]; then
-  COVERAGE=yes BUILD_ROOT="$build_root" TEST_LIST="$test_list" \
-    VERILATOR_FLAGS="${VERILATOR_FLAGS:-} $vlt" scripts/run_tests.sh "${tests[@]}" || status=1
-fi
 
 # MERGE
 # Hierarchy names differ between testbenches and every parameter set is a
@@ -61,19 +57,10 @@ fi
 rename=$'s/(\x01page\x02v_[a-z_]+\\/)([^\x01_]+(_[^\x01_]+)*)(__[^\x01]*)?'
 rename+=$'(.*\x01h\x02)[^\x01\']*/\\1\\2\\5\\2/'
 
-# A failed test or a missing data file fails the run, known or not.
-rm -rf "$merge_dir"
-mkdir -p "$merge_dir"
 inputs=()
 for name in "${tests[@]}"; do
-  result=$(cat "$build_root/logs/$name.result" 2>/dev/null || echo "0s|no result")
-  if [[ ${result#*|} != pass ]]; then
-    echo "coverage: test $name did not pass (${result#*|})"
-    status=1
-  fi
   if [[ ! -s $data_dir/$name.dat ]]; then
-    echo "coverage: no data file from $name"
-    status=1
+    fail "no data file from $name"
     continue
   fi
   sed -E "$rename" "$data_dir/$name.dat" |
@@ -90,18 +77,20 @@ for name in "${tests[@]}"; do
         l = $2; sub(/.*\001l\002/, "", l); sub(/\001.*/, "", l)
         for (i = 1; i <= n; i++) if (f == file[i] && l + 0 >= low[i] && l + 0 <= high[i]) next
       }
-      { print }' "$excluded" - >"$merge_dir/$name.dat"
+      { print }' "$excluded" - >"$merge_dir/$name.dat" &
   inputs+=("$merge_dir/$name.dat")
+  (($(jobs -r | wc -l) < ${JOBS:-$(nproc)})) || wait -n
 done
+wait
 if ((${#inputs[@]} == 0)); then
-  echo "coverage: no data to merge"
+  fail "no data to merge"
   exit 1
 fi
-merged=$build_root/merged.dat
+merged=$out_dir/merged.dat
 verilator_coverage --write "$merged" "${inputs[@]}"
-verilator_coverage --report summary,hier "$merged" >"$build_root/report.txt"
-rm -rf "$build_root/annotated"
-verilator_coverage --annotate "$build_root/annotated" --annotate-points --annotate-min 1 \
+rm -rf "$merge_dir"
+verilator_coverage --report summary,hier "$merged" >"$out_dir/report.txt"
+verilator_coverage --annotate "$out_dir/annotated" --annotate-points --annotate-min 1 \
   "$merged" >/dev/null
 
 # MISSES
@@ -116,9 +105,7 @@ awk -F"'" '
     }
     if (value["f"] ~ /^rtl\// && value["t"] ~ /^(line|branch)$/ && $3 + 0 == 0)
       printf "%s:%s:%s %s %s\n", value["f"], value["l"], value["n"], value["t"], value["o"]
-  }' "$merged" | sort -t: -k1,1 -k2,2n -k3,3n >"$build_root/misses.txt"
-echo "Misses"
-cat "$build_root/misses.txt"
+  }' "$merged" | sort -t: -k1,1 -k2,2n -k3,3n >"$out_dir/misses.txt"
 
 # LINE AND BRANCH PER UNIT
 # The design unit summary names modules. One module per file maps each to
@@ -140,13 +127,11 @@ done < <(awk '
   inside && /^    (line|branch) / {
     split($0, counts, /[(\/)]/)
     printf "%s %s %d %d\n", module, $1, counts[2], counts[3]
-  }' "$build_root/report.txt") | sort >"$build_root/units.txt"
+  }' "$out_dir/report.txt") | sort >"$out_dir/units.txt"
 
-echo
-echo "Tests merged: ${#inputs[@]} of ${#tests[@]}"
 # A unit without any always block, such as the top-level wiring, has no points.
 units=$(grep -l 'always' rtl/*/*.v | cut -d/ -f2 | sort -u | tr '\n' ' ')
-awk -v target="$target" -v expected="$units" '
+awk -v target="$target" -v expected="$units" -v totals="$out_dir/totals.txt" '
   function percent(h, t) { return t ? sprintf("%5.1f%%", 100 * h / t) : "    -" }
   !($1 in seen) { seen[$1] = 1; units[++n] = $1 }
   { hit[$1, $2] += $3; total[$1, $2] += $4; all_hit[$2] += $3; all_total[$2] += $4 }
@@ -161,12 +146,20 @@ awk -v target="$target" -v expected="$units" '
     printf "%-8s %6d/%-6d %s %6d/%-6d %s\n", "total", all_hit["line"], all_total["line"],
       percent(all_hit["line"], all_total["line"]), all_hit["branch"], all_total["branch"],
       percent(all_hit["branch"], all_total["branch"])
+    printf "lines %d/%d (%.1f %%), branches %d/%d (%.1f %%)\n", all_hit["line"],
+      all_total["line"], all_total["line"] ? 100 * all_hit["line"] / all_total["line"] : 0,
+      all_hit["branch"], all_total["branch"],
+      all_total["branch"] ? 100 * all_hit["branch"] / all_total["branch"] : 0 >totals
     short = 0
     for (kind in all_total)
       if (all_hit[kind] * 100 < target * all_total[kind]) {
         printf "coverage: %s total under %d%%\n", kind, target
         short = 1
       }
+    if (!all_total["line"] || !all_total["branch"]) {
+      print "coverage: no line or branch points in rtl/"
+      short = 1
+    }
     split(expected, wanted, " ")
     for (i in wanted)
       if (!(wanted[i] in seen)) {
@@ -174,12 +167,12 @@ awk -v target="$target" -v expected="$units" '
         short = 1
       }
     exit short
-  }' "$build_root/units.txt" || status=1
+  }' "$out_dir/units.txt" | tee -a "$report" || status=1
 
 # COVER POINTS
 # Every labelled cover property of dv/sva is a cover point of the test plan.
 grep -oE '^\s*cover_[a-z0-9_]+\s*:' dv/sva/*.sv |
-  sed -E 's/^([^:]+):\s*(cover_[a-z0-9_]+).*/\1 \2/' | sort -u >"$build_root/cover_points.txt"
+  sed -E 's/^([^:]+):\s*(cover_[a-z0-9_]+).*/\1 \2/' | sort -u >"$out_dir/cover_points.txt"
 awk -F"'" '
   /^C / {
     n = split($2, fields, "\001")
@@ -190,23 +183,23 @@ awk -F"'" '
     }
     if (value["t"] == "user") hits[value["f"] " " value["o"]] += $3
   }
-  END { for (key in hits) print key, hits[key] }' "$merged" | sort >"$build_root/cover_hits.txt"
-echo
-echo "Cover points"
+  END { for (key in hits) print key, hits[key] }' "$merged" | sort >"$out_dir/cover_hits.txt"
+points=0 points_hit=0
 while read -r file label; do
-  hits=$(awk -v key="$file $label" '$1 " " $2 == key { print $3 }' "$build_root/cover_hits.txt")
-  printf '%-32s %-40s %s\n' "${file##*/}" "$label" "${hits:-not built}"
+  hits=$(awk -v key="$file $label" '$1 " " $2 == key { print $3 }' "$out_dir/cover_hits.txt")
+  printf '%-32s %-40s %s\n' "${file##*/}" "$label" "${hits:-not built}" >>"$out_dir/cover_points_hit.txt"
+  points=$((points + 1))
   if [[ -z $hits || $hits == 0 ]]; then
-    echo "coverage: cover point $label of $file never hit"
-    status=1
+    fail "cover point $label of $file never hit"
+  else
+    points_hit=$((points_hit + 1))
   fi
-done <"$build_root/cover_points.txt"
+done <"$out_dir/cover_points.txt"
+((points > 0)) || fail "no cover points found in dv/sva"
 
-echo
-echo "$(wc -l <"$build_root/misses.txt") RTL points never reached, annotated in" \
-  "$build_root/annotated"
-if ((status != 0)); then
-  echo "COVERAGE FAILED"
-  exit 1
-fi
-echo "COVERAGE PASSED"
+verdict=passed
+((status == 0)) || verdict=FAILED
+echo "coverage $verdict: $(cat "$out_dir/totals.txt"), $points_hit of $points cover points hit," \
+  "$(wc -l <"$out_dir/misses.txt") RTL points missed, ${#inputs[@]} tests merged, report in" \
+  "$out_dir" | tee -a "$report"
+exit "$status"

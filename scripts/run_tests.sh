@@ -20,13 +20,11 @@ verilator_flags=(--cc --exe --main --timing --assert --quiet
 make_flags=(-j "$jobs" OPT_FAST=-O2 OPT_GLOBAL=-O2)
 
 # COVERAGE
-# Every test run writes its own data file, which scripts/coverage.sh merges.
+# Every test run writes its own data file, and scripts/coverage.sh merges those
+# of the tests not marked known. Mutants share these builds, so ccache serves
+# their unchanged objects, and their data is thrown away.
 if [[ $coverage == yes ]]; then
-  if [[ -n $mutant_list ]]; then
-    echo "error: COVERAGE=yes does not run mutants" >&2
-    exit 2
-  fi
-  verilator_flags+=(--coverage-line --coverage-user)
+  verilator_flags+=(--coverage-line --coverage-user dv/coverage/scope.vlt)
 elif [[ $coverage != no ]]; then
   echo "error: COVERAGE must be yes or no, not '$coverage'" >&2
   exit 2
@@ -280,7 +278,9 @@ start_mutant_test() {
   local tests=(${mutant_tests[m]})
   local index=${tests[${mutant_next[m]}]}
   mutant_state[m]=running
-  run_one "$(binary_of_build "$build")" "${all_plusargs[index]}" \
+  local args=${all_plusargs[index]}
+  [[ $coverage == no ]] || args+=" +verilator+coverage+file+/dev/null"
+  run_one "$(binary_of_build "$build")" "$args" \
     "$log_dir/mutants/${mutant_ids[m]}-${all_names[index]}.log" &
   kind_of[$!]=mutant:$m
 }
@@ -423,6 +423,19 @@ done
 
 if ((known_passed + known_failed > 0)); then
   echo "known issues: $known_passed passed, $known_failed failed"
+fi
+
+if [[ $coverage == yes ]] && ((${#selected[@]} > 0)); then
+  covered=()
+  for index in "${selected[@]}"; do
+    [[ ${all_known[index]} == yes ]] || covered+=("${all_names[index]}")
+  done
+  if ((${#covered[@]} == 0)); then
+    echo "coverage: every selected test is marked known"
+    status=1
+  else
+    scripts/coverage.sh "$build_root" "${covered[@]}" || status=1
+  fi
 fi
 echo "$passed passed, $failed failed"
 ((status == 0 && failed == 0)) || exit 1
