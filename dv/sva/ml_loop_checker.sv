@@ -240,8 +240,10 @@ module ml_loop_checker (
   cover_loop_generation_clear :
   cover property (@(posedge clk) disable iff (!rst_n) generation_clearing);
 
+  // A loop command is never offered to a full queue (command_ready), so the point is a
+  // routine running while the loop part of its band's queue is full.
   cover_loop_command_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) |(loop_cmd_valid & ~loop_cmd_ready));
+  cover property (@(posedge clk) disable iff (!rst_n) serve_valid && !loop_cmd_ready[serve_band]);
 
   cover_loop_mailbox_all_full :
   cover property (@(posedge clk) disable iff (!rst_n) &mailbox_full);

@@ -86,6 +86,7 @@ endfunction
 `include "ml_tb_acq_tests.svh"
 `include "ml_tb_uc4_tests.svh"
 `include "ml_tb_hold_tests.svh"
+`include "ml_tb_queue_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -112,6 +113,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_acq_tests(name, seed, found);
       if (!found) run_uc4_tests(name, seed, found);
       if (!found) run_hold_tests(name, seed, found);
+      if (!found) run_queue_tests(name, seed, found);
       if (!found) fail($sformatf("no test named %s", name));
     end
   endcase
