@@ -10,7 +10,7 @@ TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
   loop-top-long uc5-long acq-top-long uc4-long acq-aided-trials m05-proof formal \
-  coverage synth place clean
+  coverage extended synth place clean
 
 # Lint, elab, formal, the mutants and the tests share one job pool, so two
 # cores never idle while the top-level testbench builds. The tests are built
@@ -34,6 +34,11 @@ elab:
 # copy of the repository and run against its catching tests
 mutants:
 	python3 scripts/mutants.py run
+
+# Further seeds and longer runs of CI tests, which add CPU time to CI but no
+# feature, outside CI
+extended:
+	TEST_LIST=dv/tests/extended.list TEST_TIMEOUT=3600 scripts/run_tests.sh
 
 # The full-sky acceptance run over 40 ms of signal, outside CI
 full-sky-long:

@@ -28,7 +28,11 @@ Targets
      - every row of ``dv/mutants/mutants.tsv`` applied to a copy of the repository and
        run against its catching tests (see *Mutants*)
    * - ``make ci``
-     - lint, elab, formal, the mutants and every test, all in one job pool (see *CI*)
+     - lint, elab, formal, the mutants and every test built with coverage, all in one job
+       pool, then the coverage check (see *CI*)
+   * - ``make extended``
+     - the further seeds and longer runs of CI tests in ``dv/tests/extended.list``,
+       outside CI
    * - ``make full-sky-long``
      - the full-sky acceptance run over 40 ms of signal, outside CI
    * - ``make loop-long``
@@ -61,17 +65,16 @@ Targets
        deliberately broken copy that must fail, and the M05 proof (about 2 minutes, in
        CI)
    * - ``make coverage``
-     - every test not marked known built with Verilator line and user coverage, the
-       data merged by ``verilator_coverage``, line and branch figures of ``rtl/`` per
-       unit and the hit count of every cover point, outside CI (see *Coverage* in the
-       verification note)
+     - the tests of ``make test`` built with Verilator line and user coverage, then the
+       coverage check of CI over the tests not marked known (see *Coverage* in the
+       verification note), also with ``TESTS="a b"``
    * - ``make synth``
      - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
    * - ``make place``
      - placement of the floorplan with the OpenROAD flow and the timing of the core
        clock and the reset recovery paths with placement parasitics, outside CI
    * - ``make clean``
-     - removes ``build/tests``, ``build/elab`` and ``build/coverage``
+     - removes ``build/tests`` and ``build/elab``
 
 File lists
 ----------
@@ -112,6 +115,8 @@ The runner reads these environment variables:
   the results
 - ``MUTANT_LIST``, the mutant copies written by ``scripts/mutants.py prepare``, with
   ``MUTANTS_ONLY=yes`` to run no clean test
+- ``COVERAGE=yes``, builds with line and user coverage and the coverage check after the
+  tests (see *Coverage*)
 
 Testbenches are built with ``--timing --assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and are run with ``+verilator+rand+reset+2``. Registers without a
@@ -130,6 +135,23 @@ under 3% of the run time.
 When ccache is on ``PATH``, every compile goes through it, with the cache in
 ``ccache`` below the build root. A rebuild after a small RTL change then compiles only
 the generated files that changed.
+
+Coverage
+--------
+
+With ``COVERAGE=yes`` every testbench is built with ``--coverage-line --coverage-user``
+and ``dv/coverage/scope.vlt``, which turns coverage off for ``dv/``, so only ``rtl/``
+carries line and branch points while the checkers' cover properties still count. Each
+test writes its own data file to ``data`` below the build root. Mutants run on the same
+builds, so ccache still serves their unchanged objects, and their data is discarded.
+
+After the tests, ``scripts/coverage.sh`` merges the files of the tests not marked known,
+applies ``dv/coverage/exclusions.tsv`` and checks the targets. It prints the line and
+branch figures per unit directory, every target missed and one summary line, ahead of
+the test summary. The merged data, the report, the points never reached
+(``misses.txt``), the hit count of every cover point and the sources annotated with
+their counts are kept in ``coverage`` below the build root. A missing data file, a
+malformed or stale exclusion row and a missed target fail the run.
 
 Elaboration
 -----------
