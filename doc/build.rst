@@ -258,49 +258,22 @@ CI
 --
 
 ``make ci`` prepares the mutant copies and then starts a single runner for all of the
-work: lint, elab and formal as three jobs, the testbench builds, the tests and the
-mutants. The three checks start with the first builds, and clean tests take a free slot ahead of
-mutant runs. Every run has a wall-clock limit, so clean builds are niced by 5 and
-mutant builds by 10, and the runs get the CPU first. Neither core idles while the
-top-level testbench compiles. The output
-gives the lint, elab and formal logs, the mutant verdicts and then the test results, and the
-test summary is the last line. The target fails when a check, a mutant row or a test
-outside the known list fails.
+work: lint, elab and formal as three jobs, the testbench builds with coverage, the tests
+and the mutants. The three checks start with the first builds, and clean tests take a
+free slot ahead of mutant runs. Every run has a wall-clock limit, so clean builds are
+niced by 5 and mutant builds by 10, and the runs get the CPU first. Neither core idles
+while the top-level testbench compiles. Once every run has ended, the runner merges the
+coverage data and checks it (see *Coverage*). The output gives the lint, elab and formal
+logs, the mutant verdicts, the test results and the coverage figures, and the test
+summary is the last line. The target fails when a check, a mutant row, a test outside
+the known list or the coverage check fails.
 
-On a fresh clone with an empty ``HOME`` and all eight cores of the machine, the one-pool
-flow ran lint, elab, 34 mutants and 155 tests in 23 minutes of wall time and 142 minutes
-of CPU time. With formal added and 167 tests it took 31 minutes, while two long
-top-level simulations held two of the cores. The earlier flow took 37 minutes for 30 mutants and 123 tests on the same
-machine. We also measured ``.ci/run`` held to two cores by ``taskset``.
+Each testbench is built once, with coverage, and the mutants use those builds too.
+Separate builds without coverage for the mutants would add a full build of each of the
+ten testbenches they use, because a mutant build takes its unchanged objects from the
+clean build of the same flags through ccache.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Flow
-     - Cores
-     - Wall time
-     - CPU time
-     - State at the end of the measurement
-   * - Before: lint, elab, mutants, tests in turn
-     - 2
-     - 143 min, unfinished
-     - 5,704 s
-     - lint, elab and the 30 mutants done (126 min), 33 of 123 tests run
-   * - After: one job pool
-     - 2
-     - 84 min, unfinished
-     - 3,523 s
-     - lint, elab and all 23 testbench builds done, 54 of 123 tests run, mutant builds
-       started
-
-Both runs shared the machine with other builds, at a load average of about 24 on its
-eight cores, so each run got well under its two cores and neither finished in the time
-we had. After 3,177 s of CPU time the new flow had built every testbench and run 52
-tests, while the old flow was still running mutants at that point. In that run the
-builds were not yet niced, and ``engine_long`` and ``top_host_rings`` ran past the 900 s
-limit while sharing the cores with compiles. Neither flow can meet
-the aim of ten minutes on two cores, because the test runs alone add up to about
-2,500 s (the sum over the last eight-core run). We measured these steps on their own:
+We measured these steps on their own:
 
 .. list-table::
    :header-rows: 1

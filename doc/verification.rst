@@ -341,6 +341,18 @@ when it made checks and none failed.
    * - ``corner_epoch_last_sample``
      - Fifteen C/A, L2C and L5 channels with their first epoch at block positions 509 to
        1, every dump label and dump matched against the model.
+   * - ``top_loop_queue``
+     - The 72 channels of the sky run a loop program (``dv/tests/cases/top_loop_queue.s``)
+       that sends six commands back to back for every dump, four READs, an undefined
+       opcode and a READ, each with its sequence number. It stops at the first refusal,
+       so the loop part of each band's queue fills, and its status record gives the first
+       sequence number of the burst and the first one not sent. Each record must match
+       its dump and continue its channel's sequence, so that a refused command is the
+       first one of the channel's next dump. The commands the schedulers take, seen at
+       the loop's command port, must be exactly those the records account for, in order.
+       ``LOOP_REFUSALS`` must equal the bursts cut short, ``CMD_STATUS`` must count every
+       command taken, ``CMD_REJECTS`` and ``LOOP_RESULT_ERRORS`` the undefined ones, every
+       band must see a refusal, and every dump must match the model.
 
 CI runs ``top_full_sky`` for 4 ms of traffic after the channels start, with dump periods
 of 1 to 4 ms (1 to 5 ms on L2C). The full run lasts 40 ms with every legal dump period,
@@ -478,30 +490,34 @@ Test plan
 Coverage
 ~~~~~~~~
 
-``scripts/coverage.sh`` builds every testbench with Verilator line and user coverage,
-runs the tests of ``dv/tests/tests.list`` that are not marked known (or the tests named
-on its command line) and merges their data files with ``verilator_coverage``. Only the
-files under ``rtl/`` are measured. The testbench, models and checkers are built with
-coverage off, but their cover properties still count. Hierarchy names differ between
-testbenches and each parameter set is a module of its own, so every point is renamed to
-its plain module before the merge and a line counts once whatever bench reached it.
+Coverage is measured by the CI test run itself. ``make ci`` builds every testbench once
+with Verilator line and user coverage, runs the CI list, and then merges the data files
+of the tests not marked known with ``verilator_coverage`` (see *Coverage* in the build
+note). ``make coverage`` does the same without the checks and mutants. Only the files
+under ``rtl/`` are measured. The testbench, models and checkers are built with coverage
+off, but their cover properties still count. Hierarchy names differ between testbenches
+and each parameter set is a module of its own, so every point is renamed to its plain
+module before the merge and a line counts once whatever bench reached it.
 
 The target is 90 % of the line points and 90 % of the branch points of the RTL, each
-counted over the whole design. The run fails if either total is lower, if a test fails
-or leaves no data file, or if a cover point below was never hit. It prints both figures
-per unit directory, the points that no test reached and the hit count of every cover
-point. The build folder also holds the merged data, the misses and the sources annotated
-with their counts.
+counted over the whole design and over the CI list alone, and every cover point below
+hit at least once. CI fails if either total is lower, if a cover point was never hit, if
+a test leaves no data file or if an exclusion row is malformed, has no reason or no
+longer matches its line. It prints both figures per unit directory and a summary line,
+and keeps the points that no test reached and the hit count of every cover point in
+``build/tests/coverage``.
 
 Verilator counts an arm of an ``if`` or ``case`` as a line point when the arm holds
 statements, and as a branch point when it is an implied empty ``else`` or one side of a
 conditional operator. We report both as the tool counts them.
 
 Exclusions are listed in ``dv/coverage/exclusions.tsv``, one row per line or range: the
-file, the line or first-last, and the reason. A point is excluded only if it cannot be
-reached by design, is debug-only or is a reset value, never to reach the figure. The
-rows are applied to the data before the merge, so ``RUN=no scripts/coverage.sh`` reports
-a finished run again after the table changes.
+file, the line or first-last, a piece of the text of the first line and the reason. The
+text catches a row left behind by an RTL edit that moved its lines. A point is excluded
+only if it cannot be reached by design, is debug-only or is a reset value, never to
+reach the figure. The rows are applied to the data before the merge, so
+``scripts/coverage.sh build/tests`` with the test names reports a finished run again
+after the table changes.
 
 Every cover property labelled ``cover_*`` in ``dv/sva`` is a cover point of the plan.
 
@@ -579,7 +595,8 @@ Every cover property labelled ``cover_*`` in ``dv/sva`` is a cover point of the 
      - a disable clears a generation, all 72 mailboxes are full
    * - Loop processor
      - ``cover_loop_command_waits``
-     - a loop command waits for the scheduler
+     - a routine runs while the loop part of its band's command queue is full (a loop
+       command never waits, it is refused)
    * - Loop processor
      - ``cover_loop_acq_job``, ``cover_loop_record``
      - a job is handed to acquisition, a loop record is written
@@ -1074,3 +1091,51 @@ front-end model's samples and check the peak against the truth. The CM test simu
 26 ms and takes about 11 minutes, so it runs in ``make acq-top-long``.
 ``top_acq_ring_full`` fills an acquisition ring of four records and checks the drops,
 the counters and the untouched records.
+
+CI list
+-------
+
+CI runs ``dv/tests/tests.list``. A further seed of a test that is already in the list,
+with the same settings, adds CPU time but no feature and no design-review case, so such
+seeds run outside CI from ``dv/tests/extended.list`` (``make extended``). These were
+moved, each with the test that keeps its scenario in CI:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Moved
+     - Kept in CI
+   * - ``lib_seed2``
+     - ``lib_seed1``
+   * - ``host_seed2``
+     - ``host_seed1``
+   * - ``fe_seed2``, ``fe_seed3``
+     - ``fe_seed1``
+   * - ``slew_model2``
+     - ``slew_model1``
+   * - ``slew_seed2``
+     - ``slew_seed1``
+   * - ``sched_random2``
+     - ``sched_random1``
+   * - ``sched_reset_hold2``
+     - ``sched_reset_hold1``
+   * - ``fft_smoke_random2``
+     - ``fft_smoke_random1``
+   * - ``fft_random2``
+     - ``fft_random1``
+   * - ``acq_smoke_ca_seed2``
+     - ``acq_smoke_ca``
+   * - ``acq_trial_2``, ``acq_trial_3``
+     - ``acq_trial_1``, with the 200 trials in ``make acq-trials``
+   * - ``loop_smoke_random2``
+     - ``loop_smoke_random1``
+   * - ``loop_random2`` (10 random programs)
+     - ``loop_random1``
+
+Tests that differ from a kept one in more than the seed stay in CI, because each takes a
+path of its own: idle cycles and ready gaps (``engine_random2`` and ``3``,
+``engine_latch2``, ``engine_cl2``, ``corr_bringup_busy``, ``time_latch_busy``), the
+engine drain (``sched_seed2``, ``sched_drain20``), the acquisition index wrap
+(``acq_random2``, ``acq_aided_l5_wrap``) and the independent benches' settings
+(``time_ref_seed1`` to ``3``, ``sym_ref_*``). No run was shortened.
+
