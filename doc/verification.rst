@@ -467,7 +467,8 @@ Test plan
    * - Loop processor
      - stale generation dropped, mailbox emptied by disable, cycle limit abort, halt and
        restart, refusals retried at the next dump, 72 dumps in one block
-     - ``loop_*`` and ``loop_smoke_*`` (see *Loop program*), ``top_loop_monitor``
+     - ``loop_*`` and ``loop_smoke_*`` (see *Loop program*), ``top_loop_monitor``,
+       ``top_loop_queue`` (command refusals against the real queues)
    * - Symbol path
      - soft values placed by epoch, a missing epoch gives one erased symbol and no shift
        of later bits, Viterbi against the model, bit sync, detection
@@ -625,13 +626,12 @@ Every cover property labelled ``cover_*`` in ``dv/sva`` is a cover point of the 
      - ``cover_time_record``, ``cover_time_event_sent``, ``cover_time_pps_rise``
      - a measurement record, an event record, a PPS edge
 
-We ran it on all 125 unit tests of the committed list that are not marked known and on
-13 top-level tests (``top_host_regs``, ``top_host_commit``, ``top_host_rings``,
-``top_irq_status``, ``top_dump_drops``, ``top_reset_core``, ``top_reset_sample``,
-``top_commands``, ``top_full_sky``, ``top_time_latch``, ``top_fe_blank``,
-``top_corr_active``, ``top_cl_phase``). Every test passed. The run took 73 minutes
-with two jobs and one build at a time on a shared eight-core machine, so the full list
-(about twice the top-level work) runs outside CI.
+The figures below come from a run made before coverage moved into CI, on all 125 unit
+tests of the list as it then stood that are not marked known and on 13 top-level tests
+(``top_host_regs``, ``top_host_commit``, ``top_host_rings``, ``top_irq_status``,
+``top_dump_drops``, ``top_reset_core``, ``top_reset_sample``, ``top_commands``,
+``top_full_sky``, ``top_time_latch``, ``top_fe_blank``, ``top_corr_active``,
+``top_cl_phase``). Every test passed.
 
 .. list-table::
    :header-rows: 1
@@ -700,8 +700,12 @@ The 21 points that no test reaches fall into four groups:
   ``ml_loop_mailbox``, which counts once per revision (see below).
 - The short-cycle restart of code register 2 in ``ml_cgen_step`` (1 point).
 
-Of the cover points, ``cover_loop_command_waits`` was never hit, because no test fills
-the loop part of the command queue, so the run fails. Three cover points were corrected
+Of the cover points, ``cover_loop_command_waits`` was never hit in that run. As first
+written it asked for a loop command offered while ``loop_cmd_ready`` was low, which the
+checker's own ``command_ready`` assertion forbids, because the processor offers a command
+only to a ready queue and otherwise refuses it. It now asks for a routine running while
+the loop part of its band's queue is full, and ``top_loop_queue`` fills that part on
+every band. Three cover points were corrected
 after that run and checked on ``sched_random1``, ``sched_random2``, ``host_seed1``,
 ``host_seed2``, ``engine_random1`` and ``engine_directed`` (``cover_sched_both_offered``
 1,935 hits, ``cover_host_ring_wrap`` 14, ``cover_corr_second_holder`` 126). All other
