@@ -381,6 +381,10 @@ counter (``REG_OVERRUNS``) increments, interrupt bit ``IRQ_OVERRUN_LSB`` + band 
 and every channel active at that moment reports the overrun flag in its next dump. The
 dropped block is never processed. Within the budget this cannot happen.
 
+A channel that stays active is processed in every pass, once, over samples 0 to 511 of
+the pass's block in order. It therefore consumes every sample of every block that is not
+dropped exactly once and in order, across block boundaries, holds and overruns.
+
 Channels
 --------
 
@@ -2481,6 +2485,30 @@ A finished symbol is handled in this order: its sign bit while the result is unc
 then the decoder step if it completes a pair, the decoded bit of that step, and last the
 window end.
 
+Confirmed bits
+~~~~~~~~~~~~~~
+
+A decoded bit is confirmed once the message window in which it leaves the decoder has
+passed. The traceback that gives the bit runs through the decisions of the 31 steps
+after its own step, so the bit depends on the pair phase of every step up to the one
+that outputs it. A window decides the pair phase of its own steps only, and the window
+end of a step comes after the decoded bit of that step, so every decoder bit is
+unconfirmed when it leaves the decoder.
+
+A window that passes confirms every bit collected for the next decoded record, and a
+window that fails discards them. A decoded record gives the number U (0 to 32) of its
+bits that left the decoder after the last window end of the channel, or after its state
+was reset if no window has ended since. These are its last U bits. Record bits 0 to
+31 - U are confirmed and bits 32 - U to 31 are not. C/A bits and symbol signs do not
+depend on the pair phase and always have U = 0.
+
+Every unconfirmed bit of a channel left the decoder in its open window. The message
+detection record that ends that window has its passed bit set when the bits are
+confirmed. When the bit is clear the window failed, and software must drop the bits,
+which may have been decoded in the wrong pair phase. A reset of the state (a new
+generation, mode or short flag, or a distance above ``SYM_GAP_MAX``) ends the open window
+without a record, and its unconfirmed bits are never confirmed.
+
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -2513,6 +2541,8 @@ the symbol or of the decoder step.
      - bit count (32)
    * - 42:41
      - source: 0 C/A bits, 1 symbol signs, 2 Viterbi decoder
+   * - 53:48
+     - unconfirmed bits U (0 to 32), the last U bits of the record
    * - 95:64
      - bits, the first at bit 64
 
@@ -2530,6 +2560,8 @@ Detection records use type 7 (``REC_DETECTION``).
        1 coded, 2 uncoded
    * - 24
      - pair phase after the window (message)
+   * - 25
+     - passed: the window passed and confirms the open window's bits (message)
    * - 47:32
      - epoch of the value that ended the window
    * - 95:64
@@ -3285,7 +3317,10 @@ Ring r (0 dump, 1 measurement, 2 acquisition) occupies 0x400 + 32r.
 
 R_ADDR and R_SIZE return SLVERR on a write while the ring is enabled, and enabling a ring
 with R_SIZE below 2 or with R_READ at R_SIZE or above returns SLVERR. Enabling a ring sets R_WRITE to R_READ. R_READ
-written with a value of R_SIZE or above returns SLVERR and is ignored.
+written with a value of R_SIZE or above returns SLVERR and is ignored. A ring that is
+disabled while records are in flight still commits them, so R_SIZE also returns SLVERR
+and keeps its value until every record admitted before the disable has its response.
+Software can repeat the write once R_WRITE has stopped moving.
 
 Record k of a ring is written at R_ADDR + 64k. The level is (R_WRITE - R_READ) mod R_SIZE.
 A record is admitted only while the level plus the records in flight is below
@@ -3298,7 +3333,9 @@ the error bit and response are recorded and interrupt bit 3+r is set. The failed
 itself is not counted as a drop. Records in flight after it are not committed and count as
 drops, and later records are dropped and counted. Clearing the enable bit and setting it
 again restarts the ring at R_WRITE = R_READ. Records still in flight from before the
-restart are counted as drops when their responses arrive.
+restart are counted as drops when their responses arrive. This includes a response that
+reaches the ring in the cycle of the enable write, which commits nothing and, if it is an
+error response, neither halts the ring nor sets the error bit.
 
 Records reach a ring in the order they are produced within one source. The dump ring
 takes the three bands' dumps, and their interleaving across bands is free. Only dumps of

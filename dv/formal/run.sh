@@ -7,15 +7,19 @@ unexpected=()
 
 # JOB FILES
 # The job file gets its file list here, so the paths hold in any checkout.
-# A file of the same name in $out_dir/broken replaces the product file.
+# A file of the same name in $out_dir/broken replaces the product file, and a
+# listed include file replaces the one of rtl/include.
 write_job() {
-  local name=$1 job=$2
+  local name=$1 job=$2 file
   shift 2
   {
     cat "dv/formal/$name.sby"
     echo
     echo "[files]"
-    for file in rtl/include/*.vh "$@"; do
+    for file in rtl/include/*.vh; do
+      [[ " $* " == *"/$(basename "$file") "* ]] || echo "$PWD/$file"
+    done
+    for file in "$@"; do
       echo "$PWD/$file"
     done
   } >"$job"
@@ -36,6 +40,18 @@ run() {
     echo "${status:-ERROR} $label, expected $expected (see $log)"
     unexpected+=("$label")
   fi
+}
+
+# run_together runs two jobs at once, each given as JOB TASK EXPECTED.
+run_together() {
+  local file
+  run "$1" "$2" "$3" >"$out_dir/first.txt" &
+  run "$4" "$5" "$6" >"$out_dir/second.txt" &
+  wait
+  for file in "$out_dir/first.txt" "$out_dir/second.txt"; do
+    cat "$file"
+    grep -q "(as expected)$" "$file" || unexpected+=("$(cut -d' ' -f2 "$file")")
+  done
 }
 
 # BROKEN COPIES
@@ -78,6 +94,41 @@ write_job ml_sched_props "$out_dir/broken/ml_sched_props.sby" \
 sed -i 's/^cl: depth 4$/cl: depth 12/' "$out_dir/broken/ml_sched_props.sby"
 run "$out_dir/broken/ml_sched_props.sby" cl FAIL
 
+# SAMPLE STREAM
+# The stream proof reads the scheduler at two channels and eight-sample
+# blocks, through a copy of ml_sizes.vh with those sizes.
+mkdir -p "$out_dir/reduced"
+sed -e 's/ML_CHANNELS = 24;/ML_CHANNELS = 2;/' \
+  -e 's/ML_BLOCK_SAMPLES = 512;/ML_BLOCK_SAMPLES = 8;/' \
+  -e 's/ML_BLOCK_SAMPLE_BITS = 9;/ML_BLOCK_SAMPLE_BITS = 3;/' \
+  -e 's/ML_BUFFER_WORDS = 256;/ML_BUFFER_WORDS = 4;/' \
+  -e 's/ML_BUFFER_ADDR_BITS = 8;/ML_BUFFER_ADDR_BITS = 2;/' \
+  rtl/include/ml_sizes.vh >"$out_dir/reduced/ml_sizes.vh"
+if (($(diff rtl/include/ml_sizes.vh "$out_dir/reduced/ml_sizes.vh" | grep -c '^>') != 5)); then
+  echo "formal: the reduced sizes no longer apply to rtl/include/ml_sizes.vh"
+  unexpected+=(reduced_sizes)
+fi
+stream_files=("$out_dir/reduced/ml_sizes.vh" dv/formal/ml_ram_sp_flat.v rtl/sched/ml_sched_buffer.v
+  rtl/sched/ml_sched_seq.v rtl/sched/ml_sched_chan.v dv/formal/ml_sched_stream_props.sv)
+write_job ml_sched_stream "$out_dir/ml_sched_stream.sby" "${stream_files[@]}"
+run_together "$out_dir/ml_sched_stream.sby" stream PASS "$out_dir/ml_sched_stream.sby" reach PASS
+
+# A ready block number one too high sends the pass over the wrong block, and
+# an inverted start compare activates a channel before its start block. Both
+# fail at the first pass, near step 18.
+break_copy rtl/sched/ml_sched_buffer.v \
+  "sched_buf_ready_block <= sched_buf_block;" \
+  "sched_buf_ready_block <= sched_buf_block + 1'b1;"
+write_job ml_sched_stream "$out_dir/broken/ml_sched_stream_block.sby" \
+  "${stream_files[@]/rtl\/sched\/ml_sched_buffer.v/$out_dir/broken/ml_sched_buffer.v}"
+break_copy rtl/sched/ml_sched_chan.v \
+  "state == RUN_READY && !start_distance[ML_BLOCK_TAG_BITS-1]" \
+  "state == RUN_READY && start_distance[ML_BLOCK_TAG_BITS-1]"
+write_job ml_sched_stream "$out_dir/broken/ml_sched_stream_start.sby" \
+  "${stream_files[@]/rtl\/sched\/ml_sched_chan.v/$out_dir/broken/ml_sched_chan.v}"
+run_together "$out_dir/broken/ml_sched_stream_block.sby" bounded FAIL \
+  "$out_dir/broken/ml_sched_stream_start.sby" bounded FAIL
+
 # RINGS
 write_job ml_host_props "$out_dir/ml_host_props.sby" "${host_files[@]}"
 run "$out_dir/ml_host_props.sby" ring PASS
@@ -87,6 +138,23 @@ run "$out_dir/ml_host_props.sby" axim PASS
 break_copy rtl/host/ml_host_ring.v \
   "ring_size_last <= ring_size - 1'b1;" \
   "ring_size_last <= ring_size;"
+write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
+  "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
+run "$out_dir/broken/ml_host_props.sby" ring FAIL
+
+# Without the lock a disabled ring takes a new R_SIZE under a live record.
+break_copy rtl/host/ml_host_ring.v \
+  "(ring_inflight != {COUNT_BITS{1'b0}} && ring_register == RING_SIZE);" \
+  "(1'b0 && ring_register == RING_SIZE);"
+write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
+  "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
+run "$out_dir/broken/ml_host_props.sby" ring FAIL
+
+# A response in the cycle of a restart that counts as live is neither
+# committed nor dropped.
+break_copy rtl/host/ml_host_ring.v \
+  "(ring_discard != {COUNT_BITS{1'b0}} || ring_enable_rise);" \
+  "ring_discard != {COUNT_BITS{1'b0}};"
 write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
   "${host_files[@]/rtl\/host\/ml_host_ring.v/$out_dir/broken/ml_host_ring.v}"
 run "$out_dir/broken/ml_host_props.sby" ring FAIL
