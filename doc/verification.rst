@@ -352,7 +352,10 @@ when it made checks and none failed.
        the loop's command port, must be exactly those the records account for, in order.
        ``LOOP_REFUSALS`` must equal the bursts cut short, ``CMD_STATUS`` must count every
        command taken, ``CMD_REJECTS`` and ``LOOP_RESULT_ERRORS`` the undefined ones, every
-       band must see a refusal, and every dump must match the model.
+       band must see a refusal, and every dump must match the model. With seed 81 all 61
+       bursts were cut after their second command, so the two loop entries were full in
+       every burst and the undefined opcode was never sent. The reject and error counts
+       were therefore checked at zero.
 
 CI runs ``top_full_sky`` for 4 ms of traffic after the channels start, with dump periods
 of 1 to 4 ms (1 to 5 ms on L2C). The full run lasts 40 ms with every legal dump period,
