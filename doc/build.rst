@@ -268,12 +268,28 @@ logs, the mutant verdicts, the test results and the coverage figures, and the te
 summary is the last line. The target fails when a check, a mutant row, a test outside
 the known list or the coverage check fails.
 
+Coverage slows the runs a little on the engine and more on acquisition. On the same
+loaded machine ``engine_random1`` took 22 s of CPU time with coverage and 20 s without.
+``acq_random1`` took 118 s and 122 s with coverage, against 76.8 s without it in the
+earlier measurement below. The top-level tests were not measured without coverage.
+
 Each testbench is built once, with coverage, and the mutants use those builds too.
 Separate builds without coverage for the mutants would add a full build of each of the
 ten testbenches they use, because a mutant build takes its unchanged objects from the
 clean build of the same flags through ccache.
 
-We measured these steps on their own:
+We started ``.ci/run`` with coverage on a fresh clone with an empty ``HOME``, held to
+two cores by ``taskset``, while the rest of the machine ran other builds and simulations
+at a load average of 33 to 54 on its eight cores. Clean builds are niced, so under that
+load they got well under their two cores. After 67 minutes lint, elab and formal had
+passed, six of the testbenches were built and 22 tests had run, with the top-level
+testbench still compiling. The run is not a measure of the flow on an idle two-core
+machine.
+
+Earlier flows on the same machine, before coverage: the one-pool flow ran lint, elab, 34
+mutants and 155 tests on all eight cores in 23 minutes of wall time and 142 minutes of
+CPU time, and with formal added and 167 tests in 31 minutes. We measured these steps on
+their own:
 
 .. list-table::
    :header-rows: 1
