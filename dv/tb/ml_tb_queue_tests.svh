@@ -3,7 +3,7 @@
 // every dump and stops at the first refusal. Its status record gives the first sequence
 // number of the burst and the first one not sent, which the next dump sends again.
 localparam int QUEUE_BURST = 6;
-localparam int QUEUE_UNDEFINED_POSITION = 3;  // burst position of the undefined opcode
+localparam int QUEUE_UNDEFINED_POSITION = 1;  // burst position of the undefined opcode
 localparam bit [CMD_OP_BITS-1:0] QUEUE_UNDEFINED_OP = 4'd15;
 localparam int QUEUE_W_SEQUENCE = 1;
 localparam int QUEUE_W_RECORDS_LOST = 2;

@@ -27,11 +27,11 @@ queue:
         ; back to back, so the loop part of the queue fills
         cmd  read, 0, r1, r2
         bna  stop0
-        cmd  read, 0, r11, r2
+        cmd  UNDEFINED_OP, 0, r11, r2
         bna  stop1
         cmd  read, 0, r12, r2
         bna  stop2
-        cmd  UNDEFINED_OP, 0, r13, r2
+        cmd  read, 0, r13, r2
         bna  stop3
         cmd  read, 0, r14, r2
         bna  stop4
