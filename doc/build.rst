@@ -28,7 +28,11 @@ Targets
      - every row of ``dv/mutants/mutants.tsv`` applied to a copy of the repository and
        run against its catching tests (see *Mutants*)
    * - ``make ci``
-     - lint, elab, formal, the mutants and every test, all in one job pool (see *CI*)
+     - lint, elab, formal, the mutants and every test built with coverage, all in one job
+       pool, then the coverage check (see *CI*)
+   * - ``make extended``
+     - the further seeds and longer runs of CI tests in ``dv/tests/extended.list``,
+       outside CI
    * - ``make full-sky-long``
      - the full-sky acceptance run over 40 ms of signal, outside CI
    * - ``make loop-long``
@@ -65,17 +69,16 @@ Targets
        deliberately broken copy that must fail, and the M05 proof (about 2 minutes, in
        CI)
    * - ``make coverage``
-     - every test not marked known built with Verilator line and user coverage, the
-       data merged by ``verilator_coverage``, line and branch figures of ``rtl/`` per
-       unit and the hit count of every cover point, outside CI (see *Coverage* in the
-       verification note)
+     - the tests of ``make test`` built with Verilator line and user coverage, then the
+       coverage check of CI over the tests not marked known (see *Coverage* in the
+       verification note), also with ``TESTS="a b"``
    * - ``make synth``
      - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
    * - ``make place``
      - placement of the floorplan with the OpenROAD flow and the timing of the core
        clock and the reset recovery paths with placement parasitics, outside CI
    * - ``make clean``
-     - removes ``build/tests``, ``build/elab`` and ``build/coverage``
+     - removes ``build/tests`` and ``build/elab``
 
 File lists
 ----------
@@ -116,6 +119,8 @@ The runner reads these environment variables:
   the results
 - ``MUTANT_LIST``, the mutant copies written by ``scripts/mutants.py prepare``, with
   ``MUTANTS_ONLY=yes`` to run no clean test
+- ``COVERAGE=yes``, builds with line and user coverage and the coverage check after the
+  tests (see *Coverage*)
 
 Testbenches are built with ``--timing --assert``, ``--x-assign unique`` and
 ``--x-initial unique``, and are run with ``+verilator+rand+reset+2``. Registers without a
@@ -134,6 +139,23 @@ under 3% of the run time.
 When ccache is on ``PATH``, every compile goes through it, with the cache in
 ``ccache`` below the build root. A rebuild after a small RTL change then compiles only
 the generated files that changed.
+
+Coverage
+--------
+
+With ``COVERAGE=yes`` every testbench is built with ``--coverage-line --coverage-user``
+and ``dv/coverage/scope.vlt``, which turns coverage off for ``dv/``, so only ``rtl/``
+carries line and branch points while the checkers' cover properties still count. Each
+test writes its own data file to ``data`` below the build root. Mutants run on the same
+builds, so ccache still serves their unchanged objects, and their data is discarded.
+
+After the tests, ``scripts/coverage.sh`` merges the files of the tests not marked known,
+applies ``dv/coverage/exclusions.tsv`` and checks the targets. It prints the line and
+branch figures per unit directory, every target missed and one summary line, ahead of
+the test summary. The merged data, the report, the points never reached
+(``misses.txt``), the hit count of every cover point and the sources annotated with
+their counts are kept in ``coverage`` below the build root. A missing data file, a
+malformed or stale exclusion row and a missed target fail the run.
 
 Elaboration
 -----------
@@ -240,49 +262,38 @@ CI
 --
 
 ``make ci`` prepares the mutant copies and then starts a single runner for all of the
-work: lint, elab and formal as three jobs, the testbench builds, the tests and the
-mutants. The three checks start with the first builds, and clean tests take a free slot ahead of
-mutant runs. Every run has a wall-clock limit, so clean builds are niced by 5 and
-mutant builds by 10, and the runs get the CPU first. Neither core idles while the
-top-level testbench compiles. The output
-gives the lint, elab and formal logs, the mutant verdicts and then the test results, and the
-test summary is the last line. The target fails when a check, a mutant row or a test
-outside the known list fails.
+work: lint, elab and formal as three jobs, the testbench builds with coverage, the tests
+and the mutants. The three checks start with the first builds, and clean tests take a
+free slot ahead of mutant runs. Every run has a wall-clock limit, so clean builds are
+niced by 5 and mutant builds by 10, and the runs get the CPU first. Neither core idles
+while the top-level testbench compiles. Once every run has ended, the runner merges the
+coverage data and checks it (see *Coverage*). The output gives the lint, elab and formal
+logs, the mutant verdicts, the test results and the coverage figures, and the test
+summary is the last line. The target fails when a check, a mutant row, a test outside
+the known list or the coverage check fails.
 
-On a fresh clone with an empty ``HOME`` and all eight cores of the machine, the one-pool
-flow ran lint, elab, 34 mutants and 155 tests in 23 minutes of wall time and 142 minutes
-of CPU time. With formal added and 167 tests it took 31 minutes, while two long
-top-level simulations held two of the cores. The earlier flow took 37 minutes for 30 mutants and 123 tests on the same
-machine. We also measured ``.ci/run`` held to two cores by ``taskset``.
+Coverage slows the runs a little on the engine and more on acquisition. On the same
+loaded machine ``engine_random1`` took 22 s of CPU time with coverage and 20 s without.
+``acq_random1`` took 118 s and 122 s with coverage, against 76.8 s without it in the
+earlier measurement below. The top-level tests were not measured without coverage.
 
-.. list-table::
-   :header-rows: 1
+Each testbench is built once, with coverage, and the mutants use those builds too.
+Separate builds without coverage for the mutants would add a full build of each of the
+ten testbenches they use, because a mutant build takes its unchanged objects from the
+clean build of the same flags through ccache.
 
-   * - Flow
-     - Cores
-     - Wall time
-     - CPU time
-     - State at the end of the measurement
-   * - Before: lint, elab, mutants, tests in turn
-     - 2
-     - 143 min, unfinished
-     - 5,704 s
-     - lint, elab and the 30 mutants done (126 min), 33 of 123 tests run
-   * - After: one job pool
-     - 2
-     - 84 min, unfinished
-     - 3,523 s
-     - lint, elab and all 23 testbench builds done, 54 of 123 tests run, mutant builds
-       started
+We started ``.ci/run`` with coverage on a fresh clone with an empty ``HOME``, held to
+two cores by ``taskset``, while the rest of the machine ran other builds and simulations
+at a load average of 33 to 54 on its eight cores. Clean builds are niced, so under that
+load they got well under their two cores. After 67 minutes lint, elab and formal had
+passed, six of the testbenches were built and 22 tests had run, with the top-level
+testbench still compiling. The run is not a measure of the flow on an idle two-core
+machine.
 
-Both runs shared the machine with other builds, at a load average of about 24 on its
-eight cores, so each run got well under its two cores and neither finished in the time
-we had. After 3,177 s of CPU time the new flow had built every testbench and run 52
-tests, while the old flow was still running mutants at that point. In that run the
-builds were not yet niced, and ``engine_long`` and ``top_host_rings`` ran past the 900 s
-limit while sharing the cores with compiles. Neither flow can meet
-the aim of ten minutes on two cores, because the test runs alone add up to about
-2,500 s (the sum over the last eight-core run). We measured these steps on their own:
+Earlier flows on the same machine, before coverage: the one-pool flow ran lint, elab, 34
+mutants and 155 tests on all eight cores in 23 minutes of wall time and 142 minutes of
+CPU time, and with formal added and 167 tests in 31 minutes. We measured these steps on
+their own:
 
 .. list-table::
    :header-rows: 1

@@ -20,13 +20,11 @@ verilator_flags=(--cc --exe --main --timing --assert --quiet
 make_flags=(-j "$jobs" OPT_FAST=-O2 OPT_GLOBAL=-O2)
 
 # COVERAGE
-# Every test run writes its own data file, which scripts/coverage.sh merges.
+# Every test run writes its own data file, and scripts/coverage.sh merges those
+# of the tests not marked known. Mutants share these builds, so ccache serves
+# their unchanged objects, and their data is thrown away.
 if [[ $coverage == yes ]]; then
-  if [[ -n $mutant_list ]]; then
-    echo "error: COVERAGE=yes does not run mutants" >&2
-    exit 2
-  fi
-  verilator_flags+=(--coverage-line --coverage-user)
+  verilator_flags+=(--coverage-line --coverage-user dv/coverage/scope.vlt)
 elif [[ $coverage != no ]]; then
   echo "error: COVERAGE must be yes or no, not '$coverage'" >&2
   exit 2
@@ -172,10 +170,13 @@ run_one() {
     echo "0s|missing binary" >"${log%.log}.result"
     return 0
   fi
+  # The CPU seconds of every run are kept for profiling the list.
+  local TIMEFORMAT='%3U %3S' cpu
   # shellcheck disable=SC2086
-  timeout --kill-after=10 "$timeout_seconds" "$binary" \
+  { time timeout --kill-after=10 "$timeout_seconds" "$binary" \
     +verilator+seed+"$seed" +verilator+rand+reset+2 $args \
-    </dev/null >"$log" 2>&1 || status=$?
+    </dev/null >"$log" 2>&1 || status=$?; } 2>"${log%.log}.cpu"
+  cpu=$(awk '{ printf "%.0f", $1 + $2 }' "${log%.log}.cpu")
   local verdict=pass
   if ((status == 124 || status == 137)); then
     verdict="time-out after ${timeout_seconds}s"
@@ -186,7 +187,7 @@ run_one() {
   elif ! grep -q 'TEST PASSED' "$log"; then
     verdict="no TEST PASSED line"
   fi
-  echo "$((SECONDS - start))s|$verdict" >"${log%.log}.result"
+  echo "$((SECONDS - start))s, ${cpu}s CPU|$verdict" >"${log%.log}.result"
 }
 
 run_check() {
@@ -277,7 +278,9 @@ start_mutant_test() {
   local tests=(${mutant_tests[m]})
   local index=${tests[${mutant_next[m]}]}
   mutant_state[m]=running
-  run_one "$(binary_of_build "$build")" "${all_plusargs[index]}" \
+  local args=${all_plusargs[index]}
+  [[ $coverage == no ]] || args+=" +verilator+coverage+file+/dev/null"
+  run_one "$(binary_of_build "$build")" "$args" \
     "$log_dir/mutants/${mutant_ids[m]}-${all_names[index]}.log" &
   kind_of[$!]=mutant:$m
 }
@@ -420,6 +423,19 @@ done
 
 if ((known_passed + known_failed > 0)); then
   echo "known issues: $known_passed passed, $known_failed failed"
+fi
+
+if [[ $coverage == yes ]] && ((${#selected[@]} > 0)); then
+  covered=()
+  for index in "${selected[@]}"; do
+    [[ ${all_known[index]} == yes ]] || covered+=("${all_names[index]}")
+  done
+  if ((${#covered[@]} == 0)); then
+    echo "coverage: every selected test is marked known"
+    status=1
+  else
+    scripts/coverage.sh "$build_root" "${covered[@]}" || status=1
+  fi
 fi
 echo "$passed passed, $failed failed"
 ((status == 0 && failed == 0)) || exit 1
