@@ -10,7 +10,7 @@ TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
   loop-top-long uc5-long acq-top-long uc4-long acq-aided-trials m05-proof formal \
-  coverage synth place clean
+  coverage synth place pnr gate clean
 
 # Lint, elab, the mutants and the tests share one job pool, so two cores
 # never idle while the top-level testbench builds. The test summary still
@@ -109,6 +109,22 @@ place:
 	PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 \
 	  RESULTS_DIR=$(CURDIR)/build/syn/results/asap7/ml_baseband/base \
 	  openroad -no_init -exit syn/report_place.tcl | grep -v WARNING | tee build/syn/place_timing.txt
+
+# Layout of one band's units with the OpenROAD flow on ASAP7, two units at a time, each
+# from syn/config.mk and syn/constraints.sdc, then the table of their sign-off figures,
+# outside CI (several hours). A unit whose flow fails leaves its reports missing, and
+# the table then fails it.
+PNR_UNITS ?= fe fe_input sched corr cgen_slew loop acq sym time host
+
+pnr:
+	mkdir -p build/pnr
+	printf '%s\n' $(PNR_UNITS) | xargs -P 2 -I {} scripts/pnr_unit.sh {} || true
+	python3 scripts/pnr_report.py build/pnr $(PNR_UNITS) | tee build/pnr/summary.txt
+
+# Gate-level checks of the netlist written by make synth, outside CI: the reset of each
+# domain from unknown state in Icarus, and one tracking test in Verilator
+gate:
+	scripts/gate.sh
 
 clean:
 	rm -rf build/tests build/elab build/coverage

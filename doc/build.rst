@@ -66,10 +66,17 @@ Targets
        unit and the hit count of every cover point, outside CI (see *Coverage* in the
        verification note)
    * - ``make synth``
-     - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, outside CI
+     - OpenROAD flow synthesis and floorplan of ``ml_baseband`` on ASAP7, with its
+       flip-flop count and core-clock timing, outside CI
    * - ``make place``
      - placement of the floorplan with the OpenROAD flow and the timing of the core
        clock and the reset recovery paths with placement parasitics, outside CI
+   * - ``make pnr``
+     - layout of every unit through routing and the sign-off table (see *Layout*),
+       outside CI
+   * - ``make gate``
+     - reset and tracking simulations of the netlist from ``make synth`` (see
+       *Gate-level checks*), outside CI
    * - ``make clean``
      - removes ``build/tests``, ``build/elab`` and ``build/coverage``
 
@@ -300,3 +307,109 @@ At ``-O1`` instead of ``-O2`` the acquisition testbench took 100 s of CPU time t
 instead of 117 s, and ``acq_random1`` then ran in 77.3 s against 76.8 s. We kept
 ``-O2`` because the top-level testbench, whose tests dominate the run, was not
 measured at ``-O1``.
+
+Layout
+------
+
+The whole block is far past the 40,000 cells that route within the 24 GB of memory
+these machines have, so ``make pnr`` lays it out unit by unit. Every unit is routed in
+full, none at a reduced size. The units are the ``ml_`` modules of one band and the
+shared units:
+
+- ``ml_fe``, ``ml_sched``, ``ml_corr`` (with ``ml_cgen``) and ``ml_cgen_slew`` of band
+  0 (L1). The three bands are the same RTL and differ only in the ``BAND`` parameter,
+  which sets constants (the band code in the slew engine's records), so one band stands
+  for all three and the other two are not run.
+- ``ml_fe_input``, ``ml_loop``, ``ml_acq`` (with ``ml_fft``), ``ml_sym``, ``ml_time``
+  and ``ml_host``.
+
+Each unit goes through the stock OpenROAD flow on ASAP7 up to the final report, from
+``syn/config.mk`` and ``syn/constraints.sdc``, with ``UNIT`` naming the top module
+(``UNIT=corr`` lays out ``ml_corr``). ``scripts/pnr_unit.sh`` runs one unit and then
+``syn/report_route.tcl``, which times the final database with the extracted parasitics
+and propagated clocks at the slow (WC) and the fast (BC) corner and counts the cells,
+the area and the routed and unrouted signal nets. ``make pnr`` runs two units at a time
+with three cores each and ends with ``scripts/pnr_report.py``, whose table is written to
+``build/pnr/summary.txt``. A unit passes when every signal net is routed, the detailed
+router's DRC report is empty and no setup or hold slack is negative at either corner.
+A missing report, a line of the sign-off report that does not parse or a missing figure
+fails the unit. ``PNR_UNITS`` selects units, for example
+``make pnr PNR_UNITS="loop time"``.
+
+The acquisition unit holds 32 SRAM macros and keeps the 30 % utilization and 0.5
+placement density of the whole-block floorplan. The other units are placed at 40 % and
+0.6.
+
+Constraints
+~~~~~~~~~~~
+
+``clk_core`` has a period of 1879.8 ps (531.96 MHz) and ``clk_sample`` 13 times that
+(40.92 MHz). The two clocks are asynchronous groups because their phase is unknown and
+every crossing passes a synchronizer. The same file constrains the whole block, where
+the core clock port is ``clk_core``, and a unit, where it is ``clk``.
+
+Every port of a unit has a minimum and a maximum delay. The maximum splits the core
+period between the two units that share the port, from the logic on each side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Driving side
+     - Receiving side
+     - Share of the driving side
+   * - register, or one enable or select in front of it
+     - any
+     - a quarter
+   * - logic
+     - register, or one enable or select in front of it
+     - three quarters
+   * - logic
+     - logic
+     - half
+
+An input's maximum delay is the driving neighbour's share, and an output's is the
+period less the unit's own share, so the two budgets of a port add up to exactly one
+period. The minimum input delay is 2 % of the period (a neighbour's register launches a
+few tens of picoseconds after the edge) and the minimum output delay is 0 (the
+receiving register needs no time after the edge).
+
+``scripts/port_classes.py`` writes ``syn/unit_ports.tcl`` from the elaborated block: it
+keeps the units as modules, flattens everything below them and weighs the logic
+between every port bit and the nearest register or macro (1 for a gate or mux, 2 for a
+compare or wide mux, 4 for an adder or comparator, 8 for a multiplier). A side weighing
+more than 2 counts as logic. The file must be written again when a unit port changes
+(``yosys`` on the block, then ``python3 scripts/port_classes.py``, about three
+minutes). Ports that are pins of the block keep the block's budgets: 30 % of the core
+period outside for the AXI ports, ``irq`` and ``pps``, and 40 % of the sample period
+(minimum 5 %) for the RF inputs.
+
+The only exceptions are false paths from ``rst_core_n``, ``rst_sample_n`` and
+``event_in``. The resets assert asynchronously and are released through synchronizers,
+and ``event_in`` is asynchronous and passes a synchronizer. The synchronized core reset
+of a unit (``rst_n``) is timed as a registered input, so recovery and removal are
+checked at both corners.
+
+Gate-level checks
+-----------------
+
+``make gate`` runs on the netlist that ``make synth`` leaves in
+``build/syn/results/asap7/ml_baseband/base/1_2_yosys.v``.
+
+- Icarus Verilog reads the netlist with the platform's ASAP7 cell models
+  (``verilog/stdcell/*RVT*.v`` and ``empty.v``) and our SRAM models in ``dv/sim``, which
+  Icarus 13 runs as they are. ``dv/gate/ml_gate_reset_tb.v`` starts every register
+  unknown. With ``+reset=core`` it pulses ``rst_core_n`` alone and checks that
+  ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``, ``s_axil_arready``,
+  ``s_axil_rvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``, ``irq`` and
+  ``pps`` are 0 or 1 on every core cycle from two cycles into the reset, and that all
+  but ``pps`` are low while the reset lasts. With ``+reset=sample`` it then pulses
+  ``rst_sample_n`` alone while the core runs and keeps checking. A run from unknown
+  state with only ``rst_sample_n`` pulsed is not a check, because the core is never
+  reset and its outputs stay unknown by design.
+- Verilator cannot read the UDP tables of the platform's flip-flop models, so
+  ``scripts/gate.sh`` copies the combinational cell files without their primitive
+  blocks, and the flip-flops come from the platform's ``dff.v`` and
+  ``dv/gate/ml_gate_flops.v``. The top-level testbench runs ``gate_full_sky`` from
+  ``dv/gate/gate_tests.list`` on the netlist: 72 channels over 1 ms, with every dump
+  compared with the model. The bound checkers of ``dv/sva`` look inside the units and
+  are left out.

@@ -1,6 +1,10 @@
 export PLATFORM = asap7
-export DESIGN_NAME = ml_baseband
-export DESIGN_NICKNAME = ml_baseband
+
+# UNIT selects the top: baseband for the whole block, or one unit (fe, fe_input,
+# sched, corr, cgen_slew, loop, acq, sym, time, host)
+UNIT ?= baseband
+export DESIGN_NAME = ml_$(UNIT)
+export DESIGN_NICKNAME = ml_$(UNIT)
 
 export SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export REPO_DIR := $(abspath $(SYN_DIR)/..)
@@ -29,9 +33,17 @@ export GDS_ALLOW_EMPTY = fake.*
 # leaves the macro placer no solution at 40 % utilization.
 export MACRO_PLACE_HALO = 5 5
 
+# FLOORPLAN
+# The acquisition unit holds 32 SRAM macros and the whole block 117, so both keep the
+# lower utilization that leaves the macro placer room.
+ifneq ($(filter baseband acq,$(UNIT)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.5
+else
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.6
+endif
 
-# Floorplan timing repair is skipped. It would work through some 14,000 endpoints of
-# the unbuffered asynchronous reset nets, which placement buffers anyway.
+# Floorplan timing repair is skipped. It would work through the endpoints of the
+# unbuffered asynchronous reset nets, which placement buffers anyway.
 export REMOVE_ABC_BUFFERS = 1

@@ -3,25 +3,99 @@
 # treated as asynchronous.
 set core_period 1879.8
 set sample_period [expr {13 * $core_period}]
+set design $::env(DESIGN_NAME)
 
-create_clock -name clk_core -period $core_period [get_ports clk_core]
-create_clock -name clk_sample -period $sample_period [get_ports clk_sample]
-set_clock_groups -asynchronous -group {clk_core} -group {clk_sample}
+if {$design eq "ml_baseband"} {
+  set core_clock_port clk_core
+} else {
+  set core_clock_port clk
+}
+create_clock -name clk_core -period $core_period [get_ports $core_clock_port]
+if {[llength [get_ports -quiet clk_sample]]} {
+  create_clock -name clk_sample -period $sample_period [get_ports clk_sample]
+  set_clock_groups -asynchronous -group {clk_core} -group {clk_sample}
+}
+set clock_ports [get_ports -quiet {clk_core clk clk_sample}]
 
-# Port delays, separate minimum and maximum
-set rf_ports [get_ports {rf_l1_i* rf_l1_q* rf_l2_i* rf_l2_q* rf_l5_i* rf_l5_q*}]
-
-set_input_delay -clock clk_sample -max [expr {0.4 * $sample_period}] $rf_ports
-set_input_delay -clock clk_sample -min [expr {0.05 * $sample_period}] $rf_ports
-
-set core_inputs [get_ports {s_axil_awvalid s_axil_awaddr* s_axil_awprot* s_axil_wvalid
-  s_axil_wdata* s_axil_wstrb* s_axil_bready s_axil_arvalid s_axil_araddr* s_axil_arprot*
-  s_axil_rready m_axi_awready m_axi_wready m_axi_bvalid m_axi_bid* m_axi_bresp*}]
-set_input_delay -clock clk_core -max [expr {0.3 * $core_period}] $core_inputs
-set_input_delay -clock clk_core -min [expr {0.05 * $core_period}] $core_inputs
-set_output_delay -clock clk_core -max [expr {0.3 * $core_period}] [all_outputs]
-set_output_delay -clock clk_core -min [expr {0.0}] [all_outputs]
+# BLOCK PINS
+set rf_ports [get_ports -quiet {rf_l1_i* rf_l1_q* rf_l2_i* rf_l2_q* rf_l5_i* rf_l5_q*}]
+if {[llength $rf_ports]} {
+  set_input_delay -clock clk_sample -max [expr {0.4 * $sample_period}] $rf_ports
+  set_input_delay -clock clk_sample -min [expr {0.05 * $sample_period}] $rf_ports
+}
 
 # Asynchronous inputs. The resets are asserted asynchronously and released through
 # synchronizers, and event_in is an asynchronous input.
-set_false_path -from [get_ports {rst_core_n rst_sample_n event_in}]
+set async_ports [get_ports -quiet {rst_core_n rst_sample_n event_in}]
+if {[llength $async_ports]} {
+  set_false_path -from $async_ports
+}
+
+# CORE PORTS
+set special_names {}
+foreach port [concat $clock_ports $rf_ports $async_ports] {
+  lappend special_names [get_full_name $port]
+}
+set core_inputs {}
+foreach port [all_inputs] {
+  if {[lsearch -exact $special_names [get_full_name $port]] < 0} {
+    lappend core_inputs $port
+  }
+}
+# Port budgets of a unit. The period is split between the two units at every port
+# from the logic on each side (syn/unit_ports.tcl): a side with no more than an
+# enable or select between the port and its register or macro gets a quarter, a side
+# with logic gets three quarters, and two sides with logic get half each.
+proc driver_share {driver_logic receiver_logic} {
+  if {!$driver_logic} {
+    return 0.25
+  }
+  if {$receiver_logic} {
+    return 0.5
+  }
+  return 0.75
+}
+
+if {$design ne "ml_baseband"} {
+  source [file join $::env(SYN_DIR) unit_ports.tcl]
+  set own_logic $unit_ports($design,own_logic)
+  set neighbour_logic $unit_ports($design,neighbour_logic)
+  set block_ports $unit_ports($design,block)
+  foreach port $core_inputs {
+    set name [get_full_name $port]
+    set bus [regsub {\[[0-9]+\]$} $name {}]
+    if {[lsearch -exact $block_ports $bus] >= 0} {
+      continue
+    }
+    set share [driver_share [expr {$bus in $neighbour_logic}] [expr {$bus in $own_logic}]]
+    set_input_delay -clock clk_core -max [expr {$share * $core_period}] $port
+  }
+  foreach port [all_outputs] {
+    set name [get_full_name $port]
+    set bus [regsub {\[[0-9]+\]$} $name {}]
+    if {[lsearch -exact $block_ports $bus] >= 0} {
+      continue
+    }
+    set share [driver_share [expr {$bus in $own_logic}] [expr {$bus in $neighbour_logic}]]
+    set_output_delay -clock clk_core -max [expr {(1.0 - $share) * $core_period}] $port
+  }
+}
+
+# Pins of the block keep a third of the period outside
+foreach port $core_inputs {
+  set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+  if {$design eq "ml_baseband" || [lsearch -exact $block_ports $bus] >= 0} {
+    set_input_delay -clock clk_core -max [expr {0.3 * $core_period}] $port
+  }
+}
+foreach port [all_outputs] {
+  set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
+  if {$design eq "ml_baseband" || [lsearch -exact $block_ports $bus] >= 0} {
+    set_output_delay -clock clk_core -max [expr {0.3 * $core_period}] $port
+  }
+}
+
+# Hold budgets. A neighbour's register launches a few tens of picoseconds after the
+# edge, and its receiving register needs no time after the edge.
+set_input_delay -clock clk_core -min [expr {0.02 * $core_period}] $core_inputs
+set_output_delay -clock clk_core -min 0.0 [all_outputs]

@@ -10,3 +10,12 @@ read_sdc $::env(RESULTS_DIR)/2_1_floorplan.sdc
 report_checks -path_group clk_core -format end -group_path_count 10
 report_checks -path_group clk_core
 report_checks -path_group asynchronous -format end -group_path_count 3
+
+# Flip-flops of the synthesized block
+set flops 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[string match DFF* [[$inst getMaster] getName]]} {
+    incr flops
+  }
+}
+puts "flip-flops $flops"

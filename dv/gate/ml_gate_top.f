@@ -1,0 +1,17 @@
+dv/tb/ml_tb_waivers.vlt
+dv/gate/ml_gate_waivers.vlt
+--timescale 1ps/10fs
+build/syn/results/asap7/ml_baseband/base/1_2_yosys.v
+build/gate/cells_verilator.v
+build/gate/dff.v
+dv/gate/ml_gate_flops.v
+-f dv/sim/ml_macros.f
++incdir+rtl/include
++incdir+dv/model
++incdir+dv/env
++incdir+dv/tb
+dv/model/ml_model_pkg.sv
+dv/env/ml_env_if.sv
+dv/env/ml_env_pkg.sv
+dv/env/ml_regs_check.c
+dv/tb/ml_tb_top.sv

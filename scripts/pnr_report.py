@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+import os
+import re
+import sys
+
+FIELDS = ["cells", "area", "routed_nets", "unrouted_nets", "setup_WC", "hold_WC",
+          "setup_BC", "hold_BC"]
+SUMMARY_LINE = re.compile(r"^signoff (\w+) (-?[0-9]+(?:\.[0-9]+)?)$")
+TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*"
+                       r"Peak memory: (\d+)KB\.")
+STEPS = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route",
+         "6_report"]
+
+
+def read_unit(work, unit):
+    design = "ml_" + unit
+    reports = os.path.join(work, "reports", "asap7", design, "base")
+    logs = os.path.join(work, "logs", "asap7", design, "base")
+    errors = []
+    figures = {}
+
+    summary = os.path.join(reports, "signoff.rpt")
+    if not os.path.exists(summary):
+        return figures, ["missing " + summary]
+    for line in open(summary):
+        line = line.rstrip("\n")
+        match = SUMMARY_LINE.match(line)
+        if not match or match.group(1) not in FIELDS:
+            errors.append("unparsed line in %s: %r" % (summary, line))
+            continue
+        figures[match.group(1)] = float(match.group(2))
+    for field in FIELDS:
+        if field not in figures:
+            errors.append("no %s in %s" % (field, summary))
+
+    drc = os.path.join(reports, "5_route_drc.rpt")
+    if os.path.exists(drc):
+        figures["drc"] = sum(1 for line in open(drc) if line.startswith("violation type:"))
+    else:
+        errors.append("missing " + drc)
+
+    seconds = 0.0
+    peak = 0
+    for step in STEPS:
+        path = os.path.join(logs, step + ".log")
+        if not os.path.exists(path):
+            errors.append("missing " + path)
+            continue
+        times = [TIME_LINE.search(line) for line in open(path, errors="replace")]
+        times = [t for t in times if t]
+        if not times:
+            errors.append("no run time in " + path)
+    for name in sorted(os.listdir(logs)) if os.path.isdir(logs) else []:
+        for line in open(os.path.join(logs, name), errors="replace"):
+            match = TIME_LINE.search(line)
+            if match:
+                hours, minutes, secs, kilobytes = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak = max(peak, int(kilobytes))
+    figures["minutes"] = seconds / 60
+    figures["peak_gb"] = peak / 1024 / 1024
+
+    if not errors:
+        if figures["unrouted_nets"] > 0:
+            errors.append("%d unrouted nets" % figures["unrouted_nets"])
+        if figures["drc"] > 0:
+            errors.append("%d DRC violations" % figures["drc"])
+        for field in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
+            if figures[field] < 0:
+                errors.append("negative %s slack %.1f ps" % (field.replace("_", " at "),
+                                                             figures[field]))
+    return figures, errors
+
+
+def main():
+    work = sys.argv[1]
+    units = sys.argv[2:]
+    if not units:
+        sys.exit("pnr_report: no unit given")
+    header = "%-10s %7s %9s %8s %8s %8s %8s %5s %7s %6s %6s  %s" % (
+        "unit", "cells", "area_um2", "setupWC", "holdWC", "setupBC", "holdBC", "drc",
+        "nets", "min", "peakGB", "result")
+    print(header)
+    failed = 0
+    for unit in units:
+        figures, errors = read_unit(work, unit)
+
+        def get(key, form):
+            return form % figures[key] if key in figures else "-"
+
+        print("%-10s %7s %9s %8s %8s %8s %8s %5s %7s %6s %6s  %s" % (
+            unit, get("cells", "%d"), get("area", "%.0f"), get("setup_WC", "%.1f"),
+            get("hold_WC", "%.1f"), get("setup_BC", "%.1f"), get("hold_BC", "%.1f"),
+            get("drc", "%d"), get("routed_nets", "%d"), get("minutes", "%.0f"),
+            get("peak_gb", "%.1f"), "pass" if not errors else "FAIL"))
+        for error in errors:
+            print("  %s: %s" % (unit, error))
+        failed += bool(errors)
+    print("%d of %d units pass" % (len(units) - failed, len(units)))
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+import json
+import os
+import subprocess
+import sys
+
+UNITS = ["fe", "fe_input", "sched", "corr", "cgen_slew", "loop", "acq", "sym", "time",
+         "host"]
+REGISTER_TYPES = ("$dff", "$adff", "$aldff", "$dffe", "$adffe", "$aldffe", "$sdff",
+                  "$sdffe", "$sdffce", "$dffsr", "$dffsre")
+SHALLOW = 2  # weighted depth of an enable or select in front of a register
+
+
+def is_macro(cell_type):
+    return cell_type.startswith("fake") or cell_type.startswith("ml_reset_sync")
+
+
+def unit_of(module_name):
+    return module_name.split("$")[0][len("ml_"):]
+
+
+WEIGHTS = {"$mul": 8, "$add": 4, "$sub": 4, "$neg": 4, "$lt": 4, "$le": 4, "$gt": 4,
+           "$ge": 4, "$alu": 4, "$eq": 2, "$ne": 2, "$eqx": 2, "$nex": 2, "$pmux": 2,
+           "$bmux": 2, "$shiftx": 2, "$shift": 2, "$shl": 2, "$shr": 2, "$sshl": 2,
+           "$sshr": 2, "$demux": 2}
+
+
+def depths(module):
+    """Weighted logic depth from each input port bit and to each output port bit."""
+    forward = {}  # bit -> list of (weight, bit) through logic
+    backward = {}
+    ends = set()  # bits that feed a register, macro or reset pin
+    starts = set()  # bits driven by a register, macro or constant
+    for cell in module["cells"].values():
+        cell_type = cell["type"]
+        directions = cell.get("port_directions", {})
+        state = cell_type in REGISTER_TYPES or is_macro(cell_type)
+        inputs = []
+        outputs = []
+        for pin, bits in cell["connections"].items():
+            bits = [b for b in bits if not isinstance(b, str)]
+            if directions.get(pin, "input") == "output":
+                outputs += bits
+            else:
+                inputs += bits
+        if state:
+            ends.update(inputs)
+            starts.update(outputs)
+            continue
+        weight = WEIGHTS.get(cell_type, 1)
+        for bit in inputs:
+            forward.setdefault(bit, []).extend((weight, out) for out in outputs)
+        for bit in outputs:
+            backward.setdefault(bit, []).extend((weight, inp) for inp in inputs)
+
+    def longest(graph, bit, memo, stack):
+        if bit in memo:
+            return memo[bit]
+        if bit in stack:
+            return 0
+        stack.add(bit)
+        best = 0
+        for weight, nxt in graph.get(bit, []):
+            best = max(best, weight + longest(graph, nxt, memo, stack))
+        stack.discard(bit)
+        memo[bit] = best
+        return best
+
+    sys.setrecursionlimit(100000)
+    inputs = {}
+    outputs = {}
+    forward_memo = {}
+    backward_memo = {}
+    for name, port in module["ports"].items():
+        bits = [b for b in port["bits"] if not isinstance(b, str)]
+        if port["direction"] == "input":
+            inputs[name] = max([longest(forward, b, forward_memo, set()) for b in bits] or [0])
+        else:
+            outputs[name] = max([longest(backward, b, backward_memo, set()) for b in bits] or [0])
+    return inputs, outputs
+
+
+def own_classes(module):
+    """Class of each port as seen from inside its own unit."""
+    inputs, outputs = depths(module)
+    return ({p: d <= SHALLOW for p, d in inputs.items()},
+            {p: d <= SHALLOW for p, d in outputs.items()})
+
+
+YOSYS_SCRIPT = """read_slang -f rtl/ml_baseband.f syn/ml_macro_stubs.v --top ml_baseband --keep-hierarchy
+hierarchy -check -top ml_baseband
+proc
+setattr -mod -set keep_hierarchy 1 %s ml_reset_sync$*
+flatten
+opt_clean -purge
+write_json %s
+"""
+
+
+def main():
+    json_file = "build/ports/block.json"
+    os.makedirs(os.path.dirname(json_file), exist_ok=True)
+    kept = " ".join("ml_%s$*" % unit for unit in UNITS)
+    subprocess.run(["yosys", "-q", "-p", YOSYS_SCRIPT % (kept, json_file)], check=True)
+    design = json.load(open(json_file))
+    modules = design["modules"]
+    top = modules["ml_baseband"]
+
+    # Own view of every unit instance
+    own = {}
+    for name, module in modules.items():
+        if unit_of(name) in UNITS and name.split("$")[0] == "ml_" + unit_of(name):
+            own[name] = own_classes(module)
+
+    # Top-level nets between unit instances
+    drivers = {}
+    sinks = {}
+    for name, port in top["ports"].items():
+        for bit in port["bits"]:
+            if port["direction"] == "input":
+                drivers[bit] = ("block", None)
+            else:
+                sinks.setdefault(bit, []).append(("block", None))
+    for cell in top["cells"].values():
+        inputs, outputs = own.get(cell["type"], ({}, {}))
+        for pin, bits in cell["connections"].items():
+            direction = cell["port_directions"][pin]
+            for bit in bits:
+                if isinstance(bit, str):
+                    continue
+                if direction == "output":
+                    state = outputs.get(pin, True)
+                    drivers[bit] = ("registered" if state else "logic", cell["type"])
+                else:
+                    state = inputs.get(pin, True)
+                    sinks.setdefault(bit, []).append(
+                        ("registered" if state else "logic", cell["type"]))
+
+    # Both sides of every port of the first instance of each unit
+    lines = []
+    for unit in UNITS:
+        instance = sorted(n for n in own if n.split("$")[0] == "ml_" + unit)[0]
+        cell = next(c for c in top["cells"].values() if c["type"] == instance)
+        inputs, outputs = own[instance]
+        own_logic = set(p for p, shallow in list(inputs.items()) + list(outputs.items())
+                        if not shallow)
+        neighbour_logic = set()
+        block = set()
+        for pin, bits in cell["connections"].items():
+            for bit in bits:
+                if isinstance(bit, str):
+                    continue
+                if cell["port_directions"][pin] == "input":
+                    found = [drivers.get(bit, ("registered", None))]
+                else:
+                    found = [s for s in sinks.get(bit, []) if s[1] != instance]
+                for kind, _ in found:
+                    if kind == "logic":
+                        neighbour_logic.add(pin)
+                    elif kind == "block":
+                        block.add(pin)
+        for name, ports in (("own_logic", own_logic - block),
+                            ("neighbour_logic", neighbour_logic - block),
+                            ("block", block)):
+            lines.append("set unit_ports(ml_%s,%s) {\n  %s\n}" % (
+                unit, name, "\n  ".join(sorted(ports))))
+    with open("syn/unit_ports.tcl", "w") as table:
+        table.write("# Generated by scripts/port_classes.py from the elaborated block, do not edit.\n"
+                    "# Ports of each unit with logic on its own side, with logic on the\n"
+                    "# neighbour's side, and pins of the block.\n")
+        table.write("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()
