@@ -42,6 +42,7 @@ foreach port [all_inputs] {
     lappend core_inputs $port
   }
 }
+
 # Port budgets of a unit. The period is split between the two units at every port
 # from the logic on each side (syn/unit_ports.tcl): a side with no more than an
 # enable or select between the port and its register or macro gets a quarter, a side
@@ -56,46 +57,53 @@ proc driver_share {driver_logic receiver_logic} {
   return 0.75
 }
 
+# A neighbour's registers hang on the same balanced clock tree as the unit's own, so
+# the port delays of a unit are taken from the clock at one of its registers. With
+# propagated clocks this credits the tree's insertion delay at each corner.
+set reference_pin {}
+if {$design ne "ml_baseband"} {
+  set clock_pins {}
+  foreach pin [all_registers -clock clk_core -clock_pins] {
+    lappend clock_pins [list [get_full_name $pin] $pin]
+  }
+  set reference_pin [list -reference_pin [lindex [lsort -index 0 $clock_pins] 0 1]]
+}
+
+set block_ports {}
+set own_logic {}
+set neighbour_logic {}
 if {$design ne "ml_baseband"} {
   source [file join $::env(SYN_DIR) unit_ports.tcl]
   set own_logic $unit_ports($design,own_logic)
   set neighbour_logic $unit_ports($design,neighbour_logic)
   set block_ports $unit_ports($design,block)
-  foreach port $core_inputs {
-    set name [get_full_name $port]
-    set bus [regsub {\[[0-9]+\]$} $name {}]
-    if {[lsearch -exact $block_ports $bus] >= 0} {
-      continue
-    }
-    set share [driver_share [expr {$bus in $neighbour_logic}] [expr {$bus in $own_logic}]]
-    set_input_delay -clock clk_core -max [expr {$share * $core_period}] $port
-  }
-  foreach port [all_outputs] {
-    set name [get_full_name $port]
-    set bus [regsub {\[[0-9]+\]$} $name {}]
-    if {[lsearch -exact $block_ports $bus] >= 0} {
-      continue
-    }
-    set share [driver_share [expr {$bus in $own_logic}] [expr {$bus in $neighbour_logic}]]
-    set_output_delay -clock clk_core -max [expr {(1.0 - $share) * $core_period}] $port
-  }
 }
 
-# Pins of the block keep a third of the period outside
+# Pins of the block keep 30 % of the period outside. A neighbour's register launches
+# a few tens of picoseconds after the edge, and a receiving register needs no time
+# after it.
 foreach port $core_inputs {
   set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
-  if {$design eq "ml_baseband" || [lsearch -exact $block_ports $bus] >= 0} {
+  if {$design eq "ml_baseband" || $bus in $block_ports} {
     set_input_delay -clock clk_core -max [expr {0.3 * $core_period}] $port
+    set_input_delay -clock clk_core -min [expr {0.02 * $core_period}] $port
+  } else {
+    set share [driver_share [expr {$bus in $neighbour_logic}] [expr {$bus in $own_logic}]]
+    set_input_delay -clock clk_core {*}$reference_pin -max [expr {$share * $core_period}] \
+      $port
+    set_input_delay -clock clk_core {*}$reference_pin -min [expr {0.02 * $core_period}] \
+      $port
   }
 }
 foreach port [all_outputs] {
   set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
-  if {$design eq "ml_baseband" || [lsearch -exact $block_ports $bus] >= 0} {
+  if {$design eq "ml_baseband" || $bus in $block_ports} {
     set_output_delay -clock clk_core -max [expr {0.3 * $core_period}] $port
+    set_output_delay -clock clk_core -min 0.0 $port
+  } else {
+    set share [driver_share [expr {$bus in $own_logic}] [expr {$bus in $neighbour_logic}]]
+    set_output_delay -clock clk_core {*}$reference_pin \
+      -max [expr {(1.0 - $share) * $core_period}] $port
+    set_output_delay -clock clk_core {*}$reference_pin -min 0.0 $port
   }
 }
-
-# Hold budgets. A neighbour's register launches a few tens of picoseconds after the
-# edge, and its receiving register needs no time after the edge.
-set_input_delay -clock clk_core -min [expr {0.02 * $core_period}] $core_inputs
-set_output_delay -clock clk_core -min 0.0 [all_outputs]

@@ -1,4 +1,4 @@
-// Verilator models of the ASAP7 flip-flops missing from the platform's dff.v.
+// Flip-flop models for the ASAP7 cells that the platform's dff.v lacks.
 
 // The platform model is a UDP table, which Verilator does not read. Reset wins
 // when RESETN and SETN are both low.
