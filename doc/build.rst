@@ -369,7 +369,10 @@ period between the two units that share the port, from the logic on each side:
 
 An input's maximum delay is the driving neighbour's share, and an output's is the
 period less the unit's own share, so the two budgets of a port add up to exactly one
-period. The minimum input delay is 2 % of the period (a neighbour's register launches a
+period. The delays of a unit port are taken from the clock at one of the unit's
+registers (``-reference_pin``, the first clock pin by name), because a neighbour's
+registers hang on the same balanced clock tree. With propagated clocks this credits the
+tree's insertion delay at each corner, which would otherwise count against every port. The minimum input delay is 2 % of the period (a neighbour's register launches a
 few tens of picoseconds after the edge) and the minimum output delay is 0 (the
 receiving register needs no time after the edge).
 
