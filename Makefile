@@ -114,7 +114,7 @@ place:
 # from syn/config.mk and syn/constraints.sdc, then the table of their sign-off figures,
 # outside CI (several hours). A unit whose flow fails leaves its reports missing, and
 # the table then fails it.
-PNR_UNITS ?= fe fe_input sched corr cgen_slew loop acq sym time host
+PNR_UNITS ?= fe fe_input sched corr cgen_slew loop acq fft sym time host
 
 pnr:
 	mkdir -p build/pnr

@@ -320,8 +320,15 @@ shared units:
   0 (L1). The three bands are the same RTL and differ only in the ``BAND`` parameter,
   which sets constants (the band code in the slew engine's records), so one band stands
   for all three and the other two are not run.
-- ``ml_fe_input``, ``ml_loop``, ``ml_acq`` (with ``ml_fft``), ``ml_sym``, ``ml_time``
-  and ``ml_host``.
+- ``ml_fe_input``, ``ml_loop``, ``ml_acq``, ``ml_fft``, ``ml_sym``, ``ml_time`` and
+  ``ml_host``.
+
+The acquisition unit is the exception to one run per unit. With the FFT it synthesizes
+to 91,776 cells, and without it to about 52,000, so ``ml_fft`` is laid out as a unit of
+its own and the acquisition run keeps ``ml_fft`` and ``ml_acq_spectrum`` out as black
+boxes. They are meant to enter that run as hardened blocks (the flow's ``BLOCKS``), which
+is not set up yet, so the acquisition run stops at the floorplan and ``make pnr``
+fails it.
 
 Each unit goes through the stock OpenROAD flow on ASAP7 up to the final report, from
 ``syn/config.mk`` and ``syn/constraints.sdc``, with ``UNIT`` naming the top module
@@ -336,9 +343,9 @@ A missing report, a line of the sign-off report that does not parse or a missing
 fails the unit. ``PNR_UNITS`` selects units, for example
 ``make pnr PNR_UNITS="loop time"``.
 
-The acquisition unit holds 32 SRAM macros and keeps the 30 % utilization and 0.5
-placement density of the whole-block floorplan. The other units are placed at 40 % and
-0.6.
+The FFT holds 32 SRAM macros, so it and the acquisition unit keep the 30 % utilization
+and 0.5 placement density of the whole-block floorplan. The other units are placed at
+40 % and 0.6.
 
 Constraints
 ~~~~~~~~~~~
@@ -380,9 +387,9 @@ receiving register needs no time after the edge).
 keeps the units as modules, flattens everything below them and weighs the logic
 between every port bit and the nearest register or macro (1 for a gate or mux, 2 for a
 compare or wide mux, 4 for an adder or comparator, 8 for a multiplier). A side weighing
-more than 2 counts as logic. The file must be written again when a unit port changes
-(``yosys`` on the block, then ``python3 scripts/port_classes.py``, about three
-minutes). Ports that are pins of the block keep the block's budgets: 30 % of the core
+more than 2 counts as logic. The file must be written again with ``python3 scripts/port_classes.py`` (Yosys on the
+block, a few minutes) when a unit port changes. The FFT sits inside the acquisition
+unit, so its ports take the acquisition unit's side as logic where they meet its ports. Ports that are pins of the block keep the block's budgets: 30 % of the core
 period outside for the AXI ports, ``irq`` and ``pps``, and 40 % of the sample period
 (minimum 5 %) for the RF inputs.
 

@@ -4,7 +4,7 @@ import os
 import subprocess
 import sys
 
-UNITS = ["fe", "fe_input", "sched", "corr", "cgen_slew", "loop", "acq", "sym", "time",
+UNITS = ["fe", "fe_input", "sched", "corr", "cgen_slew", "loop", "acq", "fft", "sym", "time",
          "host"]
 REGISTER_TYPES = ("$dff", "$adff", "$aldff", "$dffe", "$adffe", "$aldffe", "$sdff",
                   "$sdffe", "$sdffce", "$dffsr", "$dffsre")
@@ -12,7 +12,8 @@ SHALLOW = 2  # weighted depth of an enable or select in front of a register
 
 
 def is_macro(cell_type):
-    return cell_type.startswith("fake") or cell_type.startswith("ml_reset_sync")
+    # SRAM macros, kept units and reset synchronizers end a path like a register
+    return cell_type.startswith("fake") or cell_type.startswith("ml_")
 
 
 def unit_of(module_name):
@@ -112,35 +113,42 @@ def main():
         if unit_of(name) in UNITS and name.split("$")[0] == "ml_" + unit_of(name):
             own[name] = own_classes(module)
 
-    # Top-level nets between unit instances
-    drivers = {}
-    sinks = {}
-    for name, port in top["ports"].items():
-        for bit in port["bits"]:
-            if port["direction"] == "input":
-                drivers[bit] = ("block", None)
-            else:
-                sinks.setdefault(bit, []).append(("block", None))
-    for cell in top["cells"].values():
-        inputs, outputs = own.get(cell["type"], ({}, {}))
-        for pin, bits in cell["connections"].items():
-            direction = cell["port_directions"][pin]
-            for bit in bits:
-                if isinstance(bit, str):
-                    continue
-                if direction == "output":
-                    state = outputs.get(pin, True)
-                    drivers[bit] = ("registered" if state else "logic", cell["type"])
+    # Nets between unit instances. A unit inside another (the FFT in the acquisition
+    # unit) sees its parent's ports as logic.
+    def parent_nets(parent, port_kind):
+        drivers = {}
+        sinks = {}
+        for name, port in parent["ports"].items():
+            for bit in port["bits"]:
+                if port["direction"] == "input":
+                    drivers[bit] = (port_kind, None)
                 else:
-                    state = inputs.get(pin, True)
-                    sinks.setdefault(bit, []).append(
-                        ("registered" if state else "logic", cell["type"]))
+                    sinks.setdefault(bit, []).append((port_kind, None))
+        for cell in parent["cells"].values():
+            inputs, outputs = own.get(cell["type"], ({}, {}))
+            for pin, bits in cell["connections"].items():
+                direction = cell["port_directions"][pin]
+                for bit in bits:
+                    if isinstance(bit, str):
+                        continue
+                    if direction == "output":
+                        state = outputs.get(pin, True)
+                        drivers[bit] = ("registered" if state else "logic", cell["type"])
+                    else:
+                        state = inputs.get(pin, True)
+                        sinks.setdefault(bit, []).append(
+                            ("registered" if state else "logic", cell["type"]))
+        return drivers, sinks
 
     # Both sides of every port of the first instance of each unit
     lines = []
     for unit in UNITS:
         instance = sorted(n for n in own if n.split("$")[0] == "ml_" + unit)[0]
-        cell = next(c for c in top["cells"].values() if c["type"] == instance)
+        parent_name = next(n for n in ["ml_baseband"] + sorted(own)
+                           if any(c["type"] == instance for c in modules[n]["cells"].values()))
+        parent = modules[parent_name]
+        drivers, sinks = parent_nets(parent, "block" if parent is top else "logic")
+        cell = next(c for c in parent["cells"].values() if c["type"] == instance)
         inputs, outputs = own[instance]
         own_logic = set(p for p, shallow in list(inputs.items()) + list(outputs.items())
                         if not shallow)

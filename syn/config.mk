@@ -1,7 +1,7 @@
 export PLATFORM = asap7
 
 # UNIT selects the top: baseband for the whole block, or one unit (fe, fe_input,
-# sched, corr, cgen_slew, loop, acq, sym, time, host)
+# sched, corr, cgen_slew, loop, acq, fft, sym, time, host)
 UNIT ?= baseband
 export DESIGN_NAME = ml_$(UNIT)
 export DESIGN_NICKNAME = ml_$(UNIT)
@@ -33,10 +33,19 @@ export GDS_ALLOW_EMPTY = fake.*
 # leaves the macro placer no solution at 40 % utilization.
 export MACRO_PLACE_HALO = 5 5
 
+# The acquisition unit synthesizes to 91,776 cells with the FFT, which is laid out as
+# a unit of its own. Without the FFT it is still about 52,000 cells, so the spectrum
+# is kept out as well. Both are meant to enter as hardened blocks, which the flow does
+# not build yet, so the acquisition unit stops at the floorplan.
+ifeq ($(UNIT),acq)
+export SYNTH_BLACKBOXES = ml_fft ml_acq_spectrum
+endif
+
 # FLOORPLAN
-# The acquisition unit holds 32 SRAM macros and the whole block 117, so both keep the
-# lower utilization that leaves the macro placer room.
-ifneq ($(filter baseband acq,$(UNIT)),)
+# The FFT holds 32 SRAM macros and the whole block 117, so the FFT, the acquisition
+# unit around it and the block keep the lower utilization that leaves the macro placer
+# room.
+ifneq ($(filter baseband acq fft,$(UNIT)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.5
 else
