@@ -389,7 +389,8 @@ between every port bit and the nearest register or macro (1 for a gate or mux, 2
 compare or wide mux, 4 for an adder or comparator, 8 for a multiplier). A side weighing
 more than 2 counts as logic. The file must be written again with ``python3 scripts/port_classes.py`` (Yosys on the
 block, a few minutes) when a unit port changes. The FFT sits inside the acquisition
-unit, so its ports take the acquisition unit's side as logic where they meet its ports. Ports that are pins of the block keep the block's budgets: 30 % of the core
+unit, so the acquisition unit's logic around its pins is weighed the same way, and a pin
+wired straight to a port of the acquisition unit counts as registered. Ports that are pins of the block keep the block's budgets: 30 % of the core
 period outside for the AXI ports, ``irq`` and ``pps``, and 40 % of the sample period
 (minimum 5 %) for the RF inputs.
 
@@ -398,6 +399,20 @@ The only exceptions are false paths from ``rst_core_n``, ``rst_sample_n`` and
 and ``event_in`` is asynchronous and passes a synchronizer. The synchronized core reset
 of a unit (``rst_n``) is timed as a registered input, so recovery and removal are
 checked at both corners.
+
+What has been run
+~~~~~~~~~~~~~~~~~
+
+The first layout runs shared the machine with other builds at a load average of about
+36 on eight cores, so each stage took several times its usual wall time.
+
+- ``ml_corr`` (24,203 cells at the floorplan, 3,053 um2 of cells) was timed after clock
+  tree synthesis with the present constraints, propagated clocks and no wire
+  parasitics: worst setup slack +125 ps at WC, worst hold slack +31 ps at BC. This is
+  not a sign-off figure. Its routing had not finished when this note was written.
+- ``ml_acq`` synthesized to 91,776 cells with the FFT and was stopped during global
+  placement, which led to the split above.
+- The other units were queued behind these two and had not finished either.
 
 Gate-level checks
 -----------------

@@ -102,7 +102,8 @@ def main():
     json_file = "build/ports/block.json"
     os.makedirs(os.path.dirname(json_file), exist_ok=True)
     kept = " ".join("ml_%s$*" % unit for unit in UNITS)
-    subprocess.run(["yosys", "-q", "-p", YOSYS_SCRIPT % (kept, json_file)], check=True)
+    if "--reuse" not in sys.argv[1:]:
+        subprocess.run(["yosys", "-q", "-p", YOSYS_SCRIPT % (kept, json_file)], check=True)
     design = json.load(open(json_file))
     modules = design["modules"]
     top = modules["ml_baseband"]
@@ -113,8 +114,7 @@ def main():
         if unit_of(name) in UNITS and name.split("$")[0] == "ml_" + unit_of(name):
             own[name] = own_classes(module)
 
-    # Nets between unit instances. A unit inside another (the FFT in the acquisition
-    # unit) sees its parent's ports as logic.
+    # Nets between unit instances at the top
     def parent_nets(parent, port_kind):
         drivers = {}
         sinks = {}
@@ -140,6 +140,29 @@ def main():
                             ("registered" if state else "logic", cell["type"]))
         return drivers, sinks
 
+    # A unit inside another (the FFT in the acquisition unit) meets its parent's own
+    # logic. Its pins become the ports of a copy of the parent, whose logic depths then
+    # give the parent's side of each pin. A pin wired straight to a port of the parent
+    # counts as registered.
+    def nested_nets(parent, cell):
+        copy = {"ports": {}, "cells": {n: c for n, c in parent["cells"].items() if c is not cell}}
+        for pin, bits in cell["connections"].items():
+            direction = "output" if cell["port_directions"][pin] == "input" else "input"
+            copy["ports"][pin] = {"direction": direction, "bits": bits}
+        inputs, outputs = depths(copy)
+        drivers = {}
+        sinks = {}
+        for pin, bits in cell["connections"].items():
+            if cell["port_directions"][pin] == "input":
+                kind = "registered" if outputs[pin] <= SHALLOW else "logic"
+                for bit in bits:
+                    drivers[bit] = (kind, None)
+            else:
+                kind = "registered" if inputs[pin] <= SHALLOW else "logic"
+                for bit in bits:
+                    sinks.setdefault(bit, []).append((kind, None))
+        return drivers, sinks
+
     # Both sides of every port of the first instance of each unit
     lines = []
     for unit in UNITS:
@@ -147,8 +170,11 @@ def main():
         parent_name = next(n for n in ["ml_baseband"] + sorted(own)
                            if any(c["type"] == instance for c in modules[n]["cells"].values()))
         parent = modules[parent_name]
-        drivers, sinks = parent_nets(parent, "block" if parent is top else "logic")
         cell = next(c for c in parent["cells"].values() if c["type"] == instance)
+        if parent is top:
+            drivers, sinks = parent_nets(parent, "block")
+        else:
+            drivers, sinks = nested_nets(parent, cell)
         inputs, outputs = own[instance]
         own_logic = set(p for p, shallow in list(inputs.items()) + list(outputs.items())
                         if not shallow)
