@@ -262,6 +262,22 @@ set unit_ports(ml_acq,neighbour_logic) {
 set unit_ports(ml_acq,block) {
   clk
 }
+set unit_ports(ml_fft,own_logic) {
+  fft_load_address
+  fft_load_data
+  fft_read_address
+  fft_start
+}
+set unit_ports(ml_fft,neighbour_logic) {
+  fft_done
+  fft_exponent
+  fft_load_valid
+  fft_read_data
+  fft_read_valid
+}
+set unit_ports(ml_fft,block) {
+  
+}
 set unit_ports(ml_sym,own_logic) {
   chan_event_channel
   chan_event_generation
