@@ -39,8 +39,8 @@ puts $summary "signoff unrouted_nets $unrouted"
 
 # TIMING
 foreach corner $::env(CORNERS) {
-  puts $summary [format "signoff setup_%s %.1f" $corner [sta::worst_slack_cmd max -corner $corner]]
-  puts $summary [format "signoff hold_%s %.1f" $corner [sta::worst_slack_cmd min -corner $corner]]
+  puts $summary [format "signoff setup_%s %.1f" $corner [sta::worst_slack -max -corner $corner]]
+  puts $summary [format "signoff hold_%s %.1f" $corner [sta::worst_slack -min -corner $corner]]
 }
 close $summary
 
