@@ -438,3 +438,8 @@ Gate-level checks
   ``dv/gate/gate_tests.list`` on the netlist: 72 channels over 1 ms, with every dump
   compared with the model. The bound checkers of ``dv/sva`` look inside the units and
   are left out.
+
+Neither check has run on the netlist yet, because the synthesis of the whole block had
+not finished when this note was written. The reset testbench was run on the RTL in
+Icarus and passes both cases. With the core reset left out it reports ``irq``, ``pps``
+and ``m_axi_wvalid`` unknown and ``m_axi_bready`` high, so the check can fail.
