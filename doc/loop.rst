@@ -55,7 +55,7 @@ We use five stages and write the register file in the last one.
    * - fetch
      - the next address goes to the control store
    * - S1
-     - the control store output addresses both register file copies directly
+     - the S1 word addresses both register file copies
    * - S2
      - decode, operand forwarding from S4, S5 and the write of the previous cycle
    * - S3
@@ -64,9 +64,14 @@ We use five stages and write the register file in the last one.
      - result or RAM output registered, then written to the register file
 
 Every interlock is decided in S3, so a hold freezes fetch to S3 and sends a bubble into
-S4. Because the control store and the register files only present data in the cycle after
-a read, a held pipeline reads them again with the S1 and S2 words. The S3 operands are
-recaptured during a hold so that a result that moves from S4 to S5 meanwhile is not lost.
+S4. The hold settles late, after the data RAM and mailbox grants, so it reaches no address
+or enable of the control store or the register files. These read the word after S1 and
+the operands of the S1 word in every cycle, held or not. The S1 word and the S2 operands
+of a held cycle are kept in registers instead (``loop_ir_s1_held``, ``loop_a_s2_held`` and
+``loop_b_s2_held``), and the held operands are forwarded again in every held cycle, so a
+routine takes exactly the cycles of a pipeline that reads the macros again. The S3
+operands are recaptured during a hold so that a result that moves from S4 to S5 meanwhile
+is not lost.
 The hold sources are the load-use case, a data RAM or mailbox port taken by a higher
 priority user, ``mfp`` while a multiply is in flight, CORDIC use while it works, and a
 second ``rec`` while beats are still going out.

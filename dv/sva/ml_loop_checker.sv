@@ -35,7 +35,15 @@ module ml_loop_checker (
     input logic [  2:0] mailbox_ram_write,
     input logic         fetch_active,
     input logic         hold,
+    input logic         start,
     input logic         exec,
+    input logic         fetch_held,
+    input logic [ 31:0] fetch_word,
+    input logic         operand_held,
+    input logic [ 31:0] operand_a,
+    input logic [ 31:0] operand_b,
+    input logic [ 31:0] operand_a_next,
+    input logic [ 31:0] operand_b_next,
     input logic         dram_request,
     input logic         dram_grant,
     input logic         mailbox_read,
@@ -212,6 +220,17 @@ module ml_loop_checker (
   exec_not_held :
   assert property (@(posedge clk) disable iff (!rst_n) !(exec && hold));
 
+  // The control store reads ahead during a hold, so the S1 word and the S2
+  // operands come from their held copies in the cycle after.
+  held_word_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold && !start |=> fetch_held && fetch_word == $past(fetch_word));
+
+  held_operands_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold |=> operand_held && operand_a == $past(operand_a_next) &&
+      operand_b == $past(operand_b_next));
+
   fetch_only_serving :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_active |-> serve_valid);
 
@@ -295,7 +314,15 @@ bind ml_loop ml_loop_checker u_loop_checker (
     .mailbox_ram_write(u_mailbox.loop_mb_ram_write),
     .fetch_active(u_core.u_fetch.loop_fetch_active),
     .hold(u_core.loop_hold),
+    .start(loop_start),
     .exec(u_core.loop_exec),
+    .fetch_held(u_core.u_fetch.loop_held_s1),
+    .fetch_word(u_core.u_fetch.loop_ir_s1),
+    .operand_held(u_core.loop_held_s2),
+    .operand_a(u_core.loop_a_s2),
+    .operand_b(u_core.loop_b_s2),
+    .operand_a_next(u_core.loop_a_next),
+    .operand_b_next(u_core.loop_b_next),
     .dram_request(u_core.loop_dram_request),
     .dram_grant(loop_user_grant),
     .mailbox_read(u_core.loop_mb_read),

@@ -142,6 +142,7 @@ module ml_loop_core (
   wire loop_exec;
   wire loop_stop;
   wire loop_redirect;
+  wire loop_redirect_unheld;
   wire [PC_BITS-1:0] loop_redirect_target;
 
   // FETCH AND REGISTER FILE
@@ -163,6 +164,7 @@ module ml_loop_core (
       .loop_hold              (loop_hold),
       .loop_stop              (loop_stop),
       .loop_redirect          (loop_redirect),
+      .loop_redirect_unheld   (loop_redirect_unheld),
       .loop_redirect_target   (loop_redirect_target),
       .loop_host_cs_enable    (loop_host_cs_enable),
       .loop_host_cs_write     (loop_host_cs_write),
@@ -289,8 +291,32 @@ module ml_loop_core (
     end
   endfunction
 
-  wire [W-1:0] loop_a_next = forward_s2(loop_rs_s2, loop_rf_a[W-1:0]);
-  wire [W-1:0] loop_b_next = forward_s2(loop_rt_s2, loop_rf_b[W-1:0]);
+  // HELD S2 OPERANDS
+  // The register file is read for S1 during a hold, so the S2 operands are
+  // kept here and forwarded again in every held cycle. This gives the value
+  // a read of the file in the last held cycle would have returned.
+  reg loop_held_s2;
+  reg [W-1:0] loop_a_s2_held;
+  reg [W-1:0] loop_b_s2_held;
+
+  wire [W-1:0] loop_a_s2 = loop_held_s2 ? loop_a_s2_held : loop_rf_a;
+  wire [W-1:0] loop_b_s2 = loop_held_s2 ? loop_b_s2_held : loop_rf_b;
+  wire [W-1:0] loop_a_next = forward_s2(loop_rs_s2, loop_a_s2);
+  wire [W-1:0] loop_b_next = forward_s2(loop_rt_s2, loop_b_s2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_held_s2   <= 1'b0;
+      loop_a_s2_held <= {W{1'b0}};
+      loop_b_s2_held <= {W{1'b0}};
+    end else begin
+      loop_held_s2 <= loop_hold;
+      if (loop_hold) begin
+        loop_a_s2_held <= loop_a_next;
+        loop_b_s2_held <= loop_b_next;
+      end
+    end
+  end
 
   // S3 REGISTERS
   reg loop_valid_s3;
@@ -446,7 +472,10 @@ module ml_loop_core (
 
   wire unused_compare_bits = ^loop_compare[W-1:0];
 
-  assign loop_redirect = loop_exec && loop_taken;
+  // The fetch address takes the redirect without the hold, because the word
+  // read in a held cycle is dropped.
+  assign loop_redirect_unheld = loop_valid_s3 && !loop_abort && loop_taken;
+  assign loop_redirect = loop_redirect_unheld && !loop_hold;
   assign loop_redirect_target = loop_jump_register_s3 ? loop_ex_a[PC_BITS-1:0] : loop_imm11_s3;
 
   // ROUTINE END AND HALT
