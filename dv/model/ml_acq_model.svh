@@ -60,6 +60,48 @@ class ml_acq_job;
     return int'(word[1][ACQ_COHERENT_LSB+:ACQ_COHERENT_BITS]);
   endfunction
 
+  function int drift();
+    return int'(signed'(word[3][ACQ_DRIFT_LSB+:ACQ_DRIFT_BITS]));
+  endfunction
+
+  // Milliseconds searched one after the other, more than one in mode 2 only
+  function int milliseconds();
+    return (mode() == ACQ_MODE_L5) ? noncoherent() : 1;
+  endfunction
+
+  // Samples from the start of millisecond 0 to that of millisecond n, drift rounded with
+  // halves up
+  function int millisecond_offset(int n);
+    if (n == 0) return 0;
+    return ACQ_L5_SPACING * n + int'((longint'(n) * longint'(drift()) + 16) >>> 5);
+  endfunction
+
+  function int unsigned millisecond_start(int unsigned first_start, int n);
+    return int'((longint'(first_start) + longint'(millisecond_offset(n))) &
+                ((longint'(1) << ACQ_START_BITS) - 1));
+  endfunction
+
+  // Stream samples from the first of millisecond 0 to the last of the last millisecond
+  function int span_samples();
+    return millisecond_offset(milliseconds() - 1) + snapshot_samples();
+  endfunction
+
+  // Position u of a waiting sample, in tracking samples for mode 1
+  function int unsigned position(int unsigned index);
+    int unsigned tens = (mode() == ACQ_MODE_CM) ? ACQ_CM_START_SPAN : 1;
+    return int'((longint'(tens) * longint'(index)) & ((longint'(1) << ACQ_START_BITS) - 1));
+  endfunction
+
+  // 0 if a sample of this index starts the snapshot, 1 if it ends the job as LATE and
+  // 2 if the job goes on waiting, with now clear
+  function int start_match(int unsigned index, int unsigned start_index);
+    int unsigned window = (mode() == ACQ_MODE_CM) ? ACQ_CM_START_SPAN : 1;
+    int unsigned distance = (position(index) - start_index) & ((1 << ACQ_START_BITS) - 1);
+    if (distance < window) return 0;
+    if (distance < (1 << (ACQ_START_BITS - 1))) return 1;
+    return 2;
+  endfunction
+
   function bit [ML_LFSR_BITS-1:0] init_state(int k);
     case (k)
       0: return word[1][ML_LFSR_BITS-1:0];
@@ -163,7 +205,9 @@ class ml_acq_model;
       length_ok = job.coherent() == 1 && job.noncoherent() != 0 &&
           job.noncoherent() <= ACQ_NONCOHERENT_MAX;
       ACQ_MODE_CM: length_ok = job.coherent() == ACQ_CM_COHERENT && job.noncoherent() == 1;
-      default: length_ok = job.coherent() == 1 && job.noncoherent() == 1;
+      default:
+      length_ok = job.coherent() == 1 && job.noncoherent() != 0 &&
+          job.noncoherent() <= ACQ_L5_NONCOHERENT_MAX;
     endcase
     if (!length_ok) return ACQ_STATUS_BAD_LENGTH;
 
@@ -308,7 +352,10 @@ class ml_acq_model;
   endfunction
 
   // SEARCH
-  // snapshot[0] is snapshot sample 0, start its index (low 24 bits)
+  // snapshot[0] is snapshot sample 0, start its index (low 24 bits). For an aided L5 job
+  // of several milliseconds the array holds the stream from the first sample of
+  // millisecond 0 on, span_samples() in all, and millisecond n begins at entry
+  // millisecond_offset(n).
   function ml_acq_record_t search(ml_acq_job job, ref byte unsigned snapshot[],
                                   input int unsigned start);
     int bin_total = job.bin_count();
@@ -402,9 +449,9 @@ class ml_acq_model;
                                         input int unsigned start);
     int bin_total = job.bin_count();
     int segments = job.segments();
-    int reference_exponent = 0;
 
-    // One generator run, the replica of each segment continuing the previous one
+    // One generator run, the replica of each segment continuing the previous one. Every
+    // millisecond makes the same replicas again.
     segment_code_re = new[segments];
     segment_code_im = new[segments];
     code_scale = new[segments];
@@ -417,6 +464,18 @@ class ml_acq_model;
 
     power = new[bin_total * ACQ_LAGS];
     saturated = 0;
+    for (int n = 0; n < job.milliseconds(); n++)
+      search_millisecond(job, snapshot, job.millisecond_offset(n), n);
+    return result(job, start);
+  endfunction
+
+  // Frequency-domain sums, inverse transform and powers of one millisecond, whose
+  // snapshot begins at snapshot[base]
+  function void search_millisecond(ml_acq_job job, ref byte unsigned snapshot[],
+                                   input int base, input int n);
+    int bin_total = job.bin_count();
+    int segments = job.segments();
+    int reference_exponent = 0;
 
     for (int k = 0; k < bin_total; k++) begin
       bit [31:0] rate = job.rate(k);
@@ -427,7 +486,7 @@ class ml_acq_model;
       for (int m = 0; m < segments; m++) begin
         int product_exponent, d;
 
-        wipe(snapshot, ACQ_SEGMENT_SAMPLES * m, rate, ACQ_SEGMENT_SAMPLES * m);
+        wipe(snapshot, base + ACQ_SEGMENT_SAMPLES * m, rate, ACQ_SEGMENT_SAMPLES * m);
         fft.transform(1'b0, fft.peak());
         product_exponent = fft.exponent + code_scale[m];
         if (k == 0 && m == 0) reference_exponent = product_exponent;
@@ -467,16 +526,26 @@ class ml_acq_model;
       end
       fft.transform(1'b1, fft.peak());
 
+      // Powers aligned to bin 0 of millisecond 0, added to the earlier milliseconds
       bin_exponent = reference_exponent + scale + fft.exponent;
-      if (k == 0) exponent_zero = bin_exponent;
+      if (k == 0 && n == 0) exponent_zero = bin_exponent;
       shift = 2 * (bin_exponent - exponent_zero) - ACQ_POWER_GUARD;
       for (int t = 0; t < ACQ_LAGS; t++) begin
         longint unsigned p = longint'(fft.re[t]) * longint'(fft.re[t]) +
             longint'(fft.im[t]) * longint'(fft.im[t]);
-        power[k*ACQ_LAGS+t] = aligned_power(p, shift);
+        longint unsigned w = aligned_power(p, shift);
+        if (n == 0) begin
+          power[k*ACQ_LAGS+t] = w;
+        end else begin
+          longint unsigned sum = power[k*ACQ_LAGS+t] + w;
+          if (sum > PowerLimit) begin
+            sum = PowerLimit;
+            saturated = 1;
+          end
+          power[k*ACQ_LAGS+t] = sum;
+        end
       end
     end
-    return result(job, start);
   endfunction
 
   // PEAKS, NOISE AND THE RECORD

@@ -231,7 +231,6 @@ module ml_acq_tb;
   longint search_cycles_max = 0;
   longint search_cycles_last = 0;
   longint job_cycles_last = 0;  // from the first sample of millisecond 0
-  int milliseconds_uncompared = 0;
   int unsigned millisecond_first[$];  // stream positions of the last job's milliseconds
   int unsigned snapshot_first_last = 0;
   ml_acq_record_t expected_last;
@@ -401,7 +400,7 @@ module ml_acq_tb;
       expected = model.rejected(entry.job, status);
       jobs_rejected++;
     end else if (job_milliseconds(entry.job) > 1) begin
-      expected = check_milliseconds(entry, record, first);
+      expected = check_milliseconds(entry, record, first, snapshot);
       jobs_ok++;
     end else begin
       int samples = entry.job.snapshot_samples();
@@ -517,15 +516,15 @@ module ml_acq_tb;
   endfunction
 
   // A completed aided L5 job of N milliseconds. The starts the unit captured are checked
-  // against the specification, the snapshots are gathered and the record's header against
-  // the job. The reference model has no noncoherent search yet, so the powers and peaks are
-  // not compared, and every such record counts as an error until it has.
+  // against the specification, and the record is compared with the model run on the
+  // stream from the first sample of millisecond 0.
   function automatic ml_acq_record_t check_milliseconds(ml_acq_entry_t entry,
-                                                        ml_acq_seen_t record, int unsigned first);
+                                                        ml_acq_seen_t record, int unsigned first,
+                                                        ref byte unsigned snapshot[]);
     int count = job_milliseconds(entry.job);
     int samples = entry.job.snapshot_samples();
     int unsigned first_start = stream_index(1, first) & StartMask;
-    ml_acq_record_t expected = record.bits;
+    ml_acq_record_t expected;
 
     millisecond_first.delete();
     check(capture_starts.size() >= count, $sformatf(
@@ -551,8 +550,9 @@ module ml_acq_tb;
     job_cycles_last = longint'(record.tick) - stream_tick(1, longint'(first));
     if (search_cycles_last > search_cycles_max) search_cycles_max = search_cycles_last;
     snapshot_first_last = first;
-    milliseconds_uncompared++;
-    fail($sformatf("record of a %0d-millisecond job not compared with the model", count));
+    snapshot = new[entry.job.span_samples()];
+    foreach (snapshot[i]) snapshot[i] = stream_sample(1, entry.job.band(), longint'(first) + i);
+    expected = model.search(entry.job, snapshot, first_start);
     return expected;
   endfunction
 
