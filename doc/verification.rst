@@ -796,7 +796,13 @@ the job checks in their specified order, the rejected record, the replica from t
 profile and the job's initial states (through ``ml_cgen_model``, with the secondary
 codes removed), the code spectrum with its shift and clamp, the wipe-off table, the
 product, the exponent alignment, the saturating accumulation, the top-four peak scan and
-the noise mean. It returns the 512-bit record. Acquisition samples are levels in the
+the noise mean. It returns the 512-bit record. For an aided L5 job of N milliseconds the
+caller gives the stream from the first sample of millisecond 0, and the model places
+millisecond n at its specified offset (61,380 n samples plus the rounded drift), runs the
+frequency-domain sums and the inverse of every millisecond and adds their powers. The
+model also states the start rule (the position of a waiting sample, in tracking samples
+for aided CM, and whether it starts the snapshot, ends the job as LATE or waits), which
+the top-level tests use to place an aided CM start. Acquisition samples are levels in the
 tracking format (-7 to 7), and a sample with I code -8 counts as zero whatever its Q
 code.
 
@@ -970,6 +976,10 @@ The capture of the 22,510 snapshot samples takes another 11.0 ms before the sear
 a C/A job lasts about 22.2 ms from its POST. The other acquisition tests take 30 to 60 s
 of CPU each and the transform tests a few seconds.
 
+The records of aided L5 jobs of several milliseconds (``acq_aided_l5_ms``,
+``acq_aided_ms_end1`` and ``2``, the 10 ms trials) are compared with the model like any
+other, from the snapshots of every millisecond at the starts the scoreboard computes.
+
 ``acq_reset_ready`` holds the rule that no port accepts a transfer while the logic behind
 it is in reset. ``loop_job_ready`` is held low through reset and its first cycle after.
 
@@ -1070,7 +1080,14 @@ of the last record fail on a record from the CL search. It is listed as known.
 
 Aided acquisition at the top level: ``top_acq_aided_l5`` and ``top_acq_aided_cm``
 post an aided job while channels track, compare the record with the model run on the
-front-end model's samples and check the peak against the truth. The CM test simulates
-26 ms and takes about 11 minutes, so it runs in ``make acq-top-long``.
+front-end model's samples and check the peak against the truth. The CM job names its
+start up to nine tracking samples before the acquisition sample that begins its
+snapshot, and the record must report that sample. The CM test simulates 26 ms and takes
+about 11 minutes, so it runs in ``make acq-top-long``. ``top_acq_aided_l5_weak`` posts a
+10 ms aided L5 job on a satellite at 40 dB-Hz on its searched arm, with the code Doppler
+of a Doppler up to 3 kHz and the drift field for it. The record must equal the model run
+on all ten milliseconds, the peak must lie within half a chip and one bin of the truth,
+and the unit must be idle within 35 ms of the first snapshot sample. It is in
+``make acq-top-long`` as well.
 ``top_acq_ring_full`` fills an acquisition ring of four records and checks the drops,
 the counters and the untouched records.

@@ -108,10 +108,25 @@ task automatic start_tracking_pairs(ml_random random);
     end
 endtask
 
+// Satellite amplitude for a C/N0 of its searched arm, with the generator's noise sigma a
+// component
+function automatic real aided_amplitude(real cn0, real sigma);
+  return $sqrt(2.0 * sigma * sigma * $pow(10.0, cn0 / 10.0) / SAMPLE_RATE);
+endfunction
+
+// Drift field of an aided L5 job whose code period lasts period_samples tracking samples
+function automatic int aided_drift(real period_samples);
+  int drift = int'($floor(32.0 * (3.0 * period_samples - 61380.0) + 0.5));
+  return (drift < -16) ? -16 : (drift > 15) ? 15 : drift;
+endfunction
+
 // One aided job on its band while the bands track. The satellite is added with a delay that
 // puts chip code_phase of its code at a chosen lag of a snapshot planned a few milliseconds
 // ahead, and the record is compared with the model run on the front-end model's samples.
-task automatic run_aided_top(int seed, bit l5);
+// An aided CM job names its start in tracking samples, up to nine before the first
+// acquisition sample of the snapshot. An aided L5 job can search several milliseconds
+// with the drift of its code Doppler, and cn0 above 0 sets the satellite's C/N0.
+task automatic run_aided_top(int seed, bit l5, int milliseconds = 1, real cn0 = 0.0);
   ml_aided_plan_t plan = aided_plan(l5);
   string name = l5 ? "aided L5" : "aided CM";
   ml_random random = new(64'(seed));
@@ -139,6 +154,10 @@ task automatic run_aided_top(int seed, bit l5);
   longint now_index;
   real position, lag_true;
   int delay;
+  int start_lead = l5 ? 0 : random.range(0, 9);
+  int unsigned start;
+  real job_ms;
+  real bin_limit = (cn0 > 0.0) ? 1.0 : 0.5;
   bit [31:0] now_sample;
 
   rf = new(64'(seed) + 71);
@@ -161,14 +180,19 @@ task automatic run_aided_top(int seed, bit l5);
   delay -= plan.period_chips * int'($floor(real'(delay) / real'(plan.period_chips)));
   target = new(plan.kind, prn, plan.band, random.next());
   target.doppler = doppler;
-  target.amplitude = 1.0;
+  target.amplitude = (cn0 > 0.0) ? aided_amplitude(cn0, rf.noise_sigma[plan.band]) : 1.0;
   target.carrier_cycles = random.uniform();
   target.delay_chips(delay);
   rf.add(plan.band, target);
   start_tracking_pairs(random);
 
   // JOB
-  job = make_aided_top_job(plan, prn, arm, code_phase, 32'(first) & 32'hFF_FFFF, centre_hz, random);
+  start = l5 ? 32'(first) & 32'hFF_FFFF : 32'(10 * first - longint'(start_lead)) & 32'hFF_FFFF;
+  job = make_aided_top_job(plan, prn, arm, code_phase, start, centre_hz, random);
+  job.set(0, ml_acq_ref_pkg::ACQ_NONCOHERENT_LSB, ml_acq_ref_pkg::ACQ_NONCOHERENT_BITS,
+          milliseconds);
+  if (l5) job.set(3, ml_acq_ref_pkg::ACQ_DRIFT_LSB, ml_acq_ref_pkg::ACQ_DRIFT_BITS, aided_drift(
+                  real'(plan.period_chips) * samples_per_chip));
   firmware.read(time_register(TIME_SAMPLE_OFFSET), now_sample);
   now_index = l5 ? longint'(now_sample) : longint'(now_sample / 10);
   check(
@@ -177,7 +201,14 @@ task automatic run_aided_top(int seed, bit l5);
       ));
   clear_irq(32'(3) << IRQ_ACQ_LSB);
   post_acq_job(job);
-  wait_acq_idle(30 * 531960);
+  wait_acq_idle((30 + 3 * milliseconds) * 531960);
+  firmware.read(time_register(TIME_SAMPLE_OFFSET), now_sample);
+  job_ms = real'((l5 ? longint'(now_sample) : longint'(now_sample / 10)) - longint'(first)) /
+      plan.stream_rate * 1.0e3;
+  $display("%s: %0d ms job idle %.3f ms after its first sample (polled every 2,000 cycles)",
+           name, milliseconds, job_ms);
+  if (l5 && milliseconds == ml_acq_ref_pkg::ACQ_L5_NONCOHERENT_MAX)
+    check(job_ms <= 35.0, $sformatf("%s job of %0d ms took %.3f ms", name, milliseconds, job_ms));
   firmware.expect_read(acq_register(ml_acq_ref_pkg::ACQ_REG_DONE), 1, "acquisition DONE");
   expect_irq_bit(IRQ_ACQ_LSB + ml_acq_ref_pkg::ACQ_IRQ_DONE_BIT, 1, "acquisition done");
 
@@ -200,7 +231,7 @@ task automatic run_aided_top(int seed, bit l5);
   acq.profile_bus = model_band[plan.band].engine.profile_bus();
   check_equal($sformatf("model check of the %s job", name), acq.check(job),
               ml_acq_ref_pkg::ACQ_STATUS_OK);
-  samples_needed = job.snapshot_samples();
+  samples_needed = job.span_samples();
   model_stream_samples(plan.band, plan.tracking, first, samples_needed, snapshot);
   expected = acq.search(job, snapshot, 32'(first) & 32'hFF_FFFF);
   $display("%s: expected %s", name, acq_summary(expected));
@@ -218,13 +249,17 @@ task automatic run_aided_top(int seed, bit l5);
     real first_hz = real'($signed(job.rate(0))) / 4294967296.0 * plan.stream_rate;
     real bin_error = (doppler - first_hz) / spacing_hz - real'(peak_bin);
     real lag_error = (real'(peak_lag) - lag_true) / samples_per_chip;
-    $display("%s: PRN %0d arm %0d at %.1f Hz, true lag %.2f, peak lag %0d bin %0d, error %.3f chip",
-             name, prn, arm, doppler, lag_true, peak_lag, peak_bin, lag_error);
+    $display("%s: PRN %0d arm %0d at %.1f Hz, drift %0d, true lag %.2f, peak lag %0d bin %0d, error %.3f chip",
+             name, prn, arm, doppler, job.drift(), lag_true, peak_lag, peak_bin, lag_error);
+    check_equal($sformatf("%s record start", name),
+                ml_acq_ref_pkg::ml_acq_model::record_start(results[0]),
+                32'(first) & 32'hFF_FFFF);
     check(lag_true < real'(ml_acq_ref_pkg::ACQ_LAGS), $sformatf(
           "%s stimulus puts the code outside the lag window", name));
     check(lag_error >= -0.5 && lag_error <= 0.5, $sformatf(
           "%s peak lag %0d, true code phase at lag %.2f", name, peak_lag, lag_true));
-    check(bin_error >= -0.5 && bin_error <= 0.5, $sformatf(
+    // A weak job may peak in the bin next to the truth
+    check(bin_error >= -bin_limit && bin_error <= bin_limit, $sformatf(
           "%s peak bin %0d, true Doppler at bin %.2f", name, peak_bin, real'(peak_bin) + bin_error
           ));
   end
@@ -321,6 +356,7 @@ task automatic run_acq_tests(string name, int seed, output bit found);
   case (name)
     "acq_aided_cm": run_aided_top(seed, 0);
     "acq_aided_l5": run_aided_top(seed, 1);
+    "acq_aided_l5_weak": run_aided_top(seed, 1, ml_acq_ref_pkg::ACQ_L5_NONCOHERENT_MAX, 40.0);
     "acq_ring_full": test_acq_ring_full(seed);
     default: found = 1'b0;
   endcase

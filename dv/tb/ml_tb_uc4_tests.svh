@@ -327,7 +327,7 @@ task automatic uc4_check_jobs(bit [511:0] records[$], ml_loop_track_t target, ou
                 ml_acq_ref_pkg::ACQ_STATUS_OK);
     check_equal($sformatf("status of aided job %0d", k), status, ml_acq_ref_pkg::ACQ_STATUS_OK);
     if (status != ml_acq_ref_pkg::ACQ_STATUS_OK) continue;
-    model_stream_samples(target.band, l5, longint'(first), job.snapshot_samples(), snapshot);
+    model_stream_samples(target.band, l5, longint'(first), job.span_samples(), snapshot);
     expected = acq.search(job, snapshot, first);
     if (results[k] != expected) begin
       fail($sformatf("aided job %0d record differs from the model", k));
