@@ -116,7 +116,8 @@ endfunction
 
 // Drift field of an aided L5 job whose code period lasts period_samples tracking samples
 function automatic int aided_drift(real period_samples);
-  int drift = int'($floor(32.0 * (3.0 * period_samples - 61380.0) + 0.5));
+  real spacing = real'(ml_acq_ref_pkg::ACQ_L5_SPACING);
+  int drift = int'($floor(32.0 * (3.0 * period_samples - spacing) + 0.5));
   return (drift < -16) ? -16 : (drift > 15) ? 15 : drift;
 endfunction
 
@@ -249,8 +250,9 @@ task automatic run_aided_top(int seed, bit l5, int milliseconds = 1, real cn0 = 
     real first_hz = real'($signed(job.rate(0))) / 4294967296.0 * plan.stream_rate;
     real bin_error = (doppler - first_hz) / spacing_hz - real'(peak_bin);
     real lag_error = (real'(peak_lag) - lag_true) / samples_per_chip;
-    $display("%s: PRN %0d arm %0d at %.1f Hz, drift %0d, true lag %.2f, peak lag %0d bin %0d, error %.3f chip",
-             name, prn, arm, doppler, job.drift(), lag_true, peak_lag, peak_bin, lag_error);
+    $display("%s: PRN %0d arm %0d at %.1f Hz, drift %0d, true lag %.2f, peak lag %0d bin %0d",
+             name, prn, arm, doppler, job.drift(), lag_true, peak_lag, peak_bin);
+    $display("%s: lag error %.3f chip, bin error %.2f", name, lag_error, bin_error);
     check_equal($sformatf("%s record start", name),
                 ml_acq_ref_pkg::ml_acq_model::record_start(results[0]),
                 32'(first) & 32'hFF_FFFF);
