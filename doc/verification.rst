@@ -801,8 +801,8 @@ caller gives the stream from the first sample of millisecond 0, and the model pl
 millisecond n at its specified offset (61,380 n samples plus the rounded drift), runs the
 frequency-domain sums and the inverse of every millisecond and adds their powers. The
 model also states the start rule (the position of a waiting sample, in tracking samples
-for aided CM, and whether it starts the snapshot, ends the job as LATE or waits), which
-the top-level tests use to place an aided CM start. Acquisition samples are levels in the
+for aided CM, and whether it starts the snapshot, ends the job as LATE or waits), with
+which the top-level aided tests check their own start placement. Acquisition samples are levels in the
 tracking format (-7 to 7), and a sample with I code -8 counts as zero whatever its Q
 code.
 

@@ -194,6 +194,9 @@ task automatic run_aided_top(int seed, bit l5, int milliseconds = 1, real cn0 = 
           milliseconds);
   if (l5) job.set(3, ml_acq_ref_pkg::ACQ_DRIFT_LSB, ml_acq_ref_pkg::ACQ_DRIFT_BITS, aided_drift(
                   real'(plan.period_chips) * samples_per_chip));
+  check(job.start_match(32'(first - 1), job.start()) == 2 &&
+            job.start_match(32'(first), job.start()) == 0, $sformatf(
+        "%s start %0d does not begin the snapshot at stream sample %0d", name, job.start(), first));
   firmware.read(time_register(TIME_SAMPLE_OFFSET), now_sample);
   now_index = l5 ? longint'(now_sample) : longint'(now_sample / 10);
   check(
