@@ -967,6 +967,15 @@ Results
      - none in the requirements
      - CM 49 of 50 (the miss is seed 29, the true cell second), L5 50 of 50
      - ``make acq-aided-trials``
+   * - Aided L5 of 10 ms at 40 dB-Hz, found within half a chip and one bin
+     - at least 95 %
+     - 12 of 12 (seeds 1 to 12 of the 50 lines, the rest not yet run)
+     - ``make acq-aided-trials``
+   * - Aided L5 of 10 ms, first sample of millisecond 0 to beat 0 of the record
+     - within 35 ms
+     - 29.25 ms in each of those 12 trials, the search of the last millisecond
+       610,198 to 610,304 cycles (1.15 ms)
+     - ``make acq-aided-trials``
    * - Records bit exact against the model
      - every record
      - every record of every test and trial
