@@ -974,7 +974,7 @@ Results
    * - Aided L5 of 10 ms, first sample of millisecond 0 to beat 0 of the record
      - within 35 ms
      - 29.25 ms in each of those 12 trials, the search of the last millisecond
-       610,198 to 610,304 cycles (1.15 ms)
+       610,198 to 610,420 cycles (1.15 ms)
      - ``make acq-aided-trials``
    * - Records bit exact against the model
      - every record
