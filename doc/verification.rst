@@ -969,11 +969,11 @@ Results
      - ``make acq-aided-trials``
    * - Aided L5 of 10 ms at 40 dB-Hz, found within half a chip and one bin
      - at least 95 %
-     - 12 of 12 (seeds 1 to 12 of the 50 lines, the rest not yet run)
+     - 16 of 16 (seeds 1 to 16 of the 50 lines, the rest not yet run)
      - ``make acq-aided-trials``
    * - Aided L5 of 10 ms, first sample of millisecond 0 to beat 0 of the record
      - within 35 ms
-     - 29.25 ms in each of those 12 trials, the search of the last millisecond
+     - 29.25 ms in each of those 16 trials, the search of the last millisecond
        610,198 to 610,420 cycles (1.15 ms)
      - ``make acq-aided-trials``
    * - Records bit exact against the model
