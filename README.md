@@ -42,16 +42,20 @@ bash .ci/run
 ```
 
 This is the test command. It checks the tools, installs missing Debian packages and runs
-`make ci`, which runs lint, elab, the formal proofs, the mutants and every test in one
-job pool. [doc/build.rst](doc/build.rst) describes every target. Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, Verible and the OpenROAD flow scripts come with the
-machine image.
+`make ci`, which runs lint, elab, the formal proofs, the mutants and every test of
+`dv/tests/tests.list` in one job pool. The tests are built once with line and user
+coverage, and the run fails unless 90 % of the lines and branches of `rtl/` are covered
+and every cover point of the test plan is hit. [doc/build.rst](doc/build.rst) describes
+every target. Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Verible and
+the OpenROAD flow scripts come with the machine image.
 
 Long runs stay outside CI: `make full-sky-long` (use case 1 over 40 ms), `make
 loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (use case
 4, 200 C/A trials), `make uc4-long` (use case 4, the handovers), `make uc5-long` (use
-case 5), `make loop-top-long`, `make acq-top-long`, `make acq-aided-trials`, `make
-coverage`, `make m05-proof`, `make synth` and `make place`.
+case 5), `make sym-top-long` (decoded bits at the top level), `make loop-top-long`,
+`make acq-top-long`, `make acq-aided-trials`, `make extended` (further seeds of CI
+tests), `make coverage`, `make m05-proof`, `make synth`, `make place`, `make pnr` and
+`make gate`.
 
 ## What works today
 
@@ -71,14 +75,20 @@ coverage`, `make m05-proof`, `make synth` and `make place`.
   five-stage core with full forwarding and interlocks, a two-stage 18x18 multiplier, an
   iterative CORDIC with division, unit instructions that never wait, a cycle limit and
   halt with restart. The loop program runs a pure PLL with FLL pull-in on the pilots,
-  Costas on the data arms, the 8 Hz third-order carrier loop, a carrier-aided code loop
-  down to 0.1 Hz, C/N0, lock and cross-correlation detectors.
+  Costas on the data arms, the third-order carrier loop with gains designed in z for
+  the update delay, a carrier-aided code loop down to 0.1 Hz, C/N0, lock and
+  cross-correlation detectors, the CM-to-CL and L1-to-L2/L5 handovers, and a status
+  record at every change of routine.
 - Acquisition: 4,096-point memory-based FFT with one radix-4 butterfly and a block
-  exponent, and C/A jobs from the host or the loop over up to 41 Doppler bins with
-  noncoherent accumulation and a top-four peak search.
+  exponent. C/A jobs from the host or the loop over up to 41 Doppler bins with
+  noncoherent accumulation and a top-four peak search. Aided CM over one whole CM
+  period placed on a predicted CM epoch, and aided L5 from the tracking stream with up
+  to ten milliseconds summed in power, each placed on a predicted code epoch.
 - Symbol path: soft values placed by epoch with erasures for missing ones, C/A bit sync,
   L5 secondary alignment, a time-shared K=7 rate-1/2 Viterbi decoder with programmable
   polynomials and SRAM traceback, C/A against L2C and coded against uncoded detection.
+  A decoded record counts its bits that are not yet confirmed by a passed message
+  window, and the message detection record says whether the window passed.
 - Time base: sample time, the 1.5 s frame with a settable phase, PPS with core-cycle
   resolution, timestamped events and the measurement latch of all 72 channels.
 - Host: AXI4-Lite register map with unit pages, three 64-byte record rings written by an
