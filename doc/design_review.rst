@@ -137,7 +137,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - high
      - Soft values carry their dump's epoch. The symbol path places them by epoch and
        inserts a zero-confidence value for a missing one.
-     - ``sym_lost_value`` (one missing value costs one weak symbol and no shift), ``loop_refusals`` (a refused soft value is dropped, never sent late with a wrong epoch)
+     - ``sym_lost_value`` (one missing value costs one weak symbol and no shift), ``loop_refusals`` (a refused soft value is dropped, never sent late with a wrong epoch), ``top_sym_lost_value`` (a routine aborted by the cycle limit at the top level loses its value, which the symbol path erases, and every later record matches the model)
    * - S4
      - CL phase requests were accepted only for parked channels, but the CM-to-CL
        handover needs them on an active channel, and the result had no owner there.

@@ -1,5 +1,3 @@
-`include "ml_sym_ref.svh"
-
 // SYMBOL PATH ON THE LOOP PROGRAM
 // The loop program tracks one satellite a band and passes its data-arm prompts to ml_sym.
 // The model replays the dumps through the loop's instruction-set model and feeds its soft
@@ -8,7 +6,8 @@ typedef enum int {
   SYM_RUN_FAST,        // one symbol or bit a millisecond, one value each
   SYM_RUN_WRONG_PAIR,  // the same, coded channels starting on the second symbol of a pair
   SYM_RUN_SWITCH,      // L2 switched from L2C to C/A mid-track, an uncoded message on L5
-  SYM_RUN_REAL         // the signals' own rates, C/A bit sync and L5 secondary alignment
+  SYM_RUN_REAL,        // the signals' own rates, C/A bit sync and L5 secondary alignment
+  SYM_RUN_LOST         // as fast, with one routine aborted before its soft value
 } ml_sym_run_e;
 
 typedef struct {
@@ -38,6 +37,18 @@ int unsigned sym_softs;
 real sym_soft_sum[int];  // magnitudes of each channel's values, for the quantization shift
 int sym_soft_count[int];
 
+// Routines aborted by a lowered cycle limit
+int sym_abort_limit;  // 0 for none
+bit sym_abort_pending[int];  // channels whose next dump in the window is aborted
+longint unsigned sym_abort_first;  // pass blocks of the dumps it may reach
+longint unsigned sym_abort_last;
+longint unsigned sym_model_block;
+int sym_aborts;
+int sym_abort_softs;
+bit sym_aborted[int];
+bit [15:0] sym_last_epoch[int];
+int sym_missing[int];  // epochs skipped between a channel's soft values
+
 function automatic int sym_who(bit [511:0] record);
   return 32 * int'(record[REC_BAND_LSB+:ML_BAND_BITS]) +
       int'(record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS]);
@@ -48,10 +59,24 @@ function automatic void sym_model_dispatch(bit [511:0] record);
   int band = int'(record[REC_BAND_LSB+:ML_BAND_BITS]);
   int channel = int'(record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS]);
   ml_loop_outputs outputs;
+  int limit = loop_iss.limit;
+  bit lowered = sym_abort_limit != 0 && sym_abort_pending.exists(32 * band + channel) &&
+      sym_model_block >= sym_abort_first && sym_model_block <= sym_abort_last;
+  if (lowered) loop_iss.limit = sym_abort_limit;
   outputs = loop_iss.run(record, loop_ready);
+  loop_iss.limit = limit;
   loop_iss_dispatches++;
-  check(!outputs.aborted && !outputs.halted, {"model routine aborted or halted: ", dump_name(record)
-        });
+  if (lowered) begin
+    sym_abort_pending.delete(32 * band + channel);
+    sym_aborts += int'(outputs.aborted);
+    sym_abort_softs += outputs.softs.size();
+    if (outputs.aborted) sym_aborted[32 * band + channel] = 1'b1;
+    $display("sym track: model routine of band %0d channel %0d in pass block %0d at limit %0d: aborted %0d, %0d commands, %0d soft values",
+             band, channel, sym_model_block, sym_abort_limit, outputs.aborted, outputs.cmds.size(),
+             outputs.softs.size());
+  end
+  check(!outputs.halted && (lowered || !outputs.aborted), {
+        "model routine aborted or halted: ", dump_name(record)});
   if (outputs.cycles > int'(loop_iss_max_cycles)) loop_iss_max_cycles = outputs.cycles;
   check_equal("model jobs", outputs.jobs.size(), 0);
   foreach (outputs.cmds[k]) begin
@@ -68,6 +93,10 @@ function automatic void sym_model_dispatch(bit [511:0] record);
   // Every channel keeps the generation it was enabled with, so the event is the present one.
   foreach (outputs.softs[k]) begin
     int records_before = sym_model.records.size();
+    int who = 32 * band + channel;
+    bit [15:0] epoch = outputs.softs[k][SOFT_EPOCH_LSB+:16];
+    if (sym_last_epoch.exists(who)) sym_missing[who] += int'(16'(epoch - sym_last_epoch[who] - 1));
+    sym_last_epoch[who] = epoch;
     sym_model.generation_event(band, channel, model_band[band].generation[channel]);
     sym_model.soft_value(outputs.softs[k]);
     sym_softs++;
@@ -117,6 +146,7 @@ function automatic void sym_model_run(longint unsigned last_block);
         pass_dumps.push_back(dumps[k].record);
       end
     end
+    sym_model_block = block;
     foreach (pass_dumps[k]) sym_model_dispatch(pass_dumps[k]);
     loop_sample_truth(block);
     if (block >= last_block) break;
@@ -326,7 +356,8 @@ task automatic sym_check_records(bit [511:0] actual[$], ml_sym_run_e run);
       end
       decoded++;
       unconfirmed += int'(expected[k][DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS]);
-      sym_check_bits(i, expected[k], run == SYM_RUN_FAST, bits_checked, errors);
+      sym_check_bits(i, expected[k], run == SYM_RUN_FAST || run == SYM_RUN_LOST, bits_checked,
+                     errors);
     end
     $display("sym track: %s: %0d decoded and %0d detection records, %0d bits checked, %0d errors, %0d unconfirmed",
              name, decoded, detections, bits_checked, errors, unconfirmed);
@@ -386,12 +417,79 @@ task automatic sym_check_counters();
   end
 endtask
 
+// ONE LOST SOFT VALUE
+// A dump ends in the block of a code period edge, within a block either way of the truth.
+function automatic bit sym_edge_in(int index, bit [31:0] block);
+  int unit_before, unit_after;
+  real fraction;
+  sym_unit_at(index, block, unit_before, fraction);
+  sym_unit_at(index, block + 1, unit_after, fraction);
+  return unit_after != unit_before;
+endfunction
+
+// The limit is lowered in block B, where the target channels' dumps end in B + 2 to
+// B + 2 + S and no other dump ends from B - 4 to B + S + 9, and restored after their
+// aborts. Channels that start together have their edges in the same few blocks, so all of
+// them can be targets. The model lowers the limit for those dumps.
+task automatic sym_lose_value(int limit);
+  bit [31:0] now, aborts, chosen;
+  int span, targets = 0;
+  bit target[ML_BANDS];
+  firmware.read(REG_BLOCK, now);
+  for (int s = 0; s <= 8 && targets == 0; s++)
+  for (bit [31:0] block = now + 8; block < now + 60 && targets == 0; block++) begin
+    bit lone = 1'b1;
+    bit own[ML_BANDS];
+    int count = 0;
+    for (int i = 0; i < ML_BANDS; i++) begin
+      own[i] = 1'b0;
+      for (bit [31:0] b = block + 2; b <= block + 2 + 32'(s); b++) own[i] |= sym_edge_in(i, b);
+      for (bit [31:0] b = block - 4; b <= block + 9 + 32'(s); b++)
+      if (sym_edge_in(i, b) && !(own[i] && b >= block + 2 && b <= block + 2 + 32'(s)))
+        lone = 1'b0;
+      count += int'(own[i]);
+    end
+    if (lone && count > 0) begin
+      chosen = block;
+      span = s;
+      target = own;
+      targets = count;
+    end
+  end
+  check(targets > 0, "no block with a lone group of dump edges");
+  if (targets == 0) return;
+
+  do firmware.read(REG_BLOCK, now); while ($signed(chosen - now) > 0);
+  check(now == chosen, $sformatf("reached block %0d, past block %0d", now, chosen));
+  firmware.write(REG_LOOP_LIMIT, 32'(limit));
+  do begin
+    firmware.read(REG_LOOP_ABORTS, aborts);
+    firmware.read(REG_BLOCK, now);
+  end while (int'(aborts) < targets && $signed(chosen + 32'(span) + 8 - now) > 0);
+  firmware.write(REG_LOOP_LIMIT, LOOP_LIMIT_RESET);
+  firmware.read(REG_BLOCK, now);
+  check($signed(chosen + 32'(span) + 10 - now) > 0, $sformatf("limit restored in block %0d", now));
+  sym_abort_limit = limit;
+  foreach (target[i])
+  if (target[i]) begin
+    sym_abort_pending[32 * loop_tracks[i].band + loop_tracks[i].channel] = 1'b1;
+    $display("sym track: band %0d dump ends in blocks %0d to %0d", loop_tracks[i].band,
+             chosen + 2, chosen + 2 + 32'(span));
+  end
+  sym_abort_first = longint'(chosen) - 4;
+  sym_abort_last = longint'(chosen) + 9 + longint'(span);
+  $display("sym track: LOOP_LIMIT %0d from block %0d to %0d, LOOP_ABORTS %0d", limit, chosen,
+           now, aborts);
+endtask
+
 // TEST
 task automatic test_sym_track(int seed, ml_sym_run_e run);
   ml_random random = new(64'(seed) * 17 + 3);
   int run_ms = run == SYM_RUN_REAL ? 1400 : run == SYM_RUN_SWITCH ? 106 : 132;
   int message_steps = run == SYM_RUN_SWITCH ? 17 : run == SYM_RUN_WRONG_PAIR ? 64 : 31;
   int switch_ms = 20;
+  int lose_ms = 5;
+  int lose_limit = 300;
   bit [31:0] now, earliest, status;
   bit [31:0] counters[string];
   bit [511:0] dumps[$], others[$], loop_records[$], symbol_records[$];
@@ -399,6 +497,8 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   void'($value$plusargs("run_ms=%d", run_ms));
   void'($value$plusargs("message_steps=%d", message_steps));
   void'($value$plusargs("switch_ms=%d", switch_ms));
+  void'($value$plusargs("lose_ms=%d", lose_ms));
+  void'($value$plusargs("lose_limit=%d", lose_limit));
 
   rf = new(64'(seed) + 71);
   loop_tracks.delete();
@@ -413,6 +513,13 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   sym_model = new();
   sym_soft_sum.delete();
   sym_soft_count.delete();
+  sym_abort_limit = 0;
+  sym_abort_pending.delete();
+  sym_aborts = 0;
+  sym_abort_softs = 0;
+  sym_aborted.delete();
+  sym_last_epoch.delete();
+  sym_missing.delete();
   for (int band = 0; band < ML_BANDS; band++) begin
     ml_loop_track_t track = loop_plan(band, random, LOOP_RUN_SHORT);
     ml_sym_track_t plan = sym_plan(band, run);
@@ -504,7 +611,12 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   end
   $display("sym track: %0d ms of tracking", run_ms);
 
-  // RUN, WITH L2 SWITCHED TO C/A IN THE SWITCH RUN
+  // RUN, WITH L2 SWITCHED TO C/A IN THE SWITCH RUN AND ONE VALUE LOST IN THE LOST RUN
+  if (run == SYM_RUN_LOST) begin
+    run_for_ms(real'(lose_ms));
+    sym_lose_value(lose_limit);
+    run_ms -= lose_ms;
+  end
   for (int step = 0; step < run_ms; step += 10) begin
     run_for_ms(step + 10 <= run_ms ? 10.0 : real'(run_ms - step));
     if (run == SYM_RUN_SWITCH && step < switch_ms && step + 10 >= switch_ms) begin
@@ -533,11 +645,32 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   sym_model_run(last_block);
   void'(compare_dumps(dumps, last_block));
   expect_no_loss();
-  if (run == SYM_RUN_SWITCH) sym_check_loop_records(loop_records);
+  if (run == SYM_RUN_SWITCH || run == SYM_RUN_LOST) sym_check_loop_records(loop_records);
   else loop_check_records(loop_records, LOOP_RUN_SHORT);
   check_equal("LOOP_MAILBOX_DROPS", counters["drops"], 0);
   check_equal("LOOP_REFUSALS", counters["refusals"], 0);
-  check_equal("LOOP_ABORTS", counters["aborts"], 0);
+  check_equal("LOOP_ABORTS", counters["aborts"], sym_aborts);
+  if (run == SYM_RUN_LOST) begin
+    bit [31:0] value;
+    int lost = 0;
+    firmware.read(REG_LOOP_ABORT_CHANNEL, value);
+    check(sym_aborts > 0, "the model aborted no routine");
+    check_equal("model routines left unaborted", sym_abort_pending.size(), 0);
+    // Dumps of one block reach the loop in no specified band order.
+    check(sym_aborted.exists(int'(value[6:5]) * 32 + int'(value[4:0])), $sformatf(
+          "LOOP_ABORT_CHANNEL %02h names no channel that the model aborted", value));
+    check_equal("soft values of the aborted routines", sym_abort_softs, 0);
+    foreach (loop_tracks[i]) begin
+      int who = 32 * loop_tracks[i].band + loop_tracks[i].channel;
+      int missing = sym_missing.exists(who) ? sym_missing[who] : 0;
+      $display("sym track: band %0d misses %0d epochs in its soft values", loop_tracks[i].band,
+               missing);
+      check(missing <= 1, $sformatf("band %0d misses %0d epochs", loop_tracks[i].band, missing));
+      lost += missing;
+    end
+    check_equal("epochs missing from the soft values", lost, sym_aborts);
+    check_equal("model SYM_ERASED", sym_model.counter[SYM_COUNT_ERASED], sym_aborts);
+  end
   $display("sym track: %0d soft values in the model, %0d symbol records in the ring", sym_softs,
            symbol_records.size());
   check(sym_softs > 0, "the model passed no soft value");
@@ -575,6 +708,7 @@ task automatic run_sym_tests(string name, int seed, output bit found);
     "sym_wrong_pair": test_sym_track(seed, SYM_RUN_WRONG_PAIR);
     "sym_switch": test_sym_track(seed, SYM_RUN_SWITCH);
     "sym_real": test_sym_track(seed, SYM_RUN_REAL);
+    "sym_lost_value": test_sym_track(seed, SYM_RUN_LOST);
     default: found = 1'b0;
   endcase
 endtask
