@@ -1260,7 +1260,10 @@ try of the shortened track put the L5 C/N0 estimate 2.2 dB above its arm.
 In a run of 11 ms the design and the model agreed on three aborts, three erasures, 27 dumps,
 the loop records, four detection records, the counters and the status words. Its only
 error was a ``LOOP_ABORT_CHANNEL`` expected from the model's band order, which the check
-no longer assumes. That run took 355 s of CPU, so the listed test tracks 9 ms.
+no longer assumes. That run took 355 s of CPU, so the listed test tracks 9 ms. With the
+corrected check it passes in 342 s (338 s of CPU): three aborts, three erasures, 24 dumps,
+the loop records and four detection records bit exact, and the counters and status words
+as the model.
 
 ``top_sym_short`` simulates 10 ms (nine dumps and eight soft values a channel) in about
 300 s of CPU, 33 us of chip time a CPU second. On the shared machine one run got 29 % of
