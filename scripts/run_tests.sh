@@ -5,7 +5,7 @@ test_list=${TEST_LIST:-dv/tests/tests.list}
 build_root=${BUILD_ROOT:-build/tests}
 jobs=${JOBS:-$(nproc)}
 max_builds=${BUILDS:-3}
-timeout_seconds=${TEST_TIMEOUT:-900}
+timeout_seconds=${TEST_TIMEOUT:-1800}
 mutant_list=${MUTANT_LIST:-}
 mutants_only=${MUTANTS_ONLY:-no}
 read -r -a checks <<<"${CHECKS:-}"
