@@ -23,7 +23,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - high
      - Loop instructions never block and return accepted or refused. Each band's command
        queue reserves entries for the loop. A halted ring drops and counts.
-     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts), ``loop_refusals`` (command queue full, acquisition port, symbol port and ring not ready, each refused and retried at the channel's next dump), ``loop_smoke_units``, ``loop_handover_cl`` (refused CL requests retried), ``loop_handover_l2`` and ``loop_handover_l5`` (refused or lost acquisition jobs posted again)
+     - ``sched_random1`` (host part of the queue full while loop commands still enter), ``top_host_rings`` (a halted ring drops and counts), ``loop_refusals`` (command queue full, acquisition port, symbol port and ring not ready, each refused and retried at the channel's next dump), ``loop_smoke_units``, ``top_loop_queue`` (the loop part of every band's command queue filled at the top, each refused command sent again at the next dump), ``loop_handover_cl`` (refused CL requests retried), ``loop_handover_l2`` and ``loop_handover_l5`` (refused or lost acquisition jobs posted again)
    * - R2
      - L5 with a 1,023-chip dump period dumps every four blocks. Updates written eight
        blocks ahead replace each other, and in a 72-dump burst the mailbox is still full
@@ -71,7 +71,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - The core takes a sample every 13 cycles from a free-running slot counter. An
        empty FIFO gives a gap sample and time keeps following the core clock. Dumps
        count gap samples.
-     - ``top_reset_sample``, ``fe_seed1`` to ``fe_seed3``
+     - ``top_reset_sample``, ``fe_seed1`` in CI, ``fe_seed2`` and ``fe_seed3`` in ``make extended``
    * - R8
      - 20.46 Msps is a multiple of every chip rate. Near zero code Doppler the replica
        moves in whole-sample steps, the discriminators become staircases and the gated
@@ -98,7 +98,7 @@ Tests are named as in ``dv/tests/tests.list``.
      - medium
      - A bit-exact acquisition and FFT model, trials on the two units' RTL in parallel, a
        fixed subset in CI and the full set as a release target.
-     - ``acq_trial_1`` to ``acq_trial_3`` in CI, ``make acq-trials`` for the 200, every
+     - ``acq_trial_1`` in CI, ``acq_trial_2`` and ``acq_trial_3`` in ``make extended``, ``make acq-trials`` for the 200, every
        record compared with the model
    * - R11
      - A 26-bit accumulator overflows on a 20 ms gated integration at the largest

@@ -98,36 +98,43 @@ tests), `make coverage`, `make m05-proof`, `make synth`, `make place`, `make pnr
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 34,964, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
-| Flip-flops after synthesis | under 40,000 | 34,426 | `make synth` |
-| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +131 ps (loop CORDIC), +155 ps (notch product) | `make synth` |
+| Flop bits at elaboration | under 40,000 | 35,108, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
+| Flip-flops after synthesis | under 40,000 | 34,426 on the RTL before the loop, acquisition and symbol-path changes of this release; not rerun | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +131 ps (loop CORDIC), +155 ps (notch product), on the same older RTL; not rerun | `make synth` |
+| Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | no unit signed off yet; `ml_corr` (24,203 cells) timed after clock tree synthesis with propagated clocks and no wire parasitics: setup +125.4 ps (WC), +315.1 ps (BC), hold +60.8 ps (WC), +30.7 ps (BC) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
-| Use case 1: full sky, every dump bit exact, no overrun | 40 ms | 40 ms, 521 dumps bit exact (measured before the loop, acquisition, symbol and time units joined the block) | `make full-sky-long` |
-| Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.19 deg against 3.19 (1.00), 35 dB-Hz 5.39 against 5.16 (1.05), 28 dB-Hz 12.15 against 10.55 (1.15), no slip | `make loop-long` |
+| Use case 1: full sky with the loop closed (72 channels tracked by the loop program, soft values to the symbol path, an aided L5 job, measurement latches, three rings read) | 40 ms, every record bit exact, no overrun, drop or late update | 40 ms: 2,920 dumps, 760 loop status, 609 symbol, 1 acquisition and 120 measurement records bit exact; no overrun, mailbox drop, refusal or late update; worst loop update 13,650 cycles (1.03 blocks) after its dump's block against 8 blocks; worst `LOOP_QUEUE` 2; worst ring levels 4, 24 and 1; 72 of 72 channels locked (run before the symbol-path record fields and the acquisition changes were merged; CI runs 3 ms on the final RTL) | `make full-sky-long` |
+| Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.69 deg against 3.19 (1.16), 35 dB-Hz 5.60 against 5.16 (1.09), 28 dB-Hz 11.88 against 10.55 (1.13), no slip | `make loop-long` |
+| CL loop noise bandwidth, gains designed in z with the update delay | 8 Hz | designed 8.30 Hz; measured 8.23 Hz from a phase-step response and 8.48 Hz from the phase-error variance at 45 dB-Hz (see known issues) | `make test TESTS=loop_bandwidth` |
 | Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90) | `make multipath-long` |
 | Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz | `make acq-trials` |
 | Use case 5: pulses blanked while the loop program tracks | every dump bit exact, right blank counts, lock held | 1,744 blank codes, 11 dumps bit exact with their blank counts, lock in 4 of 4 records, 3.76 deg RMS against a bound of 15.2 | `make test TESTS=top_uc5_pulses` |
-| Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error reported | 33.4 dB suppression, notch 14.0 kHz from the tone, lock in 4 of 4 records, 15.7 deg RMS against a bound of 12.2 (listed known) | `make test TESTS=top_uc5_tone` |
-| Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | flagged in 3 of 4 records, the strong and the true weak channel in none | `make test TESTS=top_uc5_xcorr` |
-| Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model | 36 dumps and 9 records exact; RMS phase 3.26, 1.28 and 1.56 deg; code error under 0.11 chip | `make test TESTS=top_loop_track` |
-| Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | record bit exact against the model, lag error 0.132 chip, peak one bin (195 Hz) from the true Doppler, code error -0.103 chip after the handover, Q5 PLL running after 15 ms | `make test TESTS=top_uc4_l5_handover` |
-| Use case 4, second part, L5 at the top through pull-in: aided L5 to Q5 tracking | code within half a chip (R9), Q5 tracking | handed over 11 ms after the target's start, peak in the true bin, lag error 0.025 chip; from 100 to 200 ms after the handover worst code error 0.048 chip, 12.25 deg RMS, no slip, lock and signal flags set, C/N0 45.1 dB-Hz | `make uc4-long` (`top_uc4_l5`) |
-| Use case 4, second part, L2C at the top: aided L2C to CL with the CL phase resolved | CL phase resolved, CL tracking | handed over 77 ms after the target's start (lag error -0.244 chip, record bit exact), CL phase 22 confirmed on the first candidate and right at its CM epoch, inverted PLL on CL from 460 ms; from 30 to 60 ms after the switch worst code error 0.0032 chip, 5.54 deg RMS, no slip; the last status record predates the switch (listed known) | `make uc4-long` (`top_uc4_l2`) |
+| Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error within its bound | over 40 ms: 33.4 dB suppression, lock in 38 of 38 records, 10.74 deg RMS against a bound of 10.89; over the 6 ms CI run 15.7 deg against 12.2 (listed known) | `make uc5-long` (`top_uc5_tone_40ms`) |
+| Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | flagged in 4 of 4 records, the strong and the true weak channel in none; on the loop bench flagged at 50 of 50 samples in 11 seeds, at most 0.93 Hz from the line | `make test TESTS="top_uc5_xcorr loop_xcorr"` |
+| Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model | every dump and status record bit exact (40,802 of 40,803 checks); RMS phase 3.18, 1.43 and 1.60 deg; worst code error 0.103, 0.079 and 0.109 chip. With the new CL gains the Q5 code loop's mean correction is 0.47 of -4 BL tau against a window of 0.5 to 1.5, so the test is listed known | `make test TESTS=top_loop_track` |
+| Symbol path at the top: soft values from the loop program through `ml_sym` to the dump ring | every record bit exact against the model | 27 dumps, 9 loop status and 4 message detection records exact, 24 soft values, the symbol counters, status and interrupt bits as the model; no decoded bit in 10 ms | `make test TESTS=top_sym_short` |
+| Soft value lost to an aborted routine at the top (review case S3) | next value placed by its epoch, nothing shifted | 3 routines aborted, 3 values erased, every later dump and record bit exact against the model | `make test TESTS=top_sym_lost_value` |
+| Loop part of the command queues filled at the top | every refused command sent again at the next dump | 61 bursts each cut after two commands, `cover_loop_command_waits` hit 213 times, every dump and status record as the model | `make test TESTS=top_loop_queue` |
+| Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | record bit exact against the model, lag error 0.132 chip, peak one bin (195 Hz) from the true Doppler, code error -0.103 chip at the first latch after the handover, status record of the new routine checked; the test posts a one-millisecond job | `make test TESTS=top_uc4_l5_handover` |
+| Use case 4, second part, L5 at the top through pull-in: aided L5 to Q5 tracking | code within half a chip (R9), Q5 tracking | handed over 11 ms after the target's start, peak in the true bin, lag error 0.025 chip; from 100 to 200 ms after the handover worst code error 0.048 chip, 12.25 deg RMS, no slip, lock and signal flags set, C/N0 45.1 dB-Hz (on the loop program and acquisition before this release; not rerun) | `make uc4-long` (`top_uc4_l5`) |
+| Use case 4, second part, L2C at the top: aided L2C to CL with the CL phase resolved | CL phase resolved, CL tracking | handed over 77 ms after the target's start (lag error -0.244 chip, record bit exact), CL phase 22 confirmed on the first candidate and right at its CM epoch, inverted PLL on CL from 460 ms; from 30 to 60 ms after the switch worst code error 0.0032 chip, 5.54 deg RMS, no slip (on the loop program and acquisition before this release; not rerun, listed known) | `make uc4-long` (`top_uc4_l2`) |
 | FFT, start to done | at most 6,400 cycles | 6,204 cycles | `make test TESTS=fft_random1` |
 | C/A search, 41 bins, 10 ms noncoherent | within 12 ms | 11.18 ms after the last snapshot sample | `make test TESTS=acq_trial_1` |
-| Aided CM search, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample | `make test TESTS=acq_smoke_cm` |
+| Aided CM search on a predicted CM epoch, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample, peak at the predicted lag within 0.02 chip | `make test TESTS=acq_aided_cm_epoch` |
 | Aided L5 search, 5 bins, 2,048 lags, 1 ms at 20.46 Msps | within 2 ms | 1.15 ms after the last snapshot sample | `make test TESTS=acq_smoke_l5` |
-| Loop routine, longest of the program | at most 1,200 cycles | 952 cycles | `make test TESTS=loop_xcorr` |
+| Aided L5 search, ten milliseconds summed in power | within 35 ms | 29.25 ms from the first snapshot sample to the record in every trial | `make acq-aided-trials` |
+| Aided L5, ten milliseconds, at 40 dB-Hz found within half a chip and one bin | 95 % at 40 dB-Hz or below | 16 of 16 run (seeds 1 to 16 of 50), every record bit exact; 34 seeds not run | `make acq-aided-trials` |
+| Aided CM at 33 dB-Hz found within half a chip and one bin | none in the requirements | 49 of 50 before the CM snapshot moved onto a predicted epoch; not rerun | `make acq-aided-trials` |
+| Loop routine, longest of the program | at most 1,200 cycles | 952 cycles | `make test TESTS=loop_burst` |
 | 72 dumps in one block serviced by the loop | within 8 blocks | worst update 36,700 cycles after its dump (2.76 blocks), no mailbox drop | `make test TESTS=loop_burst` |
-| Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
+| Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip, measured before this release; the bench now also checks the status record of the new routine at the next dump after each change, and all three pass with the aided settings of this release | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
-| Worst core-clock setup slack after placement, slow corner, ideal clocks (RTL before the loop mailbox fix) | 0 or better | -48.8 ps on the loop mailbox's full flags, total -2.0 ns; reset recovery +641 ps | `make place` |
-| Aided CM at 33 dB-Hz and aided L5 at 48 dB-Hz found within half a chip and one bin | none in the requirements | CM 49 of 50, L5 50 of 50, every record bit exact | `make acq-aided-trials` |
-| Formal proofs of command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | 4 proofs by k-induction (depths 3 to 14), 4 broken copies fail, M05 proved, 1 min 40 s | `make formal` |
-| Line and branch coverage of `rtl/`, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of lines, 99.3 % of branches on 125 unit and 13 top-level tests; 52 of 53 cover points hit | `make coverage` |
-| Mutants caught or waived | every row of the table (34) | 32 killed, M05 and M06 waived as equivalent | `make mutants` |
+| Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 52; 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
+| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of line points (1,465 of 1,466) and 99.4 % of branch points (2,918 of 2,936) of `rtl/`, merged from the 159 CI tests not listed known; 55 of 55 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv` | `make ci` |
+| Mutants caught or waived | every row of the table (34) | 31 of the 34 run in the pre-landing check: 29 killed, M05 and M06 survive and are waived as equivalent; the three FFT rows (M24 to M26) were still building when the check was stopped | `make ci` |
+| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | not measured on a quiet machine. The pre-landing run of the final RTL passed lint, elab and formal and ran all 162 tests in about 70 minutes while layout and long simulations ran beside it, on six cores for its first 40 minutes. 159 passed; `mp_unfiltered` and `top_uc5_tone` failed as listed, and `top_loop_track` failed and is now listed known. The tests took 11,649 s of CPU with coverage. Its FFT mutant builds took over 20 minutes each until the twiddle ROM was left out of coverage (the FFT testbench then builds in 23 s). A two-core run was tried twice and finished neither time (see known issues) | `bash .ci/run` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
@@ -139,13 +146,24 @@ loop closed in the testbench.
 
 Features not built yet:
 
-- The handovers run through pull-in at the top level only in `make uc4-long`, one seed
-  a band. The L2C run simulates 521 ms and takes about four hours, because the CL
-  search waits 32 dumps of 10 ms after the handover.
+- The block has not been laid out. `make pnr` runs one band's units and the shared
+  units from one config and SDC, but no unit has been routed to the end and signed off
+  yet, so the cell counts, slack at both corners, hold and DRC figures are not measured.
+  `ml_acq` (91,776 cells with the FFT, about 52,000 without) needs `ml_fft` and
+  `ml_acq_spectrum` hardened as blocks first, which the flow is not set up for, so
+  `make pnr` fails it at the floorplan.
+- The synthesized netlist has not been simulated. `make gate` runs the reset of each
+  domain from unknown state in Icarus and `gate_full_sky` on the netlist in Verilator.
+  Its reset testbench passes on the RTL, but `make synth` has not been run on the
+  current RTL, so neither check has run on a netlist, and the flip-flop count and slack
+  after synthesis are from older RTL.
+- The loop program passes only prompt values to the symbol path, never the data-arm and
+  pilot-arm powers of the L2 detect profile. The C/A-against-L2C detection (symbol-path
+  mode 4) therefore cannot be reached at the top level and is covered only by
+  `sym_detect_l2` and `sym_ref_detect`. C/A appearing on L2 is shown at the top through
+  the CM channel's message detection (`top_sym_switch`).
 - CL phase requests work, but each band holds one CL entry, so a second request waits
-  for the first to be installed, reported late or discarded. The top-level CL tests run
-  about 3 ms and compare three dumps each.
-- There is no `make pnr` target, and the synthesized netlist has not been simulated.
+  for the first to be installed, reported late or discarded.
 
 Tests listed as known failures:
 
@@ -153,55 +171,57 @@ Tests listed as known failures:
   discriminator misses the use case 3 bound (0.153 against 0.125 of the wide peak). The
   passing runs average each ray over the sample interval to stand in for the front-end
   filter, so the use case 3 figure depends on that choice of signal model.
-- `top_uc4_l2` (`make uc4-long`): the aided L2C handover, the CL search and the pull-in
-  pass every check on the generator's truth, but the target's last loop status record
-  still comes from the CL search (routine 3, phase lock flag clear), so two checks of
-  that record fail. The list runs 60 ms after the switch to CL tracking to keep the run
-  near four hours, and no status record of the channel came in that time. A longer
-  settling time has not been run.
-- `top_uc5_tone`: the notch takes a 30 dB tone down by 33.4 dB and lock holds, but the
-  Costas phase error is 15.7 degrees RMS against a bound of 12.2. A notch inside the
-  main lobe turns the carrier phase by about 16 degrees for this tone, and the loop has
-  not removed that turn within the 6 ms of the run.
+- `top_uc5_tone`: over its 6 ms the Costas phase error is 15.7 degrees RMS against a
+  bound of 12.2. The excess sits in the first five dumps (mean -8.6 degrees, first dump
+  -27 degrees), which overlap the notch still converging. The 40 ms run
+  (`top_uc5_tone_40ms`) passes with 10.74 degrees against 10.89, and dumps 6 to 35 give
+  9.2 degrees. The notch's start-up has not been changed.
+- `top_loop_track`: every dump and status record is still bit exact against the model,
+  but with the CL gains of this release the mean correction of the Q5 code loop is 0.47
+  of the -4 BL tau that a first-order code loop should apply, against the test's window
+  of 0.5 to 1.5 (0.485 against 1.031 chip/s, band 2 channel 9). The test passed with the
+  earlier gains. The cause has not been found.
+- `top_uc4_l2` (`make uc4-long`) now checks the status record that the loop program
+  sends at each change of routine, and it runs with the new CL gains and aided CM
+  placement, but it has not been run again (about four hours).
+- The decoding runs of `make sym-top-long` (`top_sym_fast`, `top_sym_wrong_pair`,
+  `top_sym_switch`, `top_sym_real`) are listed known until they have run to the end.
+  `top_sym_fast` ran for 71 CPU minutes on the final RTL without reaching its end, and
+  the other three were stopped before it.
 
 Measured gaps and weaknesses:
 
-- Timing after placement was measured once (`make place`, ideal clocks, placement
-  parasitics, slow corner) on the RTL as it stood before the loop core was split and
-  its mailbox paths were cut. With a macro halo of 5 um and 30 % utilization on a die of
-  632 um square, setup failed by 48.8 ps (total -2.0 ns) on the loop mailbox's full
-  flags and by 42.5 ps on its entry RAM enable, on a path from the engine's dump beat
-  through the mailbox read grant and the core's hold. Reset recovery met with 641 ps to
-  spare after the placer buffered the reset nets. Both failing paths now end in a
-  register or no longer pass through the hold (in `ml_loop` synthesized alone their
-  slack went from +655 and +613 ps to +766 and +737 ps), but the block has not been
-  placed again, so the clock and reset trees, routing, the fast corner, hold and the
-  gate-level simulation of the netlist are not measured. The path from the dump beat
-  through the hold into the loop's control store enable remains.
-- `.ci/run` on a clean clone with an empty `HOME` took 31 minutes of wall time on an
-  eight-core machine (lint, elab, formal, 34 mutants and 167 tests in one job pool),
-  with two long top-level simulations running beside it, against the aim of ten minutes
-  (half an hour once coverage and formal join). The test runs alone take well over
-  2,500 s of CPU time, so a two-core machine cannot meet the aim, and a two-core run was
-  not finished.
-- The long runs `make loop-top-long` (pull-in from 100 Hz) and `make uc5-long` were
-  not run.
-- In `top_uc5_xcorr` the pulled channel is flagged in 3 of 4 status records, but its
-  mean C/N0 of 4.6 dB-Hz is lower than the 25 dB-Hz the measured -22.2 dB line should
-  give, because the noise correlator two chips off lands on another line. The flag may
-  be right for the wrong reason.
-- The aided searches were run down to 33 dB-Hz on CM and 48 dB-Hz on L5 (`make
-  acq-aided-trials`), the weakest levels at which the model finds 95 % of peaks; with
-  one coherent millisecond, aided L5 needs about 48 dB-Hz. The longest path of the
-  frequency-domain sum (a shift of up to 19 places, a 20-bit add and a clamp into the
-  SRAM) has not been timed.
-- The aided CM job snapshots as soon as it is checked, so its 20 ms window crosses the
-  CM epoch 600 chips before its end instead of holding one whole CM period. A data
-  symbol change there costs at most 0.5 dB.
-- Use case 2 at 28 dB-Hz passes with little margin (1.15 against 1.20): the loop's noise
-  bandwidth is about 9.05 Hz instead of 8 Hz because of the digital filter and the
-  eight-block update delay. The correlation-domain model leaves out the 4-bit input
-  quantization and the phase bias of the wipe-off sectors.
+- The CL loop runs at a noise bandwidth of 8.30 Hz by design (8.23 Hz measured), not
+  8.00 Hz. Gains for exactly 8 Hz at T = 10 ms and the fixed update delay lose the jerk
+  response of the continuous loop that the use case 2 theory assumes, and use case 2 then
+  fails at 45 dB-Hz (1.26 against 1.20). At 28 dB-Hz most of the excess over theory comes
+  from the arctangent discriminator at a per-dump SNR of about 6, not from the
+  bandwidth. The correlation-domain model leaves out the 4-bit input quantization and
+  the phase bias of the wipe-off sectors.
+- `make loop-top-long` (pull-in from 100 Hz, about four hours of CPU) has not been run
+  to the end, nor have the 40 ms pulse and cross-correlation runs of `make uc5-long`.
+  `top_uc4_l5` (`make uc4-long`) has not been rerun with the ten-millisecond aided L5
+  job, and the CI test `top_uc4_l5_handover` posts a one-millisecond job to stay short.
+- Aided L5 with ten milliseconds was found in 16 of 16 trials at 40 dB-Hz, every record
+  bit exact (`make acq-aided-trials`), but only 16 of the 50 seeds ran, so the 95 %
+  figure is not established. The aided CM trials have not been rerun since the CM
+  snapshot moved onto a predicted epoch. The rule that makes a later millisecond LATE
+  cannot be provoked, because a millisecond's search (1.15 ms) always ends before the
+  next start (3 ms). `top_acq_aided_l5_weak` (`make acq-top-long`) has not been run.
+- The longest paths were estimated on single units synthesized without placement: the
+  aided search's sum path (now a shift stage, then a 20-bit add and clamp, 109 ps to
+  spare) and the loop's fetch (the hold no longer reaches the control store or the
+  register files). A path of the same kind still runs from the dump beat through the
+  hold to the loop's data RAM enable (+631 ps in that estimate). The CORDIC and the notch
+  product were last timed after synthesis of the whole block on older RTL.
+- In `top_uc5_xcorr` the pulled channel's mean C/N0 (4.6 dB-Hz) is lower than the
+  25 dB-Hz the measured -22.2 dB line should give, because the noise correlator two
+  chips off lands on another line. The flag may be right for the wrong reason.
+- A reset of a symbol-path channel's state (a new generation, mode or short flag, or a
+  gap above `SYM_GAP_MAX`) ends its open message window without a record, so that
+  window's unconfirmed bits are never decided and software must drop them.
+- The loop part of each command queue holds two commands, so a routine that sends more
+  (the CL switch's four writes) always needs further dumps.
 - The use case 3 margin at zero code Doppler is small (0.121 of the wide peak against
   0.125), and with the dither off the gated error is 0.0410 chip against a limit of
   0.0302.
@@ -211,34 +231,28 @@ Measured gaps and weaknesses:
   against the rule that per-channel state never goes in flops. A band can need and
   change a channel's full flag three times in one cycle, which one register file port
   cannot serve.
+- The 40 ms full sky makes only detection records and C/A bit records from channels set
+  to one value a bit. C/A bit sync with the short flag, L5 secondary alignment and
+  Viterbi bits need longer than 40 ms, and its CM and L5 channels take 1 ms values as
+  symbols, which the mode table does not list.
+- CI is too long for a two-core machine. The test list alone takes about 11,600 s of CPU
+  with coverage, so two cores need well over 100 minutes before builds and mutants,
+  against the 120-minute limit. Two runs on two cores were started (one under a load of
+  about 45, one on two dedicated cores beside the eight-core check) and neither
+  finished; the second had run lint, elab, formal and 35 of 162 tests in 41 minutes. The
+  list must be cut (longest: `acq_aided_reset_cm` at 673 s, `top_uc4_l5_handover` at
+  816 s and the top-level loop tests at 200 to 700 s) before CI runs on two cores.
+- `make formal` proves the scheduler's sample stream (two channels, eight-sample blocks,
+  unbounded), command order, reset hold and progress, the CL entry's ownership and the
+  ring accounting at small sizes. The stream proof models the command processor's start
+  rules instead of reading `ml_sched_cmd`, and assumes samples at least two cycles
+  apart.
 - The time base has an independent model and testbench (`time_ref_*`) besides its
   designer's. Two cases the specification left open are settled as the RTL does them:
   the `PPS_NEXT_CYCLE` limit applies to bits 4:0 only, and a cancel written in the
   cycle of a pass start that misses the latch leaves no missed flag and no interrupt.
   The independent symbol-path bench (`sym_ref_*`) does not bind the symbol path's
   checker, and its register writes never race the acceptance of a value.
-- A decoded-data record finished before the first coded-message window decides can
-  carry wrong bits if the symbol pairing started wrong.
-- `make formal` proves the scheduler's command order, reset hold and progress, the CL
-  entry's ownership and the ring accounting at small sizes: the scheduler's queue and
-  command processor and ring 0 with the AXI4 manager, not the whole units. Its ring
-  proof found that a record admitted in the cycle after an error response was neither
-  committed nor counted as a drop, which is fixed. Two cases are kept out by
-  assumption: R_SIZE rewritten while a disabled ring still waits for a live record (the
-  next OKAY then wraps R_WRITE at the old size), and a response in the same cycle as a
-  re-enable, which is neither committed nor dropped and which the specification does
-  not cover.
-- `make coverage` runs outside CI, against the requirement that CI runs it, because the
-  coverage builds and the whole list take about two hours on eight cores. It was run on
-  125 unit tests and 13 of the top-level tests, not on the full list, and the loop's files changed during that run: 99.9 % of line points and
-  99.3 % of branch points of `rtl/`. It fails on the cover point
-  `cover_loop_command_waits`, because no test fills the loop's part of a command queue.
-  The 21 points no test reaches are counter and sum saturations, clamps at the largest
-  shift, four waits for a grant that never happen, a generation override in the cycle
-  of a serve, and one short-cycle restart of the code generator.
-- `loop_xcorr` failed once (pulled channel not flagged) when run without the runner's
-  Verilator seed, with the RTL before and after the mailbox change giving the same
-  outputs. Its margin depends on the random initial state.
 - Mutants M05 and M06 survive and are waived as equivalent (`dv/mutants/waivers.tsv`).
   M05 is proved equivalent by k-induction under the sample buffer's input rules
   (`make m05-proof`). M06 changes only when an idle register loads and has no proof.
