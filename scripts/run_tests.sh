@@ -136,9 +136,11 @@ build_one() {
   local build_cmd=(verilator "${verilator_flags[@]}" --top-module "$top"
     -f "$filelist" --Mdir "$build_dir" -o "V$top")
   echo "build: ${build_cmd[*]}"
+  # errexit is off inside an if condition, so every step checks its own status.
+  # A missing mutant copy must fail the build, never build the clean tree.
   if ! (
-    cd "$source"
-    "${build_cmd[@]}"
+    cd "$source" || exit 1
+    "${build_cmd[@]}" || exit 1
     awk -v limit="$long_coroutine_lines" -v opt="$long_coroutine_opt" '
       FNR == 1 { start = 0 }
       /^VlCoroutine / { start = FNR }
@@ -150,7 +152,7 @@ build_one() {
           printf "%s: override OPT_FAST := %s\n%s: override VK_PCH_I_FAST :=\n", object, opt, object
         }
         start = 0
-      }' "$build_dir"/*.cpp >"$build_dir/ml_opt.mk"
+      }' "$build_dir"/*.cpp >"$build_dir/ml_opt.mk" || exit 1
     make -s -C "$build_dir" -f "V$top.mk" -f ml_opt.mk "${make_flags[@]}"
   ) >"$build_dir.log" 2>&1; then
     echo "build failed: $top, log $build_dir.log"
