@@ -133,7 +133,7 @@ tests), `make coverage`, `make m05-proof`, `make synth`, `make place`, `make pnr
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
 | Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 52; 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
 | Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of line points (1,465 of 1,466) and 99.4 % of branch points (2,918 of 2,936) of `rtl/`, merged from the 159 CI tests not listed known; 55 of 55 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv` | `make ci` |
-| Mutants caught or waived | every row of the table (34) | 31 of the 34 run in the pre-landing check: 29 killed, M05 and M06 survive and are waived as equivalent; the three FFT rows (M24 to M26) were still building when the check was stopped | `make ci` |
+| Mutants caught or waived | every row of the table (34) | 32 killed, M05 and M06 waived as equivalent: 29 killed in the pre-landing run, whose three FFT rows (M24 to M26) were still building when it was stopped, and M24 to M26 killed by `fft_random1` in a run of those rows alone on coverage builds after the twiddle ROM was left out of coverage | `make ci` |
 | `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | not measured on a quiet machine. The pre-landing run of the final RTL passed lint, elab and formal and ran all 162 tests in about 70 minutes while layout and long simulations ran beside it, on six cores for its first 40 minutes. 159 passed; `mp_unfiltered` and `top_uc5_tone` failed as listed, and `top_loop_track` failed and is now listed known. The tests took 11,649 s of CPU with coverage. Its FFT mutant builds took over 20 minutes each until the twiddle ROM was left out of coverage (the FFT testbench then builds in 23 s). A two-core run was tried twice and finished neither time (see known issues) | `bash .ci/run` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
