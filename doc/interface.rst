@@ -2584,7 +2584,18 @@ Coded and uncoded messages
 In modes 2 and 3 the decoder also watches its metric growth. Over a window of
 ``MESSAGE_STEPS`` steps it sums the normalization values m subtracted (growth G) and the
 magnitudes a1 + a2 (magnitude A). At the end of the window the window passes when
-G x 2^``CODED_SHIFT`` < A.
+both
+
+* G x 2^``CODED_SHIFT`` < A, and
+* A >= ``MESSAGE_LEVEL`` x ``MESSAGE_STEPS``.
+
+The second condition keeps a window of weak values from passing. Without it, values of
+noise that quantize mostly to 0 and 1 let the decoder find a path with no growth, so a
+channel whose signal has gone (for example CM after L2 switches to C/A) stays coded. The
+shift of the channel configuration should place the symbols of a tracked signal near the
+top of the magnitude range, well above ``MESSAGE_LEVEL`` / 2 on average. A level of 0
+turns the condition off. Windows shorter than 24 steps pass uncoded data too often to be
+useful, even at full level.
 
 * A pass sets the message result to coded and clears the failure flag.
 * A failure shifts the pair phase by one symbol (the last r2 becomes the next r1) and
@@ -2714,7 +2725,8 @@ The page is 0x0700 to 0x07FF. Other addresses in the page return SLVERR.
    * - 0x0708
      - SYM_DETECT
      - RW
-     - ``POWER_DUMPS`` 7:0 (32), ``MESSAGE_STEPS`` 15:8 (64), ``CODED_SHIFT`` 18:16 (4)
+     - ``POWER_DUMPS`` 7:0 (32), ``MESSAGE_STEPS`` 15:8 (64), ``CODED_SHIFT`` 18:16 (4),
+       ``MESSAGE_LEVEL`` 23:20 (4)
    * - 0x0710
      - SYM_SELECT
      - RW
