@@ -1345,6 +1345,16 @@ from registers and never depend on the ready of the same cycle. An accepted word
 delivered even if the processor stops or halts meanwhile, and only a core reset empties
 the slots.
 
+A word keeps the generation of its dump while it waits. If the channel's generation
+changes meanwhile, the scheduler drops a command as STALE and the symbol path drops a soft
+value as stale, while a job still runs and the program discards its result by the
+generation tag (see *Acquisition*). A job or an NCO update can also be taken after the
+time it names, and is then treated as late (status LATE for a job, a late update for
+``nco``). A unit instruction in the cycle in which its routine is aborted sends nothing
+and is not counted as a refusal (see *Cycle limit*). A core reset cuts off a status
+record whose beats 1 to 3 are still leaving, and the host's intake, which is in the same
+reset, keeps no part of it.
+
 ``cmd`` and ``nco`` go to the command queue of the band of the dump being served
 (``loop_cmd_valid`` and ``loop_cmd_data`` slice b, taken with ``loop_cmd_ready`` of that
 band). The command word has the source bit 1, the channel and generation of the dump,
@@ -2134,6 +2144,12 @@ The saturated flag of the record is set if a min() of the power alignment or
 accumulation, or a clamp of the frequency-domain sum, limited its value in any
 millisecond.
 
+The sums of a bin are held in a single-port memory. In every segment that adds to Z_k, a
+word is read and written back with the new products three cycles later, and reads and
+writes take alternate cycles. A read therefore never meets a write, and it always
+returns the sum of the earlier segments. The shift d of a window is set when its forward
+transform ends and holds until its last product has been added.
+
 Peaks and noise
 ~~~~~~~~~~~~~~~
 
@@ -2642,12 +2658,14 @@ C/A against L2C on L2
 
 In mode 4 the data-arm powers (kind 1, CM in the detect profile) are summed in P_d and
 the pilot-arm powers (kind 2, C/A) in P_c. A power is the value field taken as unsigned.
-Both sums are 24 bits wide and stop at 2^24 - 1. Kind 2 values are counted, and when the count
-reaches ``POWER_DUMPS`` the window ends with a detection record and the sums and count
-clear. The counts of this window and of the message window below are compared for
-equality, so a limit lowered below a running count takes effect only after that count
-has wrapped at 256. Software changes the limits between windows. The result is C/A when P_c > 2 P_d, L2C when P_d > 2 P_c and undecided otherwise.
-A change of the result pulses ``sym_irq_event[0]``. Powers are not placed by epoch.
+Both sums are 24 bits wide and stop at 2^24 - 1. Kind 2 values are counted, and when the
+count reaches ``POWER_DUMPS`` the window ends with a detection record and the sums and
+count clear. The counts of this window and of the message window (see *Coded and
+uncoded messages*) are compared for equality, so a limit lowered below a running count
+takes effect only after that count has wrapped at 256. Software changes the limits
+between windows. The result is C/A when P_c > 2 P_d, L2C when P_d > 2 P_c and undecided
+otherwise. A change of the result pulses ``sym_irq_event[0]``. Powers are not placed by
+epoch.
 
 Records
 ~~~~~~~
@@ -2805,7 +2823,11 @@ When requests meet
   the state, and a new shift applies to the next symbol.
 * A write to SYM_POLY, SYM_SYNC or SYM_DETECT while a value is processed: the value
   uses the settings sampled when its processing started, and the next value uses the
-  new ones.
+  new ones. The settings are sampled in the cycle after the value is taken, so a write
+  that updates the register in that cycle or later applies from the next value.
+* A SYM_DETECT write as a window ends: the window end belongs to the value that
+  completes the window, so it uses that value's ``POWER_DUMPS``, ``MESSAGE_STEPS``,
+  ``CODED_SHIFT`` and ``MESSAGE_LEVEL``, which all come from the same write.
 * SYM_CONFIG or SYM_STATUS in the first 32 cycles after reset: the answer waits until
   the configuration is cleared, at most 40 cycles after the request.
 
@@ -2878,8 +2900,9 @@ are disabled are not events, and enabling never makes one.
 Every event increments the 16-bit event count, which wraps. The count includes events
 that are dropped. The unit holds one event record. An event whose record slot is empty
 takes it, with its count and time, and pulses interrupt event 1 in the next cycle. The
-slot empties in the cycle after beat 3 of its record. An event that finds the slot full
-is dropped and counted in ``EVENT_COUNT`` bits 31:16.
+slot empties in the cycle after beat 3 of its record, so an event in the cycle of that
+beat 3 still finds it full. An event that finds the slot full is dropped and counted in
+``EVENT_COUNT`` bits 31:16.
 
 Measurement latch
 ~~~~~~~~~~~~~~~~~
@@ -2936,11 +2959,13 @@ Records and the measurement ring
 
 ``ml_time`` sends measurement records (type 4) and event records (type 5) on the
 measurement record port. It sends beat 0 of a record only in the cycle after one in
-which ``meas_record_ready`` was high and no beat 3 was sent, so it never has a record
-dropped at the intake. The beats of one record are sent in order and may have idle
-cycles between them. An event record is sent between two measurement records of a
-latch, never inside one, and the order of event and measurement records is otherwise
-free. Records of one type keep their order.
+which ``meas_record_ready`` was high and no beat 3 was sent. The intake at the host
+lowers its ready only in the cycle after beat 3 of a record it has taken, never because
+of the ring or a register access, so ``ml_time`` never has a record dropped there. The
+beats of one record are sent in order and may have idle cycles between them. An event
+record is sent between two measurement records of a latch, never inside one, and the
+order of event and measurement records is otherwise free. Records of one type keep their
+order.
 
 While the ring is not ready, a latch stays in write and the event slot stays full, so
 later events are dropped and counted. Measurement records are never dropped by
@@ -3120,6 +3145,9 @@ A write meets the unit's own update in these cases.
      - the latch is armed after that decision and is first decided at the next pass
    * - ``LATCH_CTRL`` cancel, ``sched_pass_start``
      - the cancel wins (see *Measurement latch*)
+   * - ``LATCH_BLOCK``, ``LATCH_POSITION`` or ``LATCH_CTRL`` arm, beat 3 of record 23
+     - SLVERR, because the latch is in write until the end of that cycle, and a read of
+       ``LATCH_STATUS`` in that cycle returns state 3 and the count before the latch
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
@@ -3208,7 +3236,7 @@ section is named, the outcome is given there in full.
      - Outcome
    * - AXI4-Lite read and write waiting together
      - served one at a time, alternating (see *Ports*)
-   * - host and loop commands for one band in the same cycle
+   * - host and loop commands for one band at the queue in the same cycle
      - the loop command is queued first, and a band's commands execute in queue order
    * - a command and the engine on the context SRAM
      - they never meet, and a configuration write to an active channel is used from its
@@ -3236,10 +3264,24 @@ section is named, the outcome is given there in full.
      - the host is served first (see *Host access*)
    * - halt and a ``LOOP_CTRL`` write in one cycle
      - the halt wins (see *Halt and restart*)
+   * - loop unit instruction in the cycle in which the receiver takes the word of its
+       output slot
+     - the new word enters the slot and A is 1 (see *Unit instructions*)
+   * - ``rec`` while beat 0 of a record waits or while its beats leave
+     - refused while beat 0 waits, otherwise held until the cycle after beat 3 (see
+       *Unit instructions*)
+   * - generation change or core reset while a loop output slot holds a word, or a unit
+       instruction in the cycle of an abort
+     - see *Unit instructions*
    * - POST and a loop job in one cycle
      - the loop job takes the slot and the POST returns SLVERR (see *Intake and order*)
-   * - soft value against a symbol register write or a generation event
+   * - soft value against a symbol register write or a generation event, and a
+       SYM_DETECT write as a window ends
      - see *When requests meet* under *Symbol path*
+   * - read and write of the acquisition sum memory
+     - they never meet (see *Aided search*)
+   * - event in the cycle of beat 3 of the event slot's record
+     - the event is dropped and counted (see *Events*)
    * - time base register write against the unit's own update, or a latch request
        while a latch is in progress
      - the write is kept, with the exceptions and SLVERR cases under *Register access* of
