@@ -241,6 +241,36 @@ module ml_time_tb;
 
   bit pps_was;
 
+  // MEETINGS
+  // Events in the cycle of beat 3 of the slot's record and in the cycle after
+  // it, and register requests one cycle before, in and one cycle after the
+  // cycle in which record 23 of a latch leaves its beat 3
+  int event_at_send;
+  int event_after_send;
+  int request_before_done;
+  int request_at_done;
+  int request_after_done;
+  bit event_sent_before;
+  bit latch_done_before;
+
+  wire last_beat_formed = u_time.u_record.step_go && u_time.u_record.record_step == 3'd7 &&
+      u_time.u_record.record_number == 5'd23;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_time.event_detect && u_time.event_sent) event_at_send++;
+      if (u_time.event_detect && event_sent_before) event_after_send++;
+      if (time_reg_request && last_beat_formed) request_before_done++;
+      if (time_reg_request && u_time.latch_done) request_at_done++;
+      if (time_reg_request && latch_done_before) request_after_done++;
+      event_sent_before = u_time.event_sent;
+      latch_done_before = u_time.latch_done;
+    end else begin
+      event_sent_before = 1'b0;
+      latch_done_before = 1'b0;
+    end
+  end
+
   function automatic void check_record(bit [511:0] record, output bit event_sent,
                                        output bit latch_sent);
     event_sent = 1'b0;
@@ -594,6 +624,94 @@ module ml_time_tb;
             ));
   endtask
 
+  // A request driven at this falling edge is seen in the current cycle.
+  task automatic request_now(bit write, bit [7:0] offset, bit [31:0] data = 0);
+    time_reg_request <= 1'b1;
+    ureg_write <= write;
+    ureg_address <= {8'h09, offset};
+    ureg_write_data <= data;
+    @(negedge clk);
+    time_reg_request <= 1'b0;
+    ureg_write <= 1'b0;
+    ureg_write_data <= '0;
+  endtask
+
+  task automatic wait_latch_end(bit formed);
+    int waited = 0;
+    while (!(formed ? last_beat_formed : u_time.latch_done)) begin
+      @(negedge clk);
+      if (++waited > 200_000) begin
+        error("latch never wrote its last record");
+        return;
+      end
+    end
+  endtask
+
+  // Two events whose detections are 4 to 11 cycles apart, so the second falls
+  // in the cycle of beat 3 of the first one's record or in the cycle after it.
+  // Then register requests around the end of five latches.
+  task automatic test_meet();
+    start_timing($urandom_range(1000) * 512);
+    ready_low_percent = 0;
+    write_reg(8'h40, 32'd1);
+    wait_samples(2);
+    for (int round = 0; round < 48; round++) begin
+      event_in <= 1'b1;
+      wait_cycles(2);
+      event_in <= 1'b0;
+      wait_cycles(2 + round % 8);
+      event_in <= 1'b1;
+      wait_cycles(2);
+      event_in <= 1'b0;
+      wait_cycles($urandom_range(20, 40));
+      if (round % 8 == 7) read_reg(8'h44);
+    end
+    read_all();
+
+    for (int round = 0; round < 5; round++) begin
+      write_reg(8'h60, 32'(model.time_sample[31:9]) + 32'd2);
+      write_reg(8'h64, $urandom_range(511));
+      write_reg(8'h68, 32'd1);
+      case (round)
+        0: begin
+          wait_latch_end(1'b0);
+          request_now(1'b1, 8'h68, 32'd1);
+        end
+        1: begin
+          wait_latch_end(1'b0);
+          request_now(1'b0, 8'h6C);
+        end
+        2: begin
+          wait_latch_end(1'b1);
+          request_now(1'b1, 8'h60, 32'(model.time_sample[31:9]));
+        end
+        3: begin
+          wait_latch_end(1'b0);
+          @(negedge clk);
+          request_now(1'b1, 8'h64, $urandom_range(511));
+        end
+        default: begin
+          wait_latch_end(1'b0);
+          @(negedge clk);
+          request_now(1'b1, 8'h68, 32'd1);
+          wait_cycles(4);
+          read_reg(8'h6C);
+          while (model.latch_state != 0) wait_cycles(500);
+        end
+      endcase
+      wait_cycles(4);
+      read_all();
+    end
+    if (event_at_send == 0 || event_after_send == 0 || request_before_done != 1 ||
+        request_at_done != 2 || request_after_done != 2)
+      error($sformatf(
+            "events %0d at, %0d after beat 3, requests %0d before, %0d at, %0d after the latch end",
+            event_at_send, event_after_send, request_before_done, request_at_done,
+            request_after_done));
+    $display("%0d events at beat 3 of the record, %0d in the cycle after", event_at_send,
+             event_after_send);
+  endtask
+
   task automatic test_reset();
     start_timing(0);
     engines_on = 1'b1;
@@ -643,6 +761,7 @@ module ml_time_tb;
       "event": test_event();
       "latch": test_latch();
       "reset": test_reset();
+      "meet":  test_meet();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     wait_cycles(3000);
