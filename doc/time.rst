@@ -206,6 +206,10 @@ order.
    * - ``time_reset``
      - reset in the middle of the records and of the capture pass, an access in the
        first cycle after reset, a latch after each reset
+   * - ``time_meet``
+     - events 4 to 11 cycles apart so that some meet beat 3 of the event slot's record
+       and the cycle after it, register requests one cycle before, in and after the
+       latch end, with the number of each meeting counted
    * - ``engine_latch1``, ``engine_latch2``
      - engine captures against the engine model at random blocks and positions, with
        0 and 511 in a quarter of the blocks each, latch inputs scrambled after the slot
