@@ -359,6 +359,22 @@ when it made checks and none failed.
        band must see a refusal, and every dump must match the model. With seed 81 all 61
        bursts were cut after their second command, so the two loop entries were full in
        every burst, and ``cover_loop_command_waits`` was hit 213 times.
+   * - ``top_loop_late_nco``
+     - The loop program tracks one C/A, one CM and one Q5 channel. A parked L1 channel
+       is slewed by 8,388,607 chips meanwhile, and the L1 loop commands must still be
+       taken within 64 cycles, because the slew engine leaves the band's command processor
+       free. A loop update therefore cannot be held in its output slot past its block at
+       the top level, so the test stops the processor three times for 36 blocks and the
+       dumps wait in the mailbox instead. The host writes an NCO update due 4,000 blocks
+       ahead in the first stop, which the loop's next update replaces. The commands taken
+       at the loop's command ports are replayed into the model before the pass over the
+       block in which they were taken, which must lie at least 600 cycles from a pass
+       start, and each must match the model's word. Every dump, its late and replaced
+       flags and every status record must match the model, at least one dump must report
+       a late update and one a replaced update, and ``LOOP_REFUSALS`` must equal the
+       model's count. With seed 31, 6 of 18 updates were taken 21 and 26 blocks after
+       their block, and 6 dumps reported late, one of them also replaced. Run with
+       ``+stops=0``, the test fails.
 
 CI runs these tests except ``top_dump_drops``, ``top_irq_status``, ``top_corr_active``
 and ``top_full_sky_host``, which run in ``make top-extended`` (see *CI list*). There
