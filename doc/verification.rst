@@ -363,9 +363,9 @@ when it made checks and none failed.
      - The loop program tracks one C/A, one CM and one Q5 channel. A parked L1 channel
        is slewed by 8,388,607 chips meanwhile, and the L1 loop commands must still be
        taken within 64 cycles, because the slew engine leaves the band's command processor
-       free. A loop update therefore cannot be held in its output slot past its block at
-       the top level, so the test stops the processor three times for 36 blocks and the
-       dumps wait in the mailbox instead. The host writes an NCO update due 4,000 blocks
+       free. A long SLEW therefore cannot hold a loop update in its output slot past its
+       block, so the test stops the processor three times for 36 blocks and the dumps
+       wait in the mailbox instead. The host writes an NCO update due 4,000 blocks
        ahead in the first stop, which the loop's next update replaces. The commands taken
        at the loop's command ports are replayed into the model before the pass over the
        block in which they were taken, which must lie at least 600 cycles from a pass

@@ -6,8 +6,7 @@ localparam int LATE_STOP_BLOCKS = 36;
 localparam bit [23:0] LATE_SLEW_CHIPS = 24'h7F_FFFF;
 
 typedef struct {
-  longint unsigned edge_number;
-  int              band;
+  longint unsigned   edge_number;
   bit [CMD_BITS-1:0] word;
 } ml_late_taken_t;
 
@@ -37,8 +36,7 @@ task automatic late_monitor();
     for (int band = 0; band < ML_BANDS; band++) begin
       bit in_slew = core_edges >= late_slew_first && core_edges <= late_slew_last;
       if (probe_loop_cmd_valid[band] && probe_loop_cmd_ready[band]) begin
-        late_taken[band].push_back('{core_edges, band,
-                                     probe_loop_cmd_data[CMD_BITS*band+:CMD_BITS]});
+        late_taken[band].push_back('{core_edges, probe_loop_cmd_data[CMD_BITS*band+:CMD_BITS]});
         if (in_slew && band == ML_BAND_L1) late_slew_words++;
       end
       if (probe_loop_cmd_valid[band] && !probe_loop_cmd_ready[band]) begin
