@@ -100,6 +100,7 @@ class ml_sym_model;
   int power_dumps;
   int message_steps;
   int coded_shift;
+  int message_level;
   bit [6:0] select;
 
   // OUTPUTS
@@ -122,6 +123,7 @@ class ml_sym_model;
     power_dumps = POWER_DUMPS_RESET;
     message_steps = MESSAGE_STEPS_RESET;
     coded_shift = CODED_SHIFT_RESET;
+    message_level = MESSAGE_LEVEL_RESET;
     select = '0;
     foreach (channels[b, c]) begin
       channels[b][c] = new();
@@ -189,6 +191,7 @@ class ml_sym_model;
         power_dumps   = data[DETECT_POWER_DUMPS_LSB+:DETECT_WINDOW_BITS];
         message_steps = data[DETECT_MESSAGE_STEPS_LSB+:DETECT_WINDOW_BITS];
         coded_shift   = data[DETECT_CODED_SHIFT_LSB+:DETECT_SHIFT_BITS];
+        message_level = data[DETECT_MESSAGE_LEVEL_LSB+:DETECT_LEVEL_BITS];
       end
       REG_SYM_SELECT: select = data[SELECT_BITS-1:0];
       REG_SYM_CONFIG: begin
@@ -221,6 +224,7 @@ class ml_sym_model;
         data[DETECT_POWER_DUMPS_LSB+:DETECT_WINDOW_BITS] = power_dumps[7:0];
         data[DETECT_MESSAGE_STEPS_LSB+:DETECT_WINDOW_BITS] = message_steps[7:0];
         data[DETECT_CODED_SHIFT_LSB+:DETECT_SHIFT_BITS] = coded_shift[2:0];
+        data[DETECT_MESSAGE_LEVEL_LSB+:DETECT_LEVEL_BITS] = message_level[3:0];
       end
       REG_SYM_SELECT: data[SELECT_BITS-1:0] = select;
       REG_SYM_CONFIG: begin
@@ -340,7 +344,9 @@ class ml_sym_model;
     // message window
     if (ch.window == message_steps % 256) begin
       ml_sym_record_t r;
-      bit pass = (ch.growth << coded_shift) < ch.magnitude;
+      int window_length = message_steps % 256 == 0 ? 256 : message_steps % 256;
+      bit pass = (ch.growth << coded_shift) < ch.magnitude &&
+          ch.magnitude >= message_level * window_length;
       old_message = ch.message;
       if (pass) begin
         ch.message = SYM_MESSAGE_CODED;

@@ -155,6 +155,7 @@ class ml_sym_ref;
   int power_dumps;
   int message_steps;
   int coded_shift;
+  int message_level;
   int select;
   int config_mode[RefIndexes];
   bit config_short[RefIndexes];
@@ -177,6 +178,7 @@ class ml_sym_ref;
   int power_dumps_step;
   int message_steps_step;
   int coded_shift_step;
+  int message_level_step;
   int step_norm_subtracted;
   string error_note;
 
@@ -205,6 +207,7 @@ class ml_sym_ref;
     power_dumps = 32;
     message_steps = 64;
     coded_shift = 4;
+    message_level = 4;
     select = 0;
     foreach (config_mode[i]) begin
       config_mode[i]  = RefModeOff;
@@ -311,7 +314,9 @@ class ml_sym_ref;
         power_dumps   = write_data & 'hFF;
         message_steps = (write_data >> 8) & 'hFF;
         coded_shift   = (write_data >> 16) & 7;
-      end else read_data = power_dumps | (message_steps << 8) | (coded_shift << 16);
+        message_level = (write_data >> 20) & 15;
+      end else
+        read_data = power_dumps | (message_steps << 8) | (coded_shift << 16) | (message_level << 20);
       'h0710:
       if (write) select = write_data & 'h7F;
       else read_data = select;
@@ -452,7 +457,9 @@ class ml_sym_ref;
   // MESSAGE WINDOW
   function void window_end(ml_sym_ref_state st, int epoch);
     int old_message = st.message;
-    bit pass = (st.growth << coded_shift_step) < st.magnitude;
+    int window = message_steps_step == 0 ? 256 : message_steps_step;
+    bit pass = (st.growth << coded_shift_step) < st.magnitude &&
+        st.magnitude >= message_level_step * window;
     if (pass) begin
       st.message = RefMessageCoded;
       st.fail = 0;
@@ -615,6 +622,7 @@ class ml_sym_ref;
     power_dumps_step = power_dumps;
     message_steps_step = message_steps;
     coded_shift_step = coded_shift;
+    message_level_step = message_level;
 
     if (!valid_index(band, channel)) begin
       count(RefCountIgnored);
