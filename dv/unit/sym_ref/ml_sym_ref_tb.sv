@@ -83,6 +83,7 @@ module ml_sym_ref_tb;
   int cycle = 0;
   bit trace_records;
   int trace_index = -1;
+  bit [511:0] first_window[int];  // first message record the design sent, by index
 
   function automatic void fail(string text);
     errors++;
@@ -183,6 +184,9 @@ module ml_sym_ref_tb;
           records_seen++;
           if (trace_records) $display("[%0d] observed %s", cycle, describe(record_words));
           compare_record(record_words);
+          if (record_words[3:0] == 4'd7 && record_words[17:16] == 2'd2 &&
+              !first_window.exists(32 * record_words[5:4] + record_words[10:6]))
+            first_window[32*record_words[5:4]+record_words[10:6]] = record_words;
         end
       end
 
@@ -341,6 +345,7 @@ module ml_sym_ref_tb;
     irq_seen[1] = 0;
     stale_seen = 0;
     record_beats = 0;
+    first_window.delete();
     rst_n = 1'b1;
     while (!soft_ready && wait_cycles < 1000) begin
       @(negedge clk);
@@ -376,7 +381,8 @@ module ml_sym_ref_tb;
         int steps = model.message_steps == 0 ? 256 : model.message_steps;
         dumps = $urandom_range(dumps, 256);
         steps = $urandom_range(steps, 256);
-        write_register(16'h0708, ($urandom_range(7) << 16) | ((steps & 255) << 8) | (dumps & 255));
+        write_register(16'h0708, ($urandom_range(6) << 20) | ($urandom_range(7) << 16) |
+                       ((steps & 255) << 8) | (dumps & 255));
       end
       3: begin
         sym_stream stream = streams[$urandom_range(streams.size()-1)];
@@ -492,7 +498,7 @@ module ml_sym_ref_tb;
       end
     end
     write_register(16'h0704, (10'h1C9 << 16) | 12);
-    write_register(16'h0708, (3 << 16) | (40 << 8) | 24);
+    write_register(16'h0708, (4 << 20) | (3 << 16) | (40 << 8) | 24);
     setup_streams();
 
     for (int round = 0; round < 6; round++) begin
@@ -530,7 +536,7 @@ module ml_sym_ref_tb;
     end
     foreach (streams[i]) streams[i].secondary = 10'h0B5;
     write_register(16'h0704, 10'h0B5 << 16);
-    write_register(16'h0708, (4 << 16) | (64 << 8) | 32);
+    write_register(16'h0708, (4 << 20) | (4 << 16) | (64 << 8) | 32);
     setup_streams();
     for (int round = 0; round < 4; round++) begin
       run_ticks(2000, 0);
@@ -562,11 +568,155 @@ module ml_sym_ref_tb;
       end
     end
     write_register(16'h0700, streams[0].g1 | (streams[0].g2 << 8));
-    write_register(16'h0708, (2 << 16) | (0 << 8) | 32);
+    write_register(16'h0708, (4 << 20) | (2 << 16) | (0 << 8) | 32);
     for (int round = 0; round < 3; round++) begin
       run_ticks(3000, 0);
       quiet_check(1'b1);
     end
+  endtask
+
+  // Status as the design reads it
+  task automatic design_status(int band, int channel, output int status);
+    bit error;
+    logic [31:0] data;
+    write_register(16'h0710, (band << 5) | channel);
+    register(1'b0, 16'h0718, 0, error, data);
+    status = error ? -1 : int'(data);
+  endtask
+
+  task automatic expect_message(sym_stream stream, bit coded);
+    int status;
+    design_status(stream.band, stream.channel, status);
+    check(status >= 0 && status[5:4] == (coded ? 1 : 2), $sformatf(
+          "b%0d c%0d message result %0d, %s intended",
+          stream.band,
+          stream.channel,
+          status[5:4],
+          coded ? "coded" : "uncoded"
+          ));
+  endtask
+
+  // Growth, magnitude and outcome of the first message window of a clean coded stream
+  function automatic void expect_first_window(sym_stream stream, int magnitude, bit pass);
+    int index = 32 * stream.band + stream.channel;
+    if (!first_window.exists(index)) begin
+      fail($sformatf("b%0d c%0d sent no message record", stream.band, stream.channel));
+      return;
+    end
+    check(first_window[index][95:64] == 0 && first_window[index][127:96] == magnitude &&
+          first_window[index][25] == pass, $sformatf(
+          "b%0d c%0d first window G %0d A %0d pass %0d, intended 0, %0d and %0d",
+          stream.band,
+          stream.channel,
+          first_window[index][95:64],
+          first_window[index][127:96],
+          first_window[index][25],
+          magnitude,
+          pass
+          ));
+  endfunction
+
+  function automatic sym_stream level_stream(int band, int channel, int magnitude, int faint = -1,
+                                             int period = 0);
+    sym_stream stream = add_stream(band, channel, band == 1 ? 2 : 3, 1'b0);
+    stream.shift = 8;
+    stream.sigma = 0;
+    stream.amplitude = magnitude == 0 ? 100 : 256 * magnitude + 128;
+    if (faint >= 0) begin
+      stream.weak_period = period;
+      stream.weak_amplitude = faint == 0 ? 100 : 256 * faint + 128;
+    end
+    return stream;
+  endfunction
+
+  // Clean coded streams of constant magnitude have no growth, so only the level decides.
+  // A weak symbol in every window's worth of symbols puts A one below a limit.
+  task automatic test_level();
+    bit error;
+    logic [31:0] data;
+    sym_stream faint, exact, below, loud, faint_l5, exact_l5, silent;
+
+    // reset value and read-back of the field
+    register(1'b0, 16'h0708, 0, error, data);
+    check(data == 32'h0044_4020, $sformatf("SYM_DETECT %08h after reset", data));
+    for (int level = 0; level < 16; level++) begin
+      int word = (level << 20) | ($urandom_range(7) << 16) | $urandom_range(65535);
+      write_register(16'h0708, word | 32'hFF08_0000);
+      register(1'b0, 16'h0708, 0, error, data);
+      check(data == word, $sformatf("SYM_DETECT %08h after writing %08h", data, word | 32'hFF08_0000));
+    end
+
+    // level 4 with windows of 24 steps
+    reset_dut();
+    faint = level_stream(1, 0, 1);
+    exact = level_stream(1, 1, 2);
+    below = level_stream(1, 2, 2, 1, 48);
+    loud = level_stream(1, 3, 7);
+    faint_l5 = level_stream(2, 0, 1);
+    exact_l5 = level_stream(2, 1, 2);
+    silent = level_stream(2, 2, 0);
+    write_register(16'h0708, (4 << 20) | (4 << 16) | (24 << 8) | 32);
+    setup_streams();
+    run_ticks(3000, 0);
+    quiet_check(1'b1);
+    expect_first_window(faint, 48, 0);
+    expect_first_window(exact, 96, 1);
+    expect_first_window(below, 95, 0);
+    expect_first_window(loud, 336, 1);
+    expect_first_window(faint_l5, 48, 0);
+    expect_first_window(exact_l5, 96, 1);
+    expect_first_window(silent, 0, 0);
+    expect_message(faint, 0);
+    expect_message(exact, 1);
+    expect_message(below, 0);
+    expect_message(loud, 1);
+    expect_message(faint_l5, 0);
+    expect_message(exact_l5, 1);
+    expect_message(silent, 0);
+
+    // level 0 turns the limit off, and the weak channels come back
+    write_register(16'h0708, (0 << 20) | (4 << 16) | (24 << 8) | 32);
+    run_ticks(4000, 0);
+    quiet_check(1'b1);
+    expect_message(faint, 1);
+    expect_message(below, 1);
+    expect_message(faint_l5, 1);
+    expect_message(silent, 0);
+
+    // top of the field
+    reset_dut();
+    streams.delete();
+    exact = level_stream(1, 4, 7);
+    below = level_stream(1, 5, 7, 6, 48);
+    write_register(16'h0708, (14 << 20) | (4 << 16) | (24 << 8) | 32);
+    setup_streams();
+    run_ticks(3000, 0);
+    quiet_check(1'b1);
+    expect_first_window(exact, 336, 1);
+    expect_first_window(below, 335, 0);
+    expect_message(exact, 1);
+    expect_message(below, 0);
+    write_register(16'h0708, (15 << 20) | (4 << 16) | (24 << 8) | 32);
+    run_ticks(3000, 0);
+    quiet_check(1'b1);
+    expect_message(exact, 0);
+
+    // a window length of 0 stands for 256 steps in the limit too
+    reset_dut();
+    streams.delete();
+    exact = level_stream(1, 6, 1);
+    exact_l5 = level_stream(2, 3, 1);
+    below = level_stream(2, 4, 1, 0, 512);
+    write_register(16'h0708, (2 << 20) | (4 << 16) | (0 << 8) | 32);
+    setup_streams();
+    run_ticks(11000, 0);
+    quiet_check(1'b1);
+    expect_first_window(exact, 512, 1);
+    expect_first_window(exact_l5, 512, 1);
+    expect_first_window(below, 511, 0);
+    expect_message(exact, 1);
+    expect_message(exact_l5, 1);
+    expect_message(below, 0);
   endtask
 
   task automatic test_bit_sync();
@@ -706,6 +856,7 @@ module ml_sym_ref_tb;
       "coded": test_coded();
       "bit_sync": test_bit_sync();
       "detect": test_detect();
+      "level": test_level();
       default: fail({"unknown test ", test_name});
     endcase
 

@@ -63,6 +63,9 @@ package ml_sym_ref_tb_pkg;
     int secondary;
     int chip;
     bit current_symbol;
+    int weak_period;  // symbols, 0 for none
+    int weak_amplitude;
+    int symbol_count;
 
     // L2 detection powers
     int data_power;
@@ -105,6 +108,9 @@ package ml_sym_ref_tb_pkg;
       power_sigma = 100;
       next_pilot = 0;
       values_sent = 0;
+      weak_period = 0;
+      weak_amplitude = 0;
+      symbol_count = 0;
     endfunction
 
     function int config_word();
@@ -128,6 +134,13 @@ package ml_sym_ref_tb_pkg;
       return symbols.pop_front();
     endfunction
 
+    // Symbol 0 and every weak_period-th symbol after it are weak.
+    function int symbol_amplitude();
+      bit faint = weak_period > 0 && symbol_count % weak_period == 0;
+      symbol_count++;
+      return faint ? weak_amplitude : amplitude;
+    endfunction
+
     // Signed value for the current epoch, before impairments
     function int clean_value();
       case (mode)
@@ -143,9 +156,9 @@ package ml_sym_ref_tb_pkg;
           end
           return value_bit ? -amplitude : amplitude;
         end
-        2: return next_code_symbol() ? -amplitude : amplitude;
+        2: return next_code_symbol() ? -symbol_amplitude() : symbol_amplitude();
         3:
-        if (!short_dumps) return next_code_symbol() ? -amplitude : amplitude;
+        if (!short_dumps) return next_code_symbol() ? -symbol_amplitude() : symbol_amplitude();
         else begin
           if (chip == 0) current_symbol = next_code_symbol();
           begin
