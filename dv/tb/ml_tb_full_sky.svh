@@ -125,7 +125,8 @@ task automatic sky_configure_symbols(ml_random random);
   sky_sym_write(REG_SYM_SYNC, 32'(4) << SYNC_THRESHOLD_LSB | 32'(SKY_NH10) << SYNC_SECONDARY_LSB);
   sky_sym_write(REG_SYM_DETECT,
                 32'(POWER_DUMPS_RESET) << DETECT_POWER_DUMPS_LSB |
-                32'(1) << DETECT_MESSAGE_STEPS_LSB | 32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB);
+                32'(1) << DETECT_MESSAGE_STEPS_LSB | 32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB |
+                32'(MESSAGE_LEVEL_RESET) << DETECT_MESSAGE_LEVEL_LSB);
   foreach (loop_tracks[i]) begin
     ml_loop_track_t track = loop_tracks[i];
     bit [2:0] mode = track.kind == KIND_CA ? SYM_MODE_CA : track.kind == KIND_L2C ? SYM_MODE_CM :

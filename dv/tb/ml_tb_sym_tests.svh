@@ -532,9 +532,10 @@ endtask
 // TEST
 task automatic test_sym_track(int seed, ml_sym_run_e run);
   ml_random random = new(64'(seed) * 17 + 3);
-  int run_ms = run == SYM_RUN_REAL ? 1400 : run == SYM_RUN_SWITCH ? 106 :
+  int run_ms = run == SYM_RUN_REAL ? 1400 : run == SYM_RUN_SWITCH ? 150 :
       run == SYM_RUN_FAST ? 200 : 132;
-  int message_steps = run == SYM_RUN_SWITCH ? 17 : run == SYM_RUN_WRONG_PAIR ? 64 : 31;
+  int message_steps = run == SYM_RUN_SWITCH ? 24 : run == SYM_RUN_WRONG_PAIR ? 64 : 31;
+  int message_level = MESSAGE_LEVEL_RESET;
   int switch_ms = 20;
   int lose_ms = 5;
   int lose_limit = 300;
@@ -544,6 +545,7 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   longint unsigned last_block;
   void'($value$plusargs("run_ms=%d", run_ms));
   void'($value$plusargs("message_steps=%d", message_steps));
+  void'($value$plusargs("message_level=%d", message_level));
   void'($value$plusargs("switch_ms=%d", switch_ms));
   void'($value$plusargs("lose_ms=%d", lose_ms));
   void'($value$plusargs("lose_limit=%d", lose_limit));
@@ -619,7 +621,8 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
   sym_write(REG_SYM_SYNC, 32'(4) << SYNC_THRESHOLD_LSB | 32'(NH10[9:0]) << SYNC_SECONDARY_LSB);
   sym_write(REG_SYM_DETECT, 32'(POWER_DUMPS_RESET) << DETECT_POWER_DUMPS_LSB |
             32'(message_steps) << DETECT_MESSAGE_STEPS_LSB |
-            32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB);
+            32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB |
+            32'(message_level) << DETECT_MESSAGE_LEVEL_LSB);
   foreach (loop_tracks[i])
     sym_configure(loop_tracks[i].band, loop_tracks[i].channel, sym_tracks[i].mode,
                   sym_tracks[i].short_dumps, sym_tracks[i].shift);
@@ -869,7 +872,8 @@ task automatic test_sym_detect(int seed);
   firmware.write(REG_LOOP_CTRL, 32'(1) << LOOP_CTRL_RUN_BIT);
   sym_write(REG_SYM_DETECT, 32'(power_dumps) << DETECT_POWER_DUMPS_LSB |
             32'(MESSAGE_STEPS_RESET) << DETECT_MESSAGE_STEPS_LSB |
-            32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB);
+            32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB |
+            32'(MESSAGE_LEVEL_RESET) << DETECT_MESSAGE_LEVEL_LSB);
   sym_configure(track.band, track.channel, SYM_MODE_DETECT, 1'b0, plan.shift);
   clear_irq(32'(3) << IRQ_SYMBOL_LSB);
 
