@@ -20,7 +20,8 @@ module ml_sym_checker (
     input logic         gen_read,
     input logic         vit_done,
     input logic [  6:0] job_channel,
-    input logic [  2:0] set_coded_shift
+    input logic [  2:0] set_coded_shift,
+    input logic [ 11:0] set_message_limit
 );
 
   `include "ml_sizes.vh"
@@ -119,6 +120,7 @@ module ml_sym_checker (
   wire [SYM_STAT_BITS+7:0] record_magnitude = {
     8'd0, sym_record_data[DETECTION_SECOND_LSB+:SYM_STAT_BITS]
   };
+  wire record_level = sym_record_data[DETECTION_SECOND_LSB+:SYM_STAT_BITS] >= set_message_limit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,7 +143,8 @@ module ml_sym_checker (
 
   passed_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    record_message |-> sym_record_data[DETECTION_PASS_BIT] == (record_growth < record_magnitude));
+    record_message |-> sym_record_data[DETECTION_PASS_BIT] ==
+      (record_growth < record_magnitude && record_level));
 
   cover_sym_partly_confirmed :
   cover property (@(posedge clk) disable iff (!rst_n)

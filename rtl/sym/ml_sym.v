@@ -78,6 +78,7 @@ module ml_sym (
   wire [DETECT_WINDOW_BITS-1:0] set_power_dumps;
   wire [DETECT_WINDOW_BITS-1:0] set_message_steps;
   wire [DETECT_SHIFT_BITS-1:0] set_coded_shift;
+  wire [SYM_STAT_BITS-1:0] set_message_limit;
   wire [SYM_COUNTERS-1:0] job_count;
   wire job_config_read;
   wire [SYM_CHANNEL_INDEX_BITS-1:0] job_config_channel;
@@ -103,6 +104,7 @@ module ml_sym (
       .set_power_dumps      (set_power_dumps),
       .set_message_steps    (set_message_steps),
       .set_coded_shift      (set_coded_shift),
+      .set_message_limit    (set_message_limit),
       .reg_select           (reg_select),
       .reg_select_generation(gen_read_generation),
       .reg_generation_busy  (job_generation_read),
@@ -154,6 +156,7 @@ module ml_sym (
       .set_power_dumps      (set_power_dumps),
       .set_message_steps    (set_message_steps),
       .set_coded_shift      (set_coded_shift),
+      .set_message_limit    (set_message_limit),
       .job_count            (job_count),
       .vit_start            (vit_start),
       .vit_slot             (vit_slot),

@@ -11,6 +11,7 @@ module ml_sym_calc (
     set_threshold,
     set_secondary,
     set_coded_shift,
+    set_message_limit,
     sym_value,
     sym_magnitude,
     step_first,
@@ -73,6 +74,7 @@ module ml_sym_calc (
   input wire [SYNC_THRESHOLD_BITS-1:0] set_threshold;
   input wire [SYM_SECONDARY_CHIPS-1:0] set_secondary;
   input wire [DETECT_SHIFT_BITS-1:0] set_coded_shift;
+  input wire [SYM_STAT_BITS-1:0] set_message_limit;
   input wire [SYM_SUM_BITS-1:0] sym_value;
   input wire [SYM_MAGNITUDE_BITS-1:0] sym_magnitude;
   input wire step_first;
@@ -265,7 +267,8 @@ module ml_sym_calc (
 
   // MESSAGE WINDOW
   wire [SYM_STAT_BITS+6:0] growth_scaled = {7'd0, w2_growth} << set_coded_shift;
-  assign window_pass = growth_scaled < {7'd0, w2_magnitude};
+  assign window_pass = growth_scaled < {7'd0, w2_magnitude} &&
+      w2_magnitude >= set_message_limit;
   assign message_after = window_pass ? SYM_MESSAGE_CODED :
       w2_fail ? SYM_MESSAGE_UNCODED : w2_message;
   assign pair_after = window_pass ? w2_pair : !w2_pair;

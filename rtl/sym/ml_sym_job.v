@@ -19,6 +19,7 @@ module ml_sym_job (
     set_power_dumps,
     set_message_steps,
     set_coded_shift,
+    set_message_limit,
     job_count,
     vit_start,
     vit_slot,
@@ -66,6 +67,7 @@ module ml_sym_job (
   input wire [DETECT_WINDOW_BITS-1:0] set_power_dumps;
   input wire [DETECT_WINDOW_BITS-1:0] set_message_steps;
   input wire [DETECT_SHIFT_BITS-1:0] set_coded_shift;
+  input wire [SYM_STAT_BITS-1:0] set_message_limit;
   output reg [SYM_COUNTERS-1:0] job_count;
   output reg vit_start;
   output wire [SYM_SLOT_BITS-1:0] vit_slot;
@@ -260,6 +262,7 @@ module ml_sym_job (
       .set_threshold(set_threshold),
       .set_secondary(set_secondary),
       .set_coded_shift(set_coded_shift),
+      .set_message_limit(set_message_limit),
       .sym_value(sym_value),
       .sym_magnitude(sym_magnitude),
       .step_first(step_first),

@@ -16,6 +16,7 @@ module ml_sym_regs (
     set_power_dumps,
     set_message_steps,
     set_coded_shift,
+    set_message_limit,
     reg_select,
     reg_select_generation,
     reg_generation_busy,
@@ -48,6 +49,7 @@ module ml_sym_regs (
   output reg [DETECT_WINDOW_BITS-1:0] set_power_dumps;
   output reg [DETECT_WINDOW_BITS-1:0] set_message_steps;
   output reg [DETECT_SHIFT_BITS-1:0] set_coded_shift;
+  output reg [SYM_STAT_BITS-1:0] set_message_limit;
   output reg [SELECT_BITS-1:0] reg_select;
   input wire [ML_GENERATION_BITS-1:0] reg_select_generation;
   input wire reg_generation_busy;
@@ -67,6 +69,7 @@ module ml_sym_regs (
   reg [DETECT_WINDOW_BITS-1:0] reg_power_dumps;
   reg [DETECT_WINDOW_BITS-1:0] reg_message_steps;
   reg [DETECT_SHIFT_BITS-1:0] reg_coded_shift;
+  reg [DETECT_LEVEL_BITS-1:0] reg_message_level;
 
   localparam integer ARRAY_WIDTH = 46;
   localparam integer ARRAY_DEPTH = 32;
@@ -231,6 +234,7 @@ module ml_sym_regs (
       read_value[DETECT_POWER_DUMPS_LSB+:DETECT_WINDOW_BITS] = reg_power_dumps;
       read_value[DETECT_MESSAGE_STEPS_LSB+:DETECT_WINDOW_BITS] = reg_message_steps;
       read_value[DETECT_CODED_SHIFT_LSB+:DETECT_SHIFT_BITS] = reg_coded_shift;
+      read_value[DETECT_MESSAGE_LEVEL_LSB+:DETECT_LEVEL_BITS] = reg_message_level;
     end else if (is_select) begin
       read_value[SELECT_BITS-1:0] = reg_select;
     end else if (is_counter) begin
@@ -259,6 +263,7 @@ module ml_sym_regs (
       reg_power_dumps <= POWER_DUMPS_RESET[DETECT_WINDOW_BITS-1:0];
       reg_message_steps <= MESSAGE_STEPS_RESET[DETECT_WINDOW_BITS-1:0];
       reg_coded_shift <= CODED_SHIFT_RESET[DETECT_SHIFT_BITS-1:0];
+      reg_message_level <= MESSAGE_LEVEL_RESET[DETECT_LEVEL_BITS-1:0];
       reg_select <= 7'd0;
     end else begin
       sym_reg_done <= 1'b0;
@@ -295,6 +300,7 @@ module ml_sym_regs (
               reg_power_dumps   <= reg_data_q[DETECT_POWER_DUMPS_LSB+:DETECT_WINDOW_BITS];
               reg_message_steps <= reg_data_q[DETECT_MESSAGE_STEPS_LSB+:DETECT_WINDOW_BITS];
               reg_coded_shift   <= reg_data_q[DETECT_CODED_SHIFT_LSB+:DETECT_SHIFT_BITS];
+              reg_message_level <= reg_data_q[DETECT_MESSAGE_LEVEL_LSB+:DETECT_LEVEL_BITS];
             end
             if (is_select) begin
               reg_select <= reg_data_q[SELECT_BITS-1:0];
@@ -324,6 +330,14 @@ module ml_sym_regs (
   end
 
   // SETTINGS SAMPLED FOR A VALUE
+  // The magnitude a window needs is multiplied out before a value samples it, so
+  // the window end only compares. A window length of 0 stands for 256.
+  wire [DETECT_WINDOW_BITS:0] steps_whole = {reg_message_steps == {DETECT_WINDOW_BITS{1'b0}},
+      reg_message_steps};
+  wire [SYM_STAT_BITS-1:0] message_limit =
+      {{(SYM_STAT_BITS - DETECT_LEVEL_BITS) {1'b0}}, reg_message_level} *
+      {{(SYM_STAT_BITS - DETECT_WINDOW_BITS - 1) {1'b0}}, steps_whole};
+
   // A value takes the settings in its check cycle, the cycle of its
   // configuration read.
   always @(posedge clk or negedge rst_n) begin
@@ -335,6 +349,7 @@ module ml_sym_regs (
       set_power_dumps <= {DETECT_WINDOW_BITS{1'b0}};
       set_message_steps <= {DETECT_WINDOW_BITS{1'b0}};
       set_coded_shift <= {DETECT_SHIFT_BITS{1'b0}};
+      set_message_limit <= {SYM_STAT_BITS{1'b0}};
     end else if (job_config_read) begin
       set_g1 <= reg_g1;
       set_g2 <= reg_g2;
@@ -343,6 +358,7 @@ module ml_sym_regs (
       set_power_dumps <= reg_power_dumps;
       set_message_steps <= reg_message_steps;
       set_coded_shift <= reg_coded_shift;
+      set_message_limit <= message_limit;
     end
   end
 
