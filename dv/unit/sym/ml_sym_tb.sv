@@ -63,6 +63,7 @@ module ml_sym_tb;
   int unconfirmed_records = 0;
   int passed_windows = 0;
   bit [31:0] pending_config;
+  bit [31:0] detect_setting;
   ml_sym_record_t got[$];
   ml_sym_record_t assembling;
   int errors = 0;
@@ -147,7 +148,7 @@ module ml_sym_tb;
       if (have != 0) unconfirmed_records++;
     end else if (expected[REC_TYPE_LSB+:4] == REC_DETECTION &&
                  expected[DETECTION_KIND_LSB+:2] == SYM_DETECTION_MESSAGE) begin
-      bit want = ml_sym_confirm::passed(expected, model.coded_shift);
+      bit want = ml_sym_confirm::passed(expected, detect_setting);
       if (from_design[DETECTION_PASS_BIT] != want)
         fail($sformatf(
              "record %0d: passed bit %0d, expected %0d",
@@ -261,6 +262,18 @@ module ml_sym_tb;
   endtask
 
   // REGISTER ACCESS
+  localparam bit [31:0] DetectReset = 32'(POWER_DUMPS_RESET) << DETECT_POWER_DUMPS_LSB |
+      32'(MESSAGE_STEPS_RESET) << DETECT_MESSAGE_STEPS_LSB |
+      32'(CODED_SHIFT_RESET) << DETECT_CODED_SHIFT_LSB |
+      32'(MESSAGE_LEVEL_RESET) << DETECT_MESSAGE_LEVEL_LSB;
+  localparam bit [31:0] DetectFields =
+      32'((1 << DETECT_WINDOW_BITS) - 1) << DETECT_POWER_DUMPS_LSB |
+      32'((1 << DETECT_WINDOW_BITS) - 1) << DETECT_MESSAGE_STEPS_LSB |
+      32'((1 << DETECT_SHIFT_BITS) - 1) << DETECT_CODED_SHIFT_LSB |
+      32'((1 << DETECT_LEVEL_BITS) - 1) << DETECT_MESSAGE_LEVEL_LSB;
+
+  always @(negedge rst_n) detect_setting = DetectReset;
+
   task automatic reg_access(bit write, bit [15:0] address, bit [31:0] data,
                             output bit [31:0] read_data, output bit error, input bit check = 1'b1);
     int waited = 0;
@@ -280,6 +293,7 @@ module ml_sym_tb;
       pending_config = data;
     end else if (write) begin
       expected_error = model.reg_write(address, data);
+      if (address == REG_SYM_DETECT) detect_setting = data;
     end else begin
       expected_error = model.reg_read(address, expected_data);
     end
@@ -343,6 +357,7 @@ module ml_sym_tb;
     confirm.clear();
     got.delete();
     foreach (generation[b, c]) generation[b][c] = '0;
+    detect_setting = DetectReset;
     rst_n <= 1'b1;
   endtask
 
@@ -796,10 +811,19 @@ module ml_sym_tb;
     reg_read(REG_SYM_POLY, data);
     reg_read(REG_SYM_SYNC, data);
     reg_read(REG_SYM_DETECT, data);
+    if (data != DetectReset)
+      fail($sformatf("SYM_DETECT after reset %h, expected %h", data, DetectReset));
     reg_write(REG_SYM_POLY, 32'hFFFF_FFFF);
     reg_read(REG_SYM_POLY, data);
     reg_write(REG_SYM_DETECT, 32'h0007_4020);
     reg_read(REG_SYM_DETECT, data);
+    reg_write(REG_SYM_DETECT, 32'hFFFF_FFFF);
+    reg_read(REG_SYM_DETECT, data);
+    if (data != DetectFields)
+      fail($sformatf("SYM_DETECT of all ones read %h, expected %h", data, DetectFields));
+    reg_write(REG_SYM_DETECT, 32'h0095_2010);
+    reg_read(REG_SYM_DETECT, data);
+    if (data != 32'h0095_2010) fail($sformatf("SYM_DETECT read %h, expected 00952010", data));
     // undefined addresses
     begin
       bit [15:0] undefined[5] = '{16'h070C, 16'h071C, 16'h0740, 16'h07FC, 16'h0780};
@@ -1075,6 +1099,116 @@ module ml_sym_tb;
              confirmed_bits, unconfirmed_bits, unconfirmed_errors);
   endtask
 
+  // MESSAGE LEVEL
+  // Clean coded messages in pair phase whose symbols quantize to known magnitudes, so
+  // the first window of each channel has no growth and a magnitude sum set in advance.
+  function automatic void set_magnitude(ref stream_t stream, input int index, int amplitude);
+    bit negative = stream.words[index][SOFT_VALUE_LSB+15];
+    stream.words[index][SOFT_VALUE_LSB+:16] = 16'(negative ? -amplitude : amplitude);
+  endfunction
+
+  function automatic bit first_window(int band, int channel, output ml_sym_record_t found);
+    foreach (history[i]) begin
+      ml_sym_record_t r = history[i];
+      if (r[REC_TYPE_LSB+:4] == REC_DETECTION &&
+          r[DETECTION_KIND_LSB+:2] == SYM_DETECTION_MESSAGE && r[REC_BAND_LSB+:2] == band &&
+          r[REC_CHANNEL_LSB+:5] == channel) begin
+        found = r;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void expect_window(int channel, int magnitude, bit pass, string what);
+    ml_sym_record_t r;
+    int growth;
+    int have;
+    if (!first_window(ML_BAND_L2, channel, r)) begin
+      fail($sformatf("%s: no message record", what));
+      return;
+    end
+    growth = r[DETECTION_FIRST_LSB+:32];
+    have = r[DETECTION_SECOND_LSB+:32];
+    if (growth != 0 || have != magnitude || r[DETECTION_PASS_BIT] != pass)
+      fail($sformatf(
+           "%s: first window growth %0d, magnitude %0d, passed %0d, expected 0, %0d, %0d",
+           what,
+           growth,
+           have,
+           r[DETECTION_PASS_BIT],
+           magnitude,
+           pass
+           ));
+    $display("MESSAGE LEVEL: %s, growth %0d, magnitude %0d, limit %0d, passed %0d", what, growth,
+             have, ml_sym_confirm::message_limit(detect_setting), r[DETECTION_PASS_BIT]);
+  endfunction
+
+  task automatic expect_message(int channel, bit [1:0] message, string what);
+    bit [7:0] status;
+    read_status(ML_BAND_L2, channel, status);
+    if (status[STATUS_MESSAGE_LSB+:2] != message)
+      fail($sformatf("%s: message result %0d, expected %0d", what, status[STATUS_MESSAGE_LSB+:2],
+                     message));
+  endtask
+
+  task automatic level_channel(ref stream_t stream, input int channel, int bits, int amplitude);
+    stream.words.delete();
+    channel_event(ML_BAND_L2, channel);
+    configure(ML_BAND_L2, channel, SYM_MODE_CM, 1'b0, 7);
+    coded_stream(stream, ML_BAND_L2, channel, bits, amplitude, 0, 0, 1, '0, g1, g2, 1);
+  endtask
+
+  task automatic test_message_level();
+    stream_t streams[$];
+    stream_t stream;
+    bit [31:0] data;
+    setup_common();
+
+    // level 4 over 32 steps, so a window needs a magnitude sum of 128
+    reg_write(REG_SYM_DETECT, {8'd0, 4'd4, 1'b0, 3'd5, 8'd32, 8'd32});
+    reg_read(REG_SYM_DETECT, data);
+    level_channel(stream, 1, 100, 150);
+    streams.push_back(stream);
+    level_channel(stream, 2, 100, 300);
+    streams.push_back(stream);
+    level_channel(stream, 3, 100, 300);
+    set_magnitude(stream, 10, 150);
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+    expect_window(1, 64, 1'b0, "magnitude 1 a symbol at level 4");
+    expect_window(2, 128, 1'b1, "magnitude 2 a symbol at level 4");
+    expect_window(3, 127, 1'b0, "one symbol short of level 4");
+    expect_message(1, SYM_MESSAGE_UNCODED, "magnitude 1 a symbol at level 4");
+    expect_message(2, SYM_MESSAGE_CODED, "magnitude 2 a symbol at level 4");
+    check_bits(ML_BAND_L2, 2, 2, 0, 2);
+
+    // level 0 turns the condition off
+    streams.delete();
+    reg_write(REG_SYM_DETECT, {8'd0, 4'd0, 1'b0, 3'd5, 8'd32, 8'd32});
+    level_channel(stream, 4, 100, 150);
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+    expect_window(4, 64, 1'b1, "magnitude 1 a symbol at level 0");
+    expect_message(4, SYM_MESSAGE_CODED, "magnitude 1 a symbol at level 0");
+
+    // a window length of 0 is 256 steps, so level 1 needs a sum of 256
+    streams.delete();
+    reg_write(REG_SYM_DETECT, {8'd0, 4'd1, 1'b0, 3'd5, 8'd0, 8'd32});
+    level_channel(stream, 5, 300, 150);
+    for (int k = 255; k < stream.words.size(); k++) set_magnitude(stream, k, 60);
+    streams.push_back(stream);
+    level_channel(stream, 6, 300, 150);
+    for (int k = 256; k < stream.words.size(); k++) set_magnitude(stream, k, 60);
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+    expect_window(5, 255, 1'b0, "255 symbols of magnitude 1 in 256 steps at level 1");
+    expect_window(6, 256, 1'b1, "256 symbols of magnitude 1 in 256 steps at level 1");
+  endtask
+
   // FINAL CHECKS
   task automatic finish_checks();
     bit [31:0] data;
@@ -1118,6 +1252,7 @@ module ml_sym_tb;
       "registers": test_registers();
       "throughput": test_throughput();
       "unconfirmed": test_unconfirmed();
+      "message_level": test_message_level();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_checks();

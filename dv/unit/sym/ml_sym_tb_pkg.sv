@@ -68,10 +68,18 @@ package ml_sym_tb_pkg;
       return count;
     endfunction
 
-    static function bit passed(bit [ML_RECORD_BITS-1:0] r, int coded_shift);
+    // A window passes on low growth and a magnitude of at least the level a step.
+    static function bit passed(bit [ML_RECORD_BITS-1:0] r, bit [31:0] detect);
       longint growth = r[DETECTION_FIRST_LSB+:32];
       longint magnitude = r[DETECTION_SECOND_LSB+:32];
-      return (growth << coded_shift) < magnitude;
+      int coded_shift = detect[DETECT_CODED_SHIFT_LSB+:DETECT_SHIFT_BITS];
+      return (growth << coded_shift) < magnitude && magnitude >= message_limit(detect);
+    endfunction
+
+    static function int message_limit(bit [31:0] detect);
+      int steps = detect[DETECT_MESSAGE_STEPS_LSB+:DETECT_WINDOW_BITS];
+      int level = detect[DETECT_MESSAGE_LEVEL_LSB+:DETECT_LEVEL_BITS];
+      return level * (steps == 0 ? 256 : steps);
     endfunction
   endclass
 
