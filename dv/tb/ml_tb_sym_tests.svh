@@ -536,7 +536,7 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
       run == SYM_RUN_FAST ? 200 : 132;
   int message_steps = run == SYM_RUN_SWITCH ? 24 : run == SYM_RUN_WRONG_PAIR ? 64 : 31;
   int message_level = MESSAGE_LEVEL_RESET;
-  int switch_ms = 20;
+  int switch_ms = 50;
   int lose_ms = 5;
   int lose_limit = 300;
   bit [31:0] now, earliest, status;
@@ -746,11 +746,26 @@ task automatic test_sym_track(int seed, ml_sym_run_e run);
               sym_model.irq_count[SYM_IRQ_SYNC] != 0);
   if (run == SYM_RUN_SWITCH) begin
     int mask;
+    int who = 32 * loop_tracks[ML_BAND_L2].band + loop_tracks[ML_BAND_L2].channel;
+    bit coded_before = 1'b0;
     foreach (loop_tracks[i])
       check_equal($sformatf("model message result of band %0d", loop_tracks[i].band),
                   (sym_model.status_word(32 * loop_tracks[i].band + loop_tracks[i].channel, mask) >>
                    STATUS_MESSAGE_LSB) & 3, i == ML_BAND_L1 ? SYM_MESSAGE_UNKNOWN :
                   SYM_MESSAGE_UNCODED);
+
+    // CM windows, which must be coded before the signal goes
+    if (sym_expected.exists(who))
+      foreach (sym_expected[who][k])
+        if (record_type(sym_expected[who][k]) == REC_DETECTION) begin
+          bit [511:0] record = sym_expected[who][k];
+          $display("sym track: CM window to epoch %0d: G %0d, A %0d, passed %0d, result %0d",
+                   record[DETECTION_EPOCH_LSB+:16], record[DETECTION_FIRST_LSB+:32],
+                   record[DETECTION_SECOND_LSB+:32], record[DETECTION_PASS_BIT],
+                   record[DETECTION_RESULT_LSB+:DETECTION_RESULT_BITS]);
+          coded_before |= record[DETECTION_RESULT_LSB+:DETECTION_RESULT_BITS] == SYM_MESSAGE_CODED;
+        end
+    check(coded_before, "the model's CM result was never coded");
   end
 endtask
 
