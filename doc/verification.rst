@@ -1054,7 +1054,26 @@ The symbol path also has an independent model (``dv/model/ml_sym_ref.svh``) and 
 bench drives random and directed streams (C/A with bit transitions at random offsets,
 coded L2C and L5 messages with errors and erasures, lost values, stale generations,
 register writes while values flow and record back-pressure) and compares every record
-and register read with the model.
+and register read with the model. The random test draws ``MESSAGE_LEVEL`` from 0 to 6
+with every SYM_DETECT write, and the coded test runs at the reset level of 4.
+
+In ``sym_ref_level`` the bench also checks the growth G, the magnitude A and the passed
+bit of each channel's first window against values worked out from the stream, and the
+final message result read from the design, so these checks do not rest on the model:
+
+- SYM_DETECT reads 0x0044_4020 after reset, and every level from 0 to 15 reads back,
+  with bits 19 and 31:24 read as 0,
+- at level 4 with 24-step windows, a stream of magnitude 1 (A = 48) fails and ends
+  uncoded although G is 0, and one of magnitude 2 (A = 96, exactly the limit) passes,
+  on CM and on L5,
+- a CM stream of magnitude 2 with one symbol of magnitude 1 in every 48 (A = 95)
+  fails,
+- when level 0 is written, the channels that failed on the level come back to coded,
+  and a stream of magnitude 0 stays uncoded on the growth condition,
+- at level 14 magnitude 7 (A = 336) passes and A = 335 fails, and at level 15 every
+  window fails,
+- with ``MESSAGE_STEPS`` 0 the limit is taken as ``MESSAGE_LEVEL`` x 256 (A = 512
+  passes and A = 511 fails at level 2).
 
 .. list-table::
    :header-rows: 1
@@ -1069,6 +1088,9 @@ and register read with the model.
      - C/A channels without jumps reach bit sync
    * - ``sym_ref_detect``, ``sym_ref_detect_overflow``
      - C/A against L2C on L2, and detection sums that reach their 24-bit limit
+   * - ``sym_ref_level``
+     - ``MESSAGE_LEVEL`` on clean coded CM and L5 streams of constant magnitude, whose
+       windows have no growth, so that only the level decides
 
 Loop program at the top level
 -----------------------------
@@ -1282,6 +1304,11 @@ work:
   the short flag, mode 2 on 1 ms dumps), and the start block is chosen so that the
   first value falls on the wanted symbol of a pair.
 
+Every test writes ``MESSAGE_LEVEL`` together with the window length, at the reset level
+of 4 unless ``+message_level`` gives another. The signal's values average about 850 on
+CM and 1,040 on L5 at a shift of 7, so symbol magnitudes are near 7 and a tracked
+channel is far above the level.
+
 .. list-table::
    :header-rows: 1
 
@@ -1299,9 +1326,10 @@ work:
        every bit that the design does not count as unconfirmed must be right. Every
        channel gives at least one decoded record
    * - ``top_sym_switch``
-     - 106 ms, windows of 17 steps. After 20 ms the L2 satellite switches to C/A with
-       50 bps data at a millisecond start, so the CM channel decodes noise: its windows
-       fail, the message result becomes uncoded and the detection event is raised. L5
+     - 150 ms, windows of 24 steps. After 50 ms, once the first window has passed and
+       made CM coded, the L2 satellite switches to C/A with 50 bps data at a millisecond
+       start, so the CM channel decodes noise: its windows fail, the message result
+       becomes uncoded and the detection event is raised. L5
        carries an uncoded message, which must end uncoded with symbol-sign records equal
        to the symbols sent. A failed window discards the signs collected, so a window
        must hold more than 32 new symbols for a sign record to complete. C/A and L5 give
@@ -1318,7 +1346,8 @@ marked unconfirmed bits, ``top_sym_short`` (seed 81) matched the model in its 27
 its four message detection records. On the design that marks them it passes in 308 s
 (290 s of CPU): 27 dumps, 9 loop status records and 4 message detection records bit
 exact, 24 soft values, and the eight counters, three status words and interrupt bits as
-the model.
+the model. With ``MESSAGE_LEVEL`` 4 it passes in 312 s of CPU, with the CM and L5 windows
+passed and both channels coded.
 
 ``top_sym_lost_value`` checks that a lost soft value costs one
 erased epoch and no shift. It runs the frame of ``top_sym_short`` and, 5 ms into the
@@ -1358,15 +1387,23 @@ decoded record. On the right pair phase the second decoded record of a channel n
 values, so ``top_sym_fast`` runs 200 ms, about 90 CPU minutes. The tests stay known
 until they pass.
 
-In ``top_sym_switch`` the CM channel ended coded, in the design and in the model. After
-the switch its soft values are noise with a deviation of about an eighth of the signal,
-which a shift of 7 quantizes to magnitudes of 0 and 1. Through a window of such symbols
-the decoder nearly always finds a path without metric growth, so G is 0 while A is above
-0 and the window passes. The pass rule has no lower bound on A, and the test stays known
-until the specification gives one. The L5 channel gave no sign record, because its first
-window passed on uncoded symbols. A window that starts from a reset adds no growth in
-its first steps, so a window of 17 steps is too short to reject uncoded symbols every
-time.
+With 17-step windows over 106 ms, ``top_sym_switch`` ended with CM coded, in the design
+and in the model. After the switch the CM values are noise with a deviation of about an
+eighth of the signal, which a shift of 7 quantizes to magnitudes of 0 and 1, and the
+decoder finds a path without metric growth through such symbols. The L5 channel gave no
+sign record either, because its first window passed on uncoded symbols. A window now
+also needs A >= ``MESSAGE_LEVEL`` x ``MESSAGE_STEPS``, which a noise window misses by a
+factor of about four at level 4, and the test uses 24-step windows, the shortest that the
+specification finds useful against uncoded data.
+
+The run length follows from the windows. One value is one symbol, so a 24-step window
+takes 48 ms. The switch at 50 ms leaves the first CM window on the signal, and the check
+that CM was coded at some window makes sure that the later result is a change. CM then
+fails its second window, which sets the failure flag, and becomes uncoded at the end of
+the third, 144 ms after the channel starts. L5 becomes uncoded after two windows (96 ms)
+and fills its first sign record 32 symbols into the third (128 ms). The test therefore
+runs 150 ms, about 68 CPU minutes at the rate of the 106 ms run (48 CPU minutes). That
+run has not been made, and the test stays known until it passes.
 
 ``top_sym_detect`` (CI) reaches the L2 detection of mode 4 through the loop program.
 One L2 channel tracks CM at 45 dB-Hz with the L2 detect routine (Costas in the L2 detect
