@@ -66,7 +66,9 @@ A C/A value with 1 ms dumps raises ``soft_ready`` again 9 cycles after it was ta
 longest value measured in ``sym_throughput`` took 65 cycles, one that completes a decoder
 step with traceback. The settings (polynomials, thresholds, windows and the secondary code) are
 sampled in ``ml_sym_regs`` in the CHECK cycle, so a register write never changes them
-halfway through a value.
+halfway through a value. The magnitude sum a message window needs, ``MESSAGE_LEVEL`` x
+``MESSAGE_STEPS``, is multiplied out as it is sampled, and the WINDOW cycle only compares
+it with the sum.
 
 Decoder step
 ------------
@@ -243,8 +245,8 @@ end of every test.
      - stale values, a value and an event in the same cycle, an event during a value,
        stale state
    * - ``sym_registers``
-     - reset values, SLVERR, refused configurations, reset in mid-traffic and an access
-       in the first cycle after it
+     - reset values, every SYM_DETECT field read back, SLVERR, refused configurations,
+       reset in mid-traffic and an access in the first cycle after it
    * - ``sym_throughput``
      - the throughput figure above
    * - ``sym_unconfirmed``
@@ -254,15 +256,19 @@ end of every test.
        fills a record. Every decoder record is checked bit by bit against the message:
        a bit not marked unconfirmed must be right, and a record out of pair phase must be
        unconfirmed throughout
+   * - ``sym_message_level``
+     - clean coded messages whose first window has no growth and a known magnitude sum:
+       a sum of half the limit fails at level 4 and passes at level 0, a sum exactly at
+       the limit passes and one below it fails, also for a window length of 0 (256 steps)
 
 The bound checker ``ml_sym_checker`` covers the register bus (one done a request within
 64 cycles), the soft value handshake, record beats in order with zero tails, and the
 decoder's metric bound of 112 and its bank separation. It keeps its own count of decoder
 steps for each channel since its last message record, and asserts that a decoder record
 marks exactly that many bits unconfirmed (all 32 from 32 steps on), that other records
-mark none, and that the passed bit of a message record follows from its sums. It also
-asserts that the generation clear ends 24 cycles after reset and sees neither an event
-nor a read.
+mark none, and that the passed bit of a message record follows from its sums and the
+sampled limit. It also asserts that the generation clear ends 24 cycles after reset and
+sees neither an event nor a read.
 
 Limits
 ------

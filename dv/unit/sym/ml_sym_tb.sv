@@ -821,9 +821,9 @@ module ml_sym_tb;
     reg_read(REG_SYM_DETECT, data);
     if (data != DetectFields)
       fail($sformatf("SYM_DETECT of all ones read %h, expected %h", data, DetectFields));
-    reg_write(REG_SYM_DETECT, 32'h0095_2010);
+    reg_write(REG_SYM_DETECT, 32'h0095_4010);
     reg_read(REG_SYM_DETECT, data);
-    if (data != 32'h0095_2010) fail($sformatf("SYM_DETECT read %h, expected 00952010", data));
+    if (data != 32'h0095_4010) fail($sformatf("SYM_DETECT read %h, expected 00954010", data));
     // undefined addresses
     begin
       bit [15:0] undefined[5] = '{16'h070C, 16'h071C, 16'h0740, 16'h07FC, 16'h0780};
