@@ -1405,6 +1405,38 @@ and fills its first sign record 32 symbols into the third (128 ms). The test the
 runs 150 ms, about 68 CPU minutes at the rate of the 106 ms run (48 CPU minutes). That
 run has not been made, and the test stays known until it passes.
 
+A shortened run (seed 83, 58 ms, 9-step windows, switch at 20 ms) took 1,574 s of CPU
+on the design with the level. Every record, counter and status word matched the model.
+The CM windows gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window end (epoch)
+     - G
+     - A
+     - Passed
+     - Result
+   * - 18
+     - 0
+     - 105
+     - yes
+     - coded
+   * - 36
+     - 0
+     - 6
+     - no
+     - coded
+   * - 53
+     - 0
+     - 6
+     - no
+     - uncoded
+
+The last two windows fail on the level alone, since their growth is 0. The run's one
+error was L5, which ended coded because a 9-step window passed its uncoded symbols, as
+the specification warns for windows under 24 steps.
+
 ``top_sym_detect`` (CI) reaches the L2 detection of mode 4 through the loop program.
 One L2 channel tracks CM at 45 dB-Hz with the L2 detect routine (Costas in the L2 detect
 profile, 1 ms dumps), which passes the data-arm and pilot-arm powers, and the symbol path
