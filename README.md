@@ -206,15 +206,6 @@ Tests listed as known failures:
   and 48 CPU minutes) have not run again, so they stay listed known, and no bit out of
   the Viterbi decoder has yet been compared with the sent bits at the top level.
   `top_sym_real` (1.4 s of signal, about ten CPU hours) has never run.
-- The coded-against-uncoded rule of the symbol path passes a window when G 2^CODED_SHIFT
-  is below A, with no lower limit on A. When L2 switches from CM to C/A, the CM channel's
-  values are noise at about 1/8 of the signal level and quantize to 0 and 1, the decoder
-  finds a path with no metric growth, and the window passes, so the message result stays
-  coded (`top_sym_switch`, design and model alike). A 17-step window that starts from a
-  reset also passes uncoded data about a quarter of the time in a model of the rule.
-  Windows of 24 steps or more passed no noise window in that model. The rule is
-  unchanged.
-
 Measured gaps and weaknesses:
 
 - The CL loop runs at a noise bandwidth of 8.30 Hz by design (8.23 Hz measured), not
@@ -234,12 +225,14 @@ Measured gaps and weaknesses:
   snapshot moved onto a predicted epoch. The rule that makes a later millisecond LATE
   cannot be provoked, because a millisecond's search (1.15 ms) always ends before the
   next start (3 ms). `top_acq_aided_l5_weak` (`make acq-top-long`) has not been run.
-- The loop's unit instructions now fill a one-word output slot a port, and the slot's
-  word waits there until the receiver takes it. A word can therefore go stale: a job
-  held past its start comes back late and is posted again, and an NCO update held past
-  its effective block is applied late. No test holds the command port of a handing-over
-  channel long enough to show the second case, and the loop program assumes that
-  updates take effect at their effective block.
+- An NCO update that reaches the scheduler after its effective block is promoted at the
+  next pass and the dump reports it late, and the loop program does not react to that
+  flag. `top_loop_late_nco` makes updates late by stopping the loop processor while dumps
+  wait in the mailbox, and design and model agree on every late and replaced flag. The
+  same can happen to an update held in the loop's command output slot, but we found no
+  way at the top level to hold that slot for a block, because every command takes at
+  most 13 cycles and a SLEW does not hold the command processor. A loop job can wait
+  in its slot for a whole acquisition job and then end LATE.
 - In `top_uc5_xcorr_40ms` the pulled channel's mean C/N0 is 22.5 dB-Hz, about 10 dB
   below the 32.8 dB-Hz that a line 22.2 dB under a 55 dB-Hz signal should give. We
   think the noise correlator two chips off lands on another line. The flag may be right
