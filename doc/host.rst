@@ -95,7 +95,8 @@ beat and keeps the decision for the rest of the record.
   from the engines' ports on its own.
 - A record that finds the intake full is dropped. For the bands this counts in
   DUMP_DROPS and sets interrupt bit 16. For the other sources it counts in the ring's
-  R_DROPS and sets bit 6 + r.
+  R_DROPS and sets bit 6 + r. The loop processor and the symbol path share the dump
+  ring, and when both drop a record in one cycle its R_DROPS rises by two.
 - ``*_record_ready`` is the intake's not-full flag, so a source that looks at it before
   its first beat is never dropped here.
 
@@ -292,8 +293,20 @@ Verification
 ------------
 
 The bound checkers in ``ml_host_checker.sv`` cover both bus protocols, the ring indices
-and the interrupt status. The unit testbench drives the host from bus, scheduler, engine
-and memory models and compares against values written into the test from the register
-map and the ring rules. It also
-compiles the software header and compares its offsets and record helpers with the
-register map.
+and the interrupt status. The unit testbench drives the host from bus, scheduler, engine and memory models and
+compares against values written into the test from the register map and the ring rules.
+It also compiles the software header and compares its offsets and record helpers with
+the register map.
+
+The sections of the unit testbench (``host_seed1``, ``host_seed2``) are these.
+
+- The first access after reset, reset values, status registers, SLVERR cases, channel
+  commands and their errors, commit and interrupts.
+- Ring registers, basic writes, a full ring with wrap, error responses, back-pressure
+  from memory, the measurement and acquisition rings and the unit sources.
+- Same-cycle drops. The loop, symbol and measurement intakes fill behind a stalled W
+  channel, then a loop and a symbol record drop in one cycle next to a measurement
+  record, and a loop record drops alone. A model of the intakes gives the rise of
+  R_DROPS in rings 0 and 1 (3 and 1). All held records must then be written in order.
+- Unit pages, result crossings, random traffic, the software header, R_SIZE while
+  records are in flight and a response in the cycle of a restart.

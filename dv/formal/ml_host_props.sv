@@ -7,7 +7,7 @@ module ml_host_ring_props (
     input wire [31:0] access_data,
     input wire admit,
     input wire refuse,
-    input wire intake_drop,
+    input wire [1:0] intake_drop,
     input wire response_valid,
     input wire [1:0] response_code
 );
@@ -132,8 +132,9 @@ module ml_host_ring_props (
   wire [15:0] size_last = ring_size - 16'd1;
   wire [15:0] alloc_next = model_alloc == size_last ? 16'd0 : model_alloc + 16'd1;
   wire [15:0] write_next = model_write == size_last ? 16'd0 : model_write + 16'd1;
-  wire [1:0] drop_step = {1'b0, refuse} + {1'b0, intake_drop} + {1'b0, response_dead};
-  wire [32:0] drops_sum = {1'b0, model_drops} + {31'd0, drop_step};
+  wire [2:0] drop_step = {2'd0, refuse} + {2'd0, intake_drop[0]} + {2'd0, intake_drop[1]} +
+      {2'd0, response_dead};
+  wire [32:0] drops_sum = {1'b0, model_drops} + {30'd0, drop_step};
   wire [16:0] level = committed_span;
 
   always @(posedge clk) begin

@@ -312,7 +312,7 @@ module ml_host_ring_account_checker (
     input logic [15:0] ring_alloc,
     input logic        ring_admit,
     input logic        ring_refuse,
-    input logic        ring_intake_drop,
+    input logic [ 1:0] ring_intake_drop,
     input logic        ring_response_valid,
     input logic [ 1:0] ring_response_code
 );
@@ -343,6 +343,7 @@ module ml_host_ring_account_checker (
   logic [15:0] model_write;
   logic [15:0] model_alloc;
   logic [31:0] model_drops;
+  logic [32:0] drops_sum;
   logic size_taken;
   logic [15:0] model_size;
   int level;
@@ -357,6 +358,8 @@ module ml_host_ring_account_checker (
   assign response_live = ring_response_valid && dead == 0 && !enable_write;
   assign response_okay = response_live && !ring_response_code[1];
   assign response_fault = response_live && ring_response_code[1];
+  assign drops_sum = 33'(model_drops) + 33'(ring_refuse) + 33'(ring_intake_drop[0]) +
+      33'(ring_intake_drop[1]) + 33'(response_dead);
   assign level = ring_write >= ring_read ? int'(ring_write) - int'(ring_read) :
       int'(ring_write) + int'(ring_size) - int'(ring_read);
 
@@ -375,8 +378,7 @@ module ml_host_ring_account_checker (
       model_size <= '0;
     end else begin
       if (size_taken) model_size <= host_access_data_s2[15:0];
-      model_drops <= model_drops == 32'hFFFF_FFFF ? model_drops : model_drops +
-          32'(ring_refuse) + 32'(ring_intake_drop) + 32'(response_dead);
+      model_drops <= drops_sum > 33'hFFFF_FFFF ? 32'hFFFF_FFFF : drops_sum[31:0];
       if (enable_write) begin
         dead <= dead - int'(response_dead) + live - int'(response_live) + int'(ring_admit);
         live <= 0;

@@ -512,7 +512,7 @@ module ml_host (
   wire [77:0] ring_base;
   wire [ 2:0] ring_admit;
   wire [ 2:0] ring_refuse;
-  wire [ 2:0] ring_intake_drop;
+  wire [ML_RINGS*RING_DROP_INTAKES-1:0] ring_intake_drop;
   wire [ 2:0] ring_response_valid;
   wire [ 1:0] ring_response_code;
   wire [ 2:0] ring_mark_event;
@@ -520,11 +520,15 @@ module ml_host (
   wire [ 2:0] ring_drop_event;
 
   // The dump ring's intake drops are counted in DUMP_DROPS for the bands, and
-  // as ring drops for the loop processor and the symbol path.
+  // as ring drops for the loop processor and the symbol path. Those two can
+  // drop in the same cycle, so each keeps its own flag and both are counted.
   assign ring_intake_drop = {
+    1'b0,
     queue_drop[QUEUE_ACQUISITION],
+    1'b0,
     queue_drop[QUEUE_MEASUREMENT],
-    queue_drop[QUEUE_LOOP] || queue_drop[QUEUE_SYMBOL]
+    queue_drop[QUEUE_SYMBOL],
+    queue_drop[QUEUE_LOOP]
   };
 
   genvar ring;
@@ -546,7 +550,7 @@ module ml_host (
           .ring_base             (ring_base[ring*26+:26]),
           .ring_admit            (ring_admit[ring]),
           .ring_refuse           (ring_refuse[ring]),
-          .ring_intake_drop      (ring_intake_drop[ring]),
+          .ring_intake_drop      (ring_intake_drop[ring*RING_DROP_INTAKES+:RING_DROP_INTAKES]),
           .ring_response_valid   (ring_response_valid[ring]),
           .ring_response_code    (ring_response_code),
           .ring_mark_event       (ring_mark_event[ring]),

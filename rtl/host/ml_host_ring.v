@@ -45,7 +45,7 @@ module ml_host_ring (
 
   input wire ring_admit;
   input wire ring_refuse;
-  input wire ring_intake_drop;
+  input wire [RING_DROP_INTAKES-1:0] ring_intake_drop;
   input wire ring_response_valid;
   input wire [ML_AXI_RESP_BITS-1:0] ring_response_code;
 
@@ -272,11 +272,14 @@ module ml_host_ring (
   end
 
   // DROP COUNTER
-  wire [ 1:0] drop_increment;
+  // Both intakes of the dump ring can drop in one cycle, next to a refusal and
+  // a dead response, so up to four records are counted at once.
+  wire [ 2:0] drop_increment;
   wire [32:0] drops_sum;
 
-  assign drop_increment = {1'b0, ring_refuse} + {1'b0, ring_intake_drop} + {1'b0, response_dead};
-  assign drops_sum = {1'b0, ring_drops} + {31'd0, drop_increment};
+  assign drop_increment = {2'b00, ring_refuse} + {2'b00, ring_intake_drop[0]} +
+      {2'b00, ring_intake_drop[1]} + {2'b00, response_dead};
+  assign drops_sum = {1'b0, ring_drops} + {30'd0, drop_increment};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,7 +318,7 @@ module ml_host_ring (
     end else begin
       ring_mark_event  <= commit_delay[2] && level_s2 >= ring_mark;
       ring_error_event <= response_fault;
-      ring_drop_event  <= ring_refuse || ring_intake_drop || response_dead;
+      ring_drop_event  <= ring_refuse || |ring_intake_drop || response_dead;
     end
   end
 

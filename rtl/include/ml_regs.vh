@@ -70,6 +70,7 @@ localparam integer RING_SIZE_MIN = 2;
 localparam integer RING_BASE_BITS = 26;  // ring base address in records
 localparam integer HOST_QUEUES = 7;  // three dump intakes, measurement, acquisition, loop, symbol
 localparam integer STALE_SOURCES = 2;  // loop processor and symbol path
+localparam integer RING_DROP_INTAKES = 2;  // intakes counted in one ring's R_DROPS
 
 // UNIT PAGES, SERVED BY THE UNITS OVER THE UNIT REGISTER BUS
 localparam [15:0] REG_FE_UNIT_BASE = 16'h0300;  // + 64 x band

@@ -1279,6 +1279,143 @@ module ml_host_tb;
     axil_write(ring_address(0, R_CTRL), 0);
   endtask
 
+  // INTAKE MODEL
+  // An intake holds 16 records and releases one only after its last beat has
+  // gone to the W channel. While wready stays low nothing is released, so each
+  // intake keeps its first 16 records and drops the rest. Dump-ring drops of
+  // the loop processor and the symbol path count in R_DROPS of ring 0, those
+  // of the measurement and acquisition sources in rings 1 and 2.
+  localparam int INTAKE_RECORDS = 16;
+  int model_held[SOURCES];
+  int model_ring_drops[3];
+
+  function automatic int source_ring(int source);
+    return source == 3 ? 1 : source == 4 ? 2 : 0;
+  endfunction
+
+  function automatic bit model_offer(int source);
+    if (model_held[source] < INTAKE_RECORDS) begin
+      model_held[source]++;
+      return 1'b1;
+    end
+    model_ring_drops[source_ring(source)]++;
+    return 1'b0;
+  endfunction
+
+  // Cycles in which the loop and symbol intakes both drop, so the directed
+  // case below is known to have reached them.
+  int double_drop_cycles = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.queue_drop[5] && u_dut.queue_drop[6]) double_drop_cycles++;
+  end
+
+  // The loop, symbol and measurement intakes fill behind a stalled W channel,
+  // then the loop and symbol records drop in one cycle, and each drop counts.
+  task automatic test_same_cycle_drops();
+    int sources[3] = '{3, 5, 6};
+    logic [31:0] bases[2] = '{32'h0060_0000, 32'h0070_0000};
+    int first_number[SOURCES];
+    int kept_count[SOURCES];
+    int last_number[SOURCES];
+    int ring_bursts[2];
+    logic [31:0] drops_before[2];
+    logic [31:0] drops_after;
+
+    wait_idle_memory();
+    memory.delete();
+    memory_writes = 0;
+    burst_log_address.delete();
+    burst_log_record.delete();
+    for (int ring = 0; ring < 3; ring++) model_ring_drops[ring] = 0;
+    foreach (sources[index]) begin
+      model_held[sources[index]] = 0;
+      kept_count[sources[index]] = 0;
+      first_number[sources[index]] = source_sequence[sources[index]];
+    end
+    configure_ring(0, bases[0], 64, 63);
+    configure_ring(1, bases[1], 64, 63);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
+    for (int ring = 0; ring < 2; ring++) axil_read(ring_address(ring, R_DROPS), drops_before[ring]);
+    memory_stall = 1;
+    wait_cycles(4);
+
+    // fill the three intakes
+    for (int round = 0; round < INTAKE_RECORDS; round++) begin
+      logic [511:0] record[3];
+      fork
+        send_record(3, 1, record[0]);
+        send_record(5, 1, record[1]);
+        send_record(6, 1, record[2]);
+      join
+      foreach (sources[index]) kept_count[sources[index]] += int'(model_offer(sources[index]));
+    end
+    wait_cycles(4);
+    check(!meas_record_ready && !loop_record_ready && !sym_record_ready,
+          "intake ready high with 16 records held");
+
+    // loop and symbol records in one cycle, with a measurement record beside
+    // them, then a loop record alone
+    begin
+      logic [511:0] record[3];
+      int drops_seen = double_drop_cycles;
+      fork
+        send_record(3, 1, record[0]);
+        send_record(5, 1, record[1]);
+        send_record(6, 1, record[2]);
+      join
+      foreach (sources[index]) kept_count[sources[index]] += int'(model_offer(sources[index]));
+      send_record(5, 1, record[1]);
+      kept_count[5] += int'(model_offer(5));
+      check(double_drop_cycles == drops_seen + 1, $sformatf(
+            "%0d cycles with both dump-ring intakes dropping, expected 1",
+            double_drop_cycles - drops_seen));
+    end
+    wait_cycles(4);
+    for (int ring = 0; ring < 2; ring++) begin
+      axil_read(ring_address(ring, R_DROPS), drops_after);
+      check(drops_after - drops_before[ring] == model_ring_drops[ring], $sformatf(
+            "ring %0d R_DROPS rose by %0d, expected %0d", ring, drops_after - drops_before[ring],
+            model_ring_drops[ring]));
+    end
+    expect_irq_bits(32'h1C0, 32'h0C0, "drop interrupts of rings 0 and 1");
+
+    // the held records are written in order once the memory takes them
+    memory_stall = 0;
+    wait_ring_write(0, 2 * INTAKE_RECORDS);
+    wait_ring_write(1, INTAKE_RECORDS);
+    wait_idle_memory();
+    foreach (sources[index]) last_number[sources[index]] = first_number[sources[index]] - 1;
+    ring_bursts = '{0, 0};
+    foreach (burst_log_record[index]) begin
+      int source;
+      int number;
+      int ring;
+      source = int'(burst_log_record[index][31:28]);
+      number = int'(burst_log_record[index][27:16]);
+      ring = source == 3 ? 1 : 0;
+      check((source == 3 || source == 5 || source == 6) &&
+                burst_log_record[index] == make_record(source, number), $sformatf(
+            "burst %0d does not hold a record that was sent", index));
+      check(burst_log_address[index] == bases[ring] + 64 * ring_bursts[ring], $sformatf(
+            "burst %0d at 0x%08x", index, burst_log_address[index]));
+      check(number == last_number[source] + 1, $sformatf(
+            "source %0d wrote record %0d after %0d", source, number, last_number[source]));
+      last_number[source] = number;
+      ring_bursts[ring]++;
+    end
+    foreach (sources[index]) begin
+      check(last_number[sources[index]] - first_number[sources[index]] + 1 ==
+                kept_count[sources[index]], $sformatf(
+            "source %0d wrote %0d records, expected %0d", sources[index],
+            last_number[sources[index]] - first_number[sources[index]] + 1,
+            kept_count[sources[index]]));
+    end
+    axil_write(ring_address(0, R_CTRL), 0);
+    axil_write(ring_address(1, R_CTRL), 0);
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
+  endtask
+
   // A lane read queued in the cycle that an earlier command's result arrives
   // must skip exactly the results still owed to the commands before it. The
   // gap and the result delays are swept so that the two meet many times.
@@ -1705,6 +1842,8 @@ module ml_host_tb;
     $display("cycle %0d: test_unit_pages done, %0d errors", cycle, errors);
     test_unit_sources();
     $display("cycle %0d: test_unit_sources done, %0d errors", cycle, errors);
+    test_same_cycle_drops();
+    $display("cycle %0d: test_same_cycle_drops done, %0d errors", cycle, errors);
     test_result_crossing();
     $display("cycle %0d: test_result_crossing done, %0d errors", cycle, errors);
     test_random_traffic();
