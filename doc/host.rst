@@ -98,7 +98,9 @@ beat and keeps the decision for the rest of the record.
   R_DROPS and sets bit 6 + r. The loop processor and the symbol path share the dump
   ring, and when both drop a record in one cycle its R_DROPS rises by two.
 - ``*_record_ready`` is the intake's not-full flag, so a source that looks at it before
-  its first beat is never dropped here.
+  its first beat is never dropped here. It falls only in the cycle after the intake took
+  beat 3 of a record. ``ml_time`` and the loop processor rely on this, because they send
+  beat 0 on the ready of the cycle before.
 
 Each intake keeps three record pointers. Records are written at the write pointer,
 admitted or refused at the decide pointer and released at the free pointer once their
@@ -293,7 +295,9 @@ Verification
 ------------
 
 The bound checkers in ``ml_host_checker.sv`` cover both bus protocols, the ring indices
-and the interrupt status. The unit testbench drives the host from bus, scheduler, engine and memory models and
+and the interrupt status. They also check that ``meas_record_ready`` and
+``loop_record_ready`` fall only in the cycle after their intake took beat 3 of a record.
+The unit testbench drives the host from bus, scheduler, engine and memory models and
 compares against values written into the test from the register map and the ring rules.
 It also compiles the software header and compares its offsets and record helpers with
 the register map.

@@ -32,6 +32,12 @@ module ml_host_checker (
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [  1:0] m_axi_bid,
+    input logic         meas_record_valid,
+    input logic [  1:0] meas_record_beat,
+    input logic         meas_record_ready,
+    input logic         loop_record_valid,
+    input logic [  1:0] loop_record_beat,
+    input logic         loop_record_ready,
     input logic         irq
 );
 
@@ -151,6 +157,31 @@ module ml_host_checker (
   assert property (m_axi_bvalid && m_axi_bready |->
       axi_open[m_axi_bid] > 0 && axi_bursts_written > axi_responses)
   else $error("B response without a complete write");
+
+  // RECORD READY
+  // ml_time and the loop processor send beat 0 on the ready of the cycle
+  // before, so their intakes may lower ready only in the cycle after taking
+  // beat 3 of a record. A record is taken when its beat 0 meets ready high.
+  logic meas_record_taken;
+  logic loop_record_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_record_taken <= 1'b0;
+      loop_record_taken <= 1'b0;
+    end else begin
+      if (meas_record_valid && meas_record_beat == 2'd0) meas_record_taken <= meas_record_ready;
+      if (loop_record_valid && loop_record_beat == 2'd0) loop_record_taken <= loop_record_ready;
+    end
+  end
+
+  assert property (meas_record_ready &&
+      !(meas_record_valid && meas_record_beat == 2'd3 && meas_record_taken) |=> meas_record_ready)
+  else $error("meas_record_ready fell without beat 3 of a taken record");
+
+  assert property (loop_record_ready &&
+      !(loop_record_valid && loop_record_beat == 2'd3 && loop_record_taken) |=> loop_record_ready)
+  else $error("loop_record_ready fell without beat 3 of a taken record");
 
   // COVER POINTS
   cover_host_write_slverr :
