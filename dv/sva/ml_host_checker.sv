@@ -32,6 +32,12 @@ module ml_host_checker (
     input logic         m_axi_bvalid,
     input logic         m_axi_bready,
     input logic [  1:0] m_axi_bid,
+    input logic         meas_record_valid,
+    input logic [  1:0] meas_record_beat,
+    input logic         meas_record_ready,
+    input logic         loop_record_valid,
+    input logic [  1:0] loop_record_beat,
+    input logic         loop_record_ready,
     input logic         irq
 );
 
@@ -151,6 +157,31 @@ module ml_host_checker (
   assert property (m_axi_bvalid && m_axi_bready |->
       axi_open[m_axi_bid] > 0 && axi_bursts_written > axi_responses)
   else $error("B response without a complete write");
+
+  // RECORD READY
+  // ml_time and the loop processor send beat 0 on the ready of the cycle
+  // before, so their intakes may lower ready only in the cycle after taking
+  // beat 3 of a record. A record is taken when its beat 0 meets ready high.
+  logic meas_record_taken;
+  logic loop_record_taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meas_record_taken <= 1'b0;
+      loop_record_taken <= 1'b0;
+    end else begin
+      if (meas_record_valid && meas_record_beat == 2'd0) meas_record_taken <= meas_record_ready;
+      if (loop_record_valid && loop_record_beat == 2'd0) loop_record_taken <= loop_record_ready;
+    end
+  end
+
+  assert property (meas_record_ready &&
+      !(meas_record_valid && meas_record_beat == 2'd3 && meas_record_taken) |=> meas_record_ready)
+  else $error("meas_record_ready fell without beat 3 of a taken record");
+
+  assert property (loop_record_ready &&
+      !(loop_record_valid && loop_record_beat == 2'd3 && loop_record_taken) |=> loop_record_ready)
+  else $error("loop_record_ready fell without beat 3 of a taken record");
 
   // COVER POINTS
   cover_host_write_slverr :
@@ -312,7 +343,7 @@ module ml_host_ring_account_checker (
     input logic [15:0] ring_alloc,
     input logic        ring_admit,
     input logic        ring_refuse,
-    input logic        ring_intake_drop,
+    input logic [ 1:0] ring_intake_drop,
     input logic        ring_response_valid,
     input logic [ 1:0] ring_response_code
 );
@@ -343,6 +374,7 @@ module ml_host_ring_account_checker (
   logic [15:0] model_write;
   logic [15:0] model_alloc;
   logic [31:0] model_drops;
+  logic [32:0] drops_sum;
   logic size_taken;
   logic [15:0] model_size;
   int level;
@@ -357,6 +389,8 @@ module ml_host_ring_account_checker (
   assign response_live = ring_response_valid && dead == 0 && !enable_write;
   assign response_okay = response_live && !ring_response_code[1];
   assign response_fault = response_live && ring_response_code[1];
+  assign drops_sum = 33'(model_drops) + 33'(ring_refuse) + 33'(ring_intake_drop[0]) +
+      33'(ring_intake_drop[1]) + 33'(response_dead);
   assign level = ring_write >= ring_read ? int'(ring_write) - int'(ring_read) :
       int'(ring_write) + int'(ring_size) - int'(ring_read);
 
@@ -375,8 +409,7 @@ module ml_host_ring_account_checker (
       model_size <= '0;
     end else begin
       if (size_taken) model_size <= host_access_data_s2[15:0];
-      model_drops <= model_drops == 32'hFFFF_FFFF ? model_drops : model_drops +
-          32'(ring_refuse) + 32'(ring_intake_drop) + 32'(response_dead);
+      model_drops <= drops_sum > 33'hFFFF_FFFF ? 32'hFFFF_FFFF : drops_sum[31:0];
       if (enable_write) begin
         dead <= dead - int'(response_dead) + live - int'(response_live) + int'(ring_admit);
         live <= 0;
