@@ -101,14 +101,14 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 36,135, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
-| Flip-flops after synthesis | under 40,000 | 34,830 (14,231 with asynchronous reset, 20,599 without), 360,432 cells and 125 SRAM macros | `make synth` |
-| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +138.2 ps, in the loop's CORDIC (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
+| Flop bits at elaboration | under 40,000 | 36,151, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
+| Flip-flops after synthesis | under 40,000 | 35,007 (14,408 with asynchronous reset, 20,599 without), 361,343 cells and 125 SRAM macros | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +175.8 ps, in the loop's CORDIC (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
 | Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 4 of 12 units pass: `ml_fe_input` (2,399 cells, 333 um^2, setup +259.4 / +376.5 ps at WC / BC, hold +32.1 / +29.4 ps, 0 DRC), `ml_time` (7,406 cells, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4, 0 DRC) and `ml_corr` (24,571 cells, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9, 0 DRC) and `ml_cgen_slew` (15,807 cells, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2, 0 DRC). `ml_acq_spectrum` (21,996 cells, 5,328 um^2, 0 DRC, hold +25.8 / +7.7) failed setup by 288.2 ps at WC on its aligned-sum outputs, which this RTL now registers, and has not been laid out again. The other seven did not finish (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
-| Use case 1: full sky with the loop closed (72 channels tracked by the loop program, soft values to the symbol path, an aided L5 job, measurement latches, three rings read) | 40 ms, every record bit exact, no overrun, drop or late update | 40 ms: 2,920 dumps, 760 loop status, 609 symbol, 1 acquisition and 120 measurement records bit exact (440,582 checks); no overrun, mailbox drop, refusal or late update; worst loop update 13,650 cycles (1.03 blocks) after its dump's block against 8 blocks; worst `LOOP_QUEUE` 2; worst ring levels 4, 24 and 1; 72 of 72 channels locked; 1,268 s of CPU. CI runs the same test over 3 ms | `make full-sky-long` |
+| Use case 1: full sky with the loop closed (72 channels tracked by the loop program, soft values to the symbol path, an aided L5 job, measurement latches, three rings read) | 40 ms, every record bit exact, no overrun, drop or late update | 40 ms: 2,920 dumps, 760 loop status, 727 symbol, 1 acquisition and 120 measurement records bit exact (442,460 checks); no overrun, mailbox drop, refusal or late update; worst loop update 13,650 cycles (1.03 blocks) after its dump's block against 8 blocks; worst `LOOP_QUEUE` 2; worst ring levels 4, 24 and 1; 72 of 72 channels locked; 1,410 s of CPU. CI runs the same test over 3 ms | `make full-sky-long` |
 | Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.69 deg against 3.19 (1.16), 35 dB-Hz 5.60 against 5.16 (1.09), 28 dB-Hz 11.88 against 10.55 (1.13), no slip | `make loop-long` |
 | CL loop noise bandwidth, gains designed in z with the update delay | 8 Hz | designed 8.30 Hz; measured 8.23 Hz from a phase-step response and 8.48 Hz from the phase-error variance at 45 dB-Hz (see known issues) | `make test TESTS=loop_bandwidth` |
 | Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90) | `make multipath-long` |
@@ -121,6 +121,7 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
 | Decoded bits at the top, 44 ms with message windows of 20 steps | no bit error against the bits sent | right pair phase: 32 C/A bits checked, 0 errors, first CM and I5 window passed (`SYM_STATUS` 0x11); wrong pair phase: 32 C/A bits, 0 errors, first window failed and the pair phase moved (0xc1); 127 and 129 dumps and every symbol record bit exact against the model; no slip against the truth. No Viterbi-decoded bit is checked in 44 ms (see known issues) | `make sym-top-long` (`top_sym_fast_44ms`, `top_sym_wrong_pair_44ms`) |
 | Soft value lost to an aborted routine at the top (review case S3) | next value placed by its epoch, nothing shifted | 3 routines aborted, 3 values erased, every later dump and record bit exact against the model | `make test TESTS=top_sym_lost_value` |
 | Loop part of the command queues filled at the top | every refused command sent again at the next dump | 61 bursts, each cut by a refusal after three commands (two queue entries and the loop's output slot), every refused command sent again at the next dump (183 commands in all), 61 dumps and every status record as the model | `make test TESTS=top_loop_queue` |
+| NCO updates that reach the scheduler after their effective block, at the top | promoted at the next pass, late and replaced flags as specified | the loop processor stopped three times for 36 blocks while dumps wait in the mailbox: 6 of 18 updates taken 21 and 26 blocks after their block, 6 late dumps and 1 replaced, every dump and status record and each flag as the model (41,097 checks); a SLEW of 8,388,607 chips on the same band delays no loop command by more than 64 cycles | `make test TESTS=top_loop_late_nco` |
 | C/A appearing on L2 at the top (L2 detect routine, symbol-path mode 4) | detection records and interrupt as specified, bit exact against the model | 6 ms: 4 L2 signal records bit exact (L2C, L2C, L2C, then C/A after the switch), the detection interrupt bit after records 1 and 4 as the model, 5 dumps and the loop records exact, no loop refusal; with windows of 8 dumps over 34 ms also passes | `make test TESTS=top_sym_detect`, `make sym-top-long` (`top_sym_detect_long`) |
 | Use case 4, second part, L5 at the top: aided L5 job posted by the loop's handover routine | code within half a chip (R9), Q5 tracking | record bit exact against the model, lag error 0.132 chip, peak one bin (195 Hz) from the true Doppler, code error -0.103 chip at the first latch after the handover, status record of the new routine checked; the test posts a one-millisecond job | `make test TESTS=top_uc4_l5_handover` |
 | Use case 4, second part, L5 at the top through pull-in: aided L5 to Q5 tracking | code within half a chip (R9), Q5 tracking | handed over 11 ms after the target's start, peak in the true bin, lag error 0.025 chip; from 100 to 200 ms after the handover worst code error 0.048 chip, 12.25 deg RMS, no slip, lock and signal flags set, C/N0 45.1 dB-Hz (on the loop program and acquisition before this release; not rerun) | `make uc4-long` (`top_uc4_l5`) |
