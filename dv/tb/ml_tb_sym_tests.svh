@@ -345,6 +345,7 @@ task automatic sym_check_records(bit [511:0] actual[$], ml_sym_run_e run);
     string name = $sformatf("band %0d channel %0d", loop_tracks[i].band, loop_tracks[i].channel);
     bit [511:0] expected[$], got[$];
     int decoded = 0, detections = 0, bits_checked = 0, errors = 0, unconfirmed = 0;
+    int confirmed_later_records = 0;
     if (sym_expected.exists(who)) expected = sym_expected[who];
     if (by_channel.exists(who)) got = by_channel[who];
     check(got.size() >= expected.size() && got.size() <= expected.size() + 1, $sformatf(
@@ -368,18 +369,28 @@ task automatic sym_check_records(bit [511:0] actual[$], ml_sym_run_e run);
     // Bits against the RF, every record bit the model calls confirmed. After the switch the
     // L2 channel decodes noise, so only the model judges its records.
     if (run == SYM_RUN_SWITCH && loop_tracks[i].band == ML_BAND_L2) continue;
+    // The unconfirmed bits of a record are decided by the next detection record of the
+    // channel, which ends the window they left the decoder in.
     foreach (expected[k]) begin
+      bit confirmed_later = 1'b0;
       if (record_type(expected[k]) == REC_DETECTION) begin
         detections++;
         continue;
       end
       decoded++;
       unconfirmed += int'(expected[k][DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS]);
-      sym_check_bits(i, expected[k], run == SYM_RUN_FAST || run == SYM_RUN_LOST, bits_checked,
-                     errors);
+      for (int j = k + 1; j < expected.size(); j++)
+        if (record_type(expected[j]) == REC_DETECTION) begin
+          confirmed_later = expected[j][DETECTION_PASS_BIT];
+          break;
+        end
+      if (confirmed_later) confirmed_later_records++;
+      sym_check_bits(i, expected[k], run == SYM_RUN_FAST || run == SYM_RUN_LOST ||
+                     confirmed_later, bits_checked, errors);
     end
-    $display("sym track: %s: %0d decoded and %0d detection records, %0d bits checked, %0d errors, %0d unconfirmed",
-             name, decoded, detections, bits_checked, errors, unconfirmed);
+    $display("sym track: %s: %0d decoded and %0d detection records, %0d bits checked, %0d errors, %0d unconfirmed, %0d records confirmed by a later window",
+             name, decoded, detections, bits_checked, errors, unconfirmed,
+             confirmed_later_records);
     check_equal({name, ": bit errors in the model's confirmed bits"}, errors, 0);
     check(decoded >= min_decoded, $sformatf("%s: %0d decoded records, at least %0d wanted", name,
                                             decoded, min_decoded));
