@@ -1337,9 +1337,9 @@ channel is far above the level.
        at least two decoded records, and every bit of every decoded record must equal
        the bit sent
    * - ``top_sym_wrong_pair``
-     - 132 ms, windows of 64 steps, CM and I5 starting on the second symbol of a pair.
-       The record finished at step 63 holds bits decoded in the wrong pair phase, and
-       every bit that the design does not count as unconfirmed must be right. Every
+     - 220 ms, windows of 24 steps, CM and I5 starting on the second symbol of a pair.
+       Every bit that the design does not count as unconfirmed must be right, and so must
+       every bit of a record whose next detection record has its passed bit set. Every
        channel gives at least one decoded record
    * - ``top_sym_switch``
      - 150 ms, windows of 24 steps. After 50 ms, once the first window has passed and
@@ -1418,8 +1418,22 @@ that CM was coded at some window makes sure that the later result is a change. C
 fails its second window, which sets the failure flag, and becomes uncoded at the end of
 the third, 144 ms after the channel starts. L5 becomes uncoded after two windows (96 ms)
 and fills its first sign record 32 symbols into the third (128 ms). The test therefore
-runs 150 ms, about 68 CPU minutes at the rate of the 106 ms run (48 CPU minutes). That
-run has not been made, and the test stays known until it passes.
+runs 150 ms. It passed in 4,377 s of CPU (406,095 checks): the CM windows ended at
+epochs 48, 96 and 143 with G 0 and A 292, 15 and 16, so the first passed and the next two
+failed on the level, and CM ended uncoded (``SYM_STATUS`` 0xa1, as the model). L5 ended
+uncoded with one sign record of 32 symbols, all equal to those sent, and the C/A channel
+gave 128 bits without error.
+
+``top_sym_wrong_pair`` ran 132 ms with 64-step windows and failed. Its first window
+failed and moved the pair phase as intended, and design and model agreed in every record,
+but the only decoded record of CM and of I5 had all 32 bits unconfirmed, so no decoded
+bit was checked. A record fills in 32 steps and a window ends only after the decoded bit
+of its last step, so with windows a multiple of 32 steps long every record after a
+restart finishes before the window that decides it. The check now also takes every bit
+of a record whose next detection record of the channel passed, and the run uses 24-step
+windows over 220 ms, which has not been run yet. That run also ended with the CM
+channel's phase lock flag clear (30 degrees from the true phase at the end, no slip),
+which the test counts as an error.
 
 A shortened run (seed 83, 58 ms, 9-step windows, switch at 20 ms) took 1,574 s of CPU
 on the design with the level. Every record, counter and status word matched the model.
