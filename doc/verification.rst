@@ -1400,8 +1400,9 @@ decoding tests first ran to the end (on the design before the loop's output slot
 every record, counter and status word, but half of the C/A bits failed, CM and I5 began
 on the other pair phase than the one asked for, and in ``top_sym_fast`` they gave no
 decoded record. On the right pair phase the second decoded record of a channel needs 190
-values, so ``top_sym_fast`` runs 200 ms, about 90 CPU minutes. The tests stay known
-until they pass.
+values, so ``top_sym_fast`` runs 200 ms. It passed in 5,791 s of CPU (540,280 checks):
+CM and I5 each gave two decoded records whose 64 bits all equal the bits sent, the C/A
+channel 192 bits without error, and all three channels ended locked with no slip.
 
 With 17-step windows over 106 ms, ``top_sym_switch`` ended with CM coded, in the design
 and in the model. After the switch the CM values are noise with a deviation of about an
