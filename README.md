@@ -35,6 +35,20 @@ software register header is [sw/include/ml_baseband_regs.h](sw/include/ml_baseba
 and the loop program is [sw/loop/ml_loop.s](sw/loop/ml_loop.s), assembled by
 `scripts/ml_loop_asm.py`.
 
+## Release 1.0
+
+This is release 1.0 of the block. It contains every feature of the requirements: the
+shared input stage, three front ends, the schedulers, engines and slew engines, the loop
+processor with its program, acquisition with the FFT, the symbol path with the Viterbi
+decoder and both detections, the time base and the host interface. No data corruption
+or hang is known. Every figure in the table below names the make target that measured
+it, and a figure taken on an earlier state of the RTL says so.
+
+The release misses one of its own criteria, because `make pnr` passes for 8 of the 12
+units. The other four did not finish on a 24 GB machine (see known issues). The block
+elaborates to 36,151 flop bits and synthesizes to 35,007 flip-flops against the budget of
+40,000, with +175.8 ps of setup slack after synthesis.
+
 ## Build and test
 
 ```
@@ -104,21 +118,22 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
 | Flop bits at elaboration | under 40,000 | 36,151, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
 | Flip-flops after synthesis | under 40,000 | 35,007 (14,408 with asynchronous reset, 20,599 without), 361,343 cells and 125 SRAM macros | `make synth` |
 | Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +175.8 ps, in the loop's CORDIC (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
-| Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 4 of 12 units pass: `ml_fe_input` (2,399 cells, 333 um^2, setup +259.4 / +376.5 ps at WC / BC, hold +32.1 / +29.4 ps, 0 DRC), `ml_time` (7,406 cells, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4, 0 DRC) and `ml_corr` (24,571 cells, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9, 0 DRC) and `ml_cgen_slew` (15,807 cells, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2, 0 DRC). `ml_acq_spectrum` (21,996 cells, 5,328 um^2, 0 DRC, hold +25.8 / +7.7) failed setup by 288.2 ps at WC on its aligned-sum outputs, which this RTL now registers, and has not been laid out again. The other seven did not finish (see known issues) | `make pnr` |
+| Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 8 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) and `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. LOOP_RESULT `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
 | Use case 1: full sky with the loop closed (72 channels tracked by the loop program, soft values to the symbol path, an aided L5 job, measurement latches, three rings read) | 40 ms, every record bit exact, no overrun, drop or late update | 40 ms: 2,920 dumps, 760 loop status, 727 symbol, 1 acquisition and 120 measurement records bit exact (442,460 checks); no overrun, mailbox drop, refusal or late update; worst loop update 13,650 cycles (1.03 blocks) after its dump's block against 8 blocks; worst `LOOP_QUEUE` 2; worst ring levels 4, 24 and 1; 72 of 72 channels locked; 1,410 s of CPU. CI runs the same test over 3 ms | `make full-sky-long` |
 | Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.69 deg against 3.19 (1.16), 35 dB-Hz 5.60 against 5.16 (1.09), 28 dB-Hz 11.88 against 10.55 (1.13), no slip | `make loop-long` |
 | CL loop noise bandwidth, gains designed in z with the update delay | 8 Hz | designed 8.30 Hz; measured 8.23 Hz from a phase-step response and 8.48 Hz from the phase-error variance at 45 dB-Hz (see known issues) | `make test TESTS=loop_bandwidth` |
-| Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90) | `make multipath-long` |
-| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz | `make acq-trials` |
+| Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90), on an earlier state of the block, not rerun for this release | `make multipath-long` |
+| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz; measured before the spectrum's registered output and not rerun for this release | `make acq-trials` |
 | Use case 5: pulses blanked while the loop program tracks | every dump bit exact, right blank counts, lock held | over 40 ms: 10,622 blank codes in the band, 10,398 counted by the 40 dumps, 71 dumps bit exact with their blank counts, lock in 38 of 38 records, 6.82 deg RMS against a bound of 9.55 (theory 7.44) | `make uc5-long` (`top_uc5_pulses_40ms`) |
 | Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error within its bound | over 40 ms: 33.4 dB suppression, notch 5.3 kHz from the tone, 122 dumps bit exact, lock in 38 of 38 records, 10.74 deg RMS against a bound of 10.89 (theory 8.49); over the 6 ms CI run 15.7 deg against 12.2 (listed known) | `make uc5-long` (`top_uc5_tone_40ms`) |
 | Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | over 40 ms: the pulled channel flagged in 38 of 38 records, the strong channel and the true weak channel in none of 39; 141 dumps bit exact; strong channel 2.76 deg RMS against 2.94; on the loop bench flagged at 50 of 50 samples in 11 seeds, at most 0.93 Hz from the line | `make uc5-long` (`top_uc5_xcorr_40ms`), `make test TESTS=loop_xcorr` |
 | Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model, code loop at its design gain | every dump and status record bit exact (40,809 checks); RMS phase 3.18, 1.43 and 1.60 deg; worst code error 0.103, 0.079 and 0.109 chip; each code-loop update is 0.9994, 0.9996 and 1.0001 of BL times its dump's discriminator (worst 0.0045 chip/s against 0.0095); regression of the updates on -4 BL tau against the code the RF samples carry 0.81, 0.97 and 0.58 (standard errors 0.18, 0.34 and 0.23, window 0.5 to 1.5) | `make test TESTS=top_loop_track` |
 | Symbol path at the top: soft values from the loop program through `ml_sym` to the dump ring | every record bit exact against the model | 25 dumps, 7 loop status and 2 message detection records exact, 22 soft values, the symbol counters, status and interrupt bits as the model; no decoded bit in 10 ms | `make test TESTS=top_sym_short` |
-| Decoded bits at the top, 44 ms with message windows of 20 steps | no bit error against the bits sent | right pair phase: 32 C/A bits checked, 0 errors, first CM and I5 window passed (`SYM_STATUS` 0x11); wrong pair phase: 32 C/A bits, 0 errors, first window failed and the pair phase moved (0xc1); 127 and 129 dumps and every symbol record bit exact against the model; no slip against the truth. No Viterbi-decoded bit is checked in 44 ms (see known issues) | `make sym-top-long` (`top_sym_fast_44ms`, `top_sym_wrong_pair_44ms`) |
+| Decoded bits at the top: C/A, CM and I5 through the loop program, bit sync, secondary alignment and the Viterbi decoder | no bit error at 45 dB-Hz after the decoder's first 32 steps | 200 ms, windows of 31 steps: CM and I5 each 2 decoded records, 64 Viterbi-decoded bits each, 0 errors against the bits sent; C/A 192 bits, 0 errors; every dump and symbol record bit exact against the model (540,280 checks), no slip, all three locked; 5,791 s of CPU | `make sym-top-long` (`top_sym_fast`) |
+| Coded against uncoded at the top, and C/A appearing on L2 while a channel decodes CM | CM coded, then uncoded after the switch; an uncoded L5 message found uncoded | 150 ms, windows of 24 steps, level 4: CM windows with A of 292, 15 and 16 against a limit of 96, so coded then uncoded (`SYM_STATUS` 0xa1 as the model); L5 uncoded with 32 symbol signs equal to those sent; C/A 128 bits, 0 errors; 406,095 checks, 4,377 s of CPU | `make sym-top-long` (`top_sym_switch`) |
 | Soft value lost to an aborted routine at the top (review case S3) | next value placed by its epoch, nothing shifted | 3 routines aborted, 3 values erased, every later dump and record bit exact against the model | `make test TESTS=top_sym_lost_value` |
 | Loop part of the command queues filled at the top | every refused command sent again at the next dump | 61 bursts, each cut by a refusal after three commands (two queue entries and the loop's output slot), every refused command sent again at the next dump (183 commands in all), 61 dumps and every status record as the model | `make test TESTS=top_loop_queue` |
 | NCO updates that reach the scheduler after their effective block, at the top | promoted at the next pass, late and replaced flags as specified | the loop processor stopped three times for 36 blocks while dumps wait in the mailbox: 6 of 18 updates taken 21 and 26 blocks after their block, 6 late dumps and 1 replaced, every dump and status record and each flag as the model (41,097 checks); a SLEW of 8,388,607 chips on the same band delays no loop command by more than 64 cycles | `make test TESTS=top_loop_late_nco` |
@@ -150,26 +165,21 @@ loop closed in the testbench.
 
 ## Known issues
 
-Features not built yet:
+Release criteria not met:
 
-- Only `ml_fe_input`, `ml_time`, `ml_corr` and `ml_cgen_slew` pass `make pnr`, in the
-  third attempt at each unit. `ml_acq_spectrum` was routed with no DRC but failed setup
-  by 288.2 ps at the slow corner: its aligned-sum outputs carried the 20-bit add, the
-  align and the clamp (1,230 ps) into a port that leaves them 940 ps. Those outputs now
-  leave registers (one cycle more a sum pass), but the block has not been laid out
-  again. `ml_sym` was killed by the kernel for memory in detailed routing (over 10 GB),
-  as in the attempt before, and `ml_loop`, `ml_sched`, `ml_fft`, `ml_fe` and `ml_host`
-  were stopped in detailed routing to keep memory for the others. `ml_acq` needs its two
-  hardened blocks and was not started. Detailed routing takes 5 to 10 GB a unit, so a
-  machine with 24 GB holds two routing runs at once, and the whole layout needs about a
-  day of such a machine.
+- `make pnr` passes for 8 of the 12 units, after four attempts at most units. Detailed
+  routing needs more memory than a 24 GB machine keeps free beside a second run:
+  `ml_fft` reached 14.1 GB within the first tenth of its first routing iteration and was
+  stopped, `ml_sym` was killed above 10 GB in two earlier attempts and not started
+  again, and LOOP_KNOWN `ml_acq` needs the FFT's layout as a hardened block and was not
+  started. The units that passed peaked at 4.4 to 10.9 GB in routing.
   The port delays of each unit come from the logic on both sides of each port
   (`syn/unit_ports.tcl`, written by `scripts/port_classes.py` from the elaborated block),
-  as [doc/build.rst](doc/build.rst) sets out. In the attempt before, every negative setup
-  figure was a path straight through a unit from an input port to an output port
-  (`ml_sched`, `ml_loop`, `ml_time`, `ml_acq_spectrum`). Those paths are now registered
-  in the RTL, and `make lint` fails on any new one that its ports leave less than a
-  quarter of the period.
+  as [doc/build.rst](doc/build.rst) sets out. In an earlier attempt every negative setup
+  figure was a path straight through a unit from an input port to an output port. Those
+  paths are now registered in the RTL, and `make lint` fails on any new one that its
+  ports leave less than a quarter of the period. Every unit that finished meets setup
+  and hold at both corners.
 - The synthesized netlist of the whole block leaves reset with every control output
   known: started from unknown state in Icarus, the core reset alone and the sample reset
   alone both pass (`make gate`). The top-level testbench now reads the block's internal
@@ -178,8 +188,6 @@ Features not built yet:
   (`make gate-rtl`), but Verilator did not finish reading the netlist of the whole block
   (357,000 cells) within 35 minutes and 3.5 GB on a loaded machine, so no tracking test
   has run on gates.
-- CL phase requests work, but each band holds one CL entry, so a second request waits
-  for the first to be installed, reported late or discarded.
 
 Tests listed as known failures:
 
@@ -195,20 +203,21 @@ Tests listed as known failures:
 - `top_uc4_l2` (`make uc4-long`) now checks the status record that the loop program
   sends at each change of routine, and it runs with the new CL gains and aided CM
   placement, but it has not been run again (about four hours).
-- The decoding runs of `make sym-top-long` ran to the end once, on the RTL before the
-  loop's output slots, and failed. Design and model agreed on every record, but the C/A
-  channel's bits were about half wrong against the sent bits, because the check compared
-  each bit with the next one sent (the RF generator draws its first symbol before the
-  test logs any). The same offset reversed the pair phase that the tests meant to set,
-  so `top_sym_fast` saw no decoded CM or I5 record in 132 ms. The check now places
-  logged symbol k in period k + 1, `top_sym_fast` runs 200 ms and each test requires a
-  number of decoded records. 44 ms runs of the same tests with 20-step windows pass
-  (`top_sym_fast_44ms` and `top_sym_wrong_pair_44ms`), but the full runs (about 90, 59
-  and 48 CPU minutes) have not run again, so they stay listed known, and no bit out of
-  the Viterbi decoder has yet been compared with the sent bits at the top level.
-  `top_sym_real` (1.4 s of signal, about ten CPU hours) has never run.
+- `top_sym_wrong_pair` (`make sym-top-long`) ran 132 ms with 64-step windows and
+  failed. The first window failed and moved the pair phase as intended, and design and
+  model agreed on every record, but each coded channel's only decoded record had all 32
+  bits unconfirmed, so no bit was checked, and the CM channel's phase lock flag was clear
+  at the end (30 degrees from the true phase, no slip). With windows a multiple of 32
+  steps every record after a restart finishes before the window that decides it, so the
+  check now also takes the bits of a record whose next detection record passed, and the
+  test uses 24-step windows over 220 ms. That run (about 2.5 CPU hours) has not been
+  made. The 44 ms version (`top_sym_wrong_pair_44ms`) passed on the RTL before the
+  message level. `top_sym_real` (1.4 s of signal, about ten CPU hours) has never run.
+
 Measured gaps and weaknesses:
 
+- CL phase requests work, but each band holds one CL entry, so a second request waits
+  for the first to be installed, reported late or discarded.
 - The CL loop runs at a noise bandwidth of 8.30 Hz by design (8.23 Hz measured), not
   8.00 Hz. Gains for exactly 8 Hz at T = 10 ms and the fixed update delay lose the jerk
   response of the continuous loop that the use case 2 theory assumes, and use case 2 then
