@@ -33,7 +33,7 @@ target runs in CI.
      - Dump periods from 1 ms to 20 ms of code on every signal, others rejected, so dumps
        of one channel are at least 20,460 samples apart. One pending update and a
        one-entry mailbox then suffice, and a replaced update is reported.
-     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected), ``top_dump_burst`` (72 channels with 1 ms periods dump in one block three times, every dump reaches the ring bit exact with no drop or overrun), ``loop_burst`` and ``loop_smoke_burst`` (72 dumps in one block into the mailbox, no drop, every update before its effective block)
+     - ``sched_random1`` and ``top_commands`` (illegal dump periods rejected), ``top_dump_burst`` (72 channels with 1 ms periods dump in one block three times, every dump reaches the ring bit exact with no drop or overrun), ``loop_burst`` and ``loop_smoke_burst`` (72 dumps in one block into the mailbox, no drop, every update before its effective block), ``top_loop_late_nco`` (updates that reach the scheduler after their effective block are promoted at the next pass and reported late and replaced, as the model says)
    * - R3
      - A channel parked in mid-slot and slewed at once has its slew overwritten by the
        engine's slot-end store. A start block that passes during a long slew never
