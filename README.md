@@ -44,8 +44,8 @@ decoder and both detections, the time base and the host interface. No data corru
 or hang is known. Every figure in the table below names the make target that measured
 it, and a figure taken on an earlier state of the RTL says so.
 
-The release misses one of its own criteria, because `make pnr` passes for 8 of the 12
-units. The other four did not finish on a 24 GB machine (see known issues). The block
+The release misses one of its own criteria, because `make pnr` passes for 9 of the 12
+units. The other three did not finish on a 24 GB machine (see known issues). The block
 elaborates to 36,151 flop bits and synthesizes to 35,007 flip-flops against the budget of
 40,000, with +175.8 ps of setup slack after synthesis.
 
@@ -118,7 +118,7 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
 | Flop bits at elaboration | under 40,000 | 36,151, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
 | Flip-flops after synthesis | under 40,000 | 35,007 (14,408 with asynchronous reset, 20,599 without), 361,343 cells and 125 SRAM macros | `make synth` |
 | Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +175.8 ps, in the loop's CORDIC (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
-| Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 8 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) and `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. LOOP_RESULT `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
+| Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 9 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB) and `ml_loop` (30,247, 15,586 um^2, +84.8 / +269.8, +41.8 / +6.3, 14.6 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
@@ -153,9 +153,9 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
 | Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip, measured before this release; the bench now also checks the status record of the new routine at the next dump after each change, and all three pass with the aided settings of this release | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
 | Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 52; 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
-| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of line points (1,470 of 1,472) and 99.1 % of branch points (1,916 of 1,934) of `rtl/`, merged from the 124 unit tests of the CI list; 55 of 55 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
-| Mutants caught or waived | every row of the table (34) | 32 killed, M05 and M06 waived as equivalent (the rows are deliberate test bugs applied to a copy) | `make ci` |
-| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | two cores: 4,567 s (76 minutes), passed, measured once on an earlier state of this release (before the loop's output slots, and before `top_loop_track` left the known list and `top_sym_detect` joined the CI list, about 600 s of CPU more), on two cores kept free with `taskset` while layout ran on the other six; its tests took 4,999 s of CPU. Eight cores: 1,431 s (24 minutes), passed, on the RTL of this release with 148 tests (2 listed known), 34 mutants, lint, elab and formal, beside two 44 ms top-level simulations | `bash .ci/run` |
+| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of line points (1,470 of 1,472) and 99.1 % of branch points (1,916 of 1,934) of `rtl/`, merged from the 127 unit tests of the CI list; 55 of 55 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
+| Mutants caught or waived | every row of the table (35) | 33 killed, M05 and M06 waived as equivalent (the rows are deliberate test bugs applied to a copy) | `make ci` |
+| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,178 s (20 minutes), passed, with 152 tests (2 listed known), 35 mutants, lint, elab and formal, beside one long simulation and one layout run. Two cores: 4,567 s (76 minutes), passed, measured once on an earlier state of the block with about 600 s of CPU fewer in its tests, on two cores kept free with `taskset` while layout ran on the other six | `bash .ci/run` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
@@ -167,12 +167,13 @@ loop closed in the testbench.
 
 Release criteria not met:
 
-- `make pnr` passes for 8 of the 12 units, after four attempts at most units. Detailed
+- `make pnr` passes for 9 of the 12 units, after four attempts at most units. Detailed
   routing needs more memory than a 24 GB machine keeps free beside a second run:
   `ml_fft` reached 14.1 GB within the first tenth of its first routing iteration and was
   stopped, `ml_sym` was killed above 10 GB in two earlier attempts and not started
-  again, and LOOP_KNOWN `ml_acq` needs the FFT's layout as a hardened block and was not
-  started. The units that passed peaked at 4.4 to 10.9 GB in routing.
+  again, and `ml_acq` needs the FFT's layout as a hardened block and was not
+  started. The units that passed peaked at 4.4 to 14.6 GB in routing (`ml_loop`), so the FFT and the
+  symbol path need a machine with more memory or one routing run at a time.
   The port delays of each unit come from the logic on both sides of each port
   (`syn/unit_ports.tcl`, written by `scripts/port_classes.py` from the elaborated block),
   as [doc/build.rst](doc/build.rst) sets out. In an earlier attempt every negative setup
@@ -202,7 +203,7 @@ Tests listed as known failures:
   9.2 degrees. The notch's start-up has not been changed.
 - `top_uc4_l2` (`make uc4-long`) now checks the status record that the loop program
   sends at each change of routine, and it runs with the new CL gains and aided CM
-  placement, but it has not been run again (about four hours).
+  placement, but it has not been run again to the end (about four hours of CPU).
 - `top_sym_wrong_pair` (`make sym-top-long`) ran 132 ms with 64-step windows and
   failed. The first window failed and moved the pair phase as intended, and design and
   model agreed on every record, but each coded channel's only decoded record had all 32
