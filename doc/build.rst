@@ -472,12 +472,12 @@ checked at both corners.
 What has been run
 ~~~~~~~~~~~~~~~~~
 
-The last layout run took every unit through ``scripts/pnr_unit.sh`` with two or three
-cores each on the RTL of this release, three or four units at a time beside
-simulations on one eight-core machine with 23 GB. Detailed routing of one unit needs
-5 to 10 GB (``ml_sym`` over 10 GB at 70 % of its first pass), so that machine holds two
-routing runs at a time, and a routing run that would have taken the memory of the
-others was stopped.
+The last layout runs took every unit through ``scripts/pnr_unit.sh`` with two or three
+cores each, two units at a time beside simulations on one eight-core machine with 23 GB.
+Detailed routing of one unit needs 4 to 15 GB, so that machine holds two routing runs at
+a time only while both stay small, and a routing run that would have taken the memory of
+the other was stopped. The first four rows come from an earlier run of the target on the
+same RTL of those units.
 
 .. list-table::
    :header-rows: 1
@@ -487,59 +487,80 @@ others was stopped.
      - Area (um2)
      - Setup WC / BC (ps)
      - Hold WC / BC (ps)
-     - DRC
+     - Peak memory (GB)
      - Result
    * - ``ml_fe_input``
      - 2,399
      - 333
      - +259.4 / +376.5
      - +32.1 / +29.4
-     - 0
+     -
      - pass, 15 minutes
    * - ``ml_time``
      - 7,406
      - 5,646
      - +184.3 / +340.1
      - +21.4 / +27.4
-     - 0
+     -
      - pass, 33 minutes
    * - ``ml_corr``
      - 24,571
      - 3,350
      - +99.6 / +302.6
      - +8.6 / +16.9
-     - 0
+     -
      - pass, 132 minutes
    * - ``ml_cgen_slew``
      - 15,807
      - 2,011
      - +45.7 / +388.5
      - +44.9 / +37.2
-     - 0
+     -
      - pass, 101 minutes
    * - ``ml_acq_spectrum``
-     - 21,996
-     - 5,328
-     - -288.2 / +360.5
-     - +25.8 / +7.7
-     - 0
-     - fails setup, 62 minutes
+     - 21,774
+     - 5,358
+     - +80.7 / +349.8
+     - +29.2 / +22.0
+     - 7.5
+     - pass, 74 minutes
+   * - ``ml_sched``
+     - 13,120
+     - 3,903
+     - +16.9 / +160.1
+     - +26.7 / +5.0
+     - 5.4
+     - pass, 48 minutes
+   * - ``ml_fe``
+     - 14,284
+     - 1,916
+     - +35.4 / +333.0
+     - +27.7 / +19.4
+     - 4.4
+     - pass, 36 minutes
+   * - ``ml_host``
+     - 33,403
+     - 7,433
+     - +135.4 / +322.7
+     - +31.1 / +2.6
+     - 10.9
+     - pass, 108 minutes
+   * - ``ml_loop``
+     - 30,247
+     - 15,586
+     - +84.8 / +269.8
+     - +41.8 / +6.3
+     - 14.6
+     - pass, 94 minutes
 
-``ml_acq_spectrum`` fails on its aligned-sum outputs: from the ``sums_s2`` registers
-through the 20-bit add, the align and the clamp to ``spec_align_low``, 1,230 ps of logic
-against the 940 ps that the port leaves, because ``ml_acq`` has its load mux behind it.
-Every register-to-register path of the block meets timing. The RTL now registers those
-outputs (``spec_align_valid`` marks them), and the block has not been laid out again.
-
-The other units did not finish. ``ml_sym`` was killed by the kernel for memory in
-detailed routing, and ``ml_loop``, ``ml_sched``, ``ml_fe``, ``ml_host`` and ``ml_fft``
-were stopped in detailed routing to keep the memory of the others, some
-of them twice. ``ml_acq`` waits for its two blocks and was not started. In the run
-before, on the RTL before the port changes, the units that reached clock tree synthesis
-and global routing met setup on every register-to-register path, and every negative
-figure was a path straight through a unit (``ml_sched`` -168.0 ps, ``ml_loop``
--208.6 ps, ``ml_time`` -231.2 ps, ``ml_acq_spectrum`` -357.2 ps at WC). Those paths are
-gone from the RTL, and the port check of ``make lint`` keeps them out.
+Every unit that finished has 0 DRC. ``ml_fft`` reached 14.1 GB within the first tenth of
+its first routing pass and was stopped to keep the memory of the unit beside it.
+``ml_sym`` was killed by the kernel above 10 GB in two earlier runs and was not started
+again, and ``ml_acq`` waits for the FFT's layout as a hardened block. Before the paths
+straight through a unit were registered, every negative figure was such a path
+(``ml_sched`` -168.0 ps, ``ml_loop`` -208.6 ps, ``ml_time`` -231.2 ps,
+``ml_acq_spectrum`` -357.2 ps at WC). Those paths are gone from the RTL, and the port
+check of ``make lint`` keeps them out.
 
 Gate-level checks
 -----------------
