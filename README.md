@@ -48,6 +48,10 @@ The release misses one of its own criteria, because `make pnr` passes for 9 of t
 units. The other three did not finish on a 24 GB machine (see known issues). The block
 elaborates to 36,151 flop bits and synthesizes to 35,007 flip-flops against the budget of
 40,000, with +175.8 ps of setup slack after synthesis.
+The long simulations of this release (`make sym-top-long`, `make full-sky-long`, `make
+uc5-long`, `make loop-long`) ran on the RTL before the last change, which makes the ring
+drop counter count two intake drops in one cycle as two. No record is dropped in those
+runs.
 
 ## Build and test
 
