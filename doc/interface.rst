@@ -466,7 +466,7 @@ and one whose generation does not match is dropped with status STALE and counted
      - Accepted in
      - Effect
    * - WRITE
-     - lane 0, 2, 3, 8
+     - lane 0, 2, 3, 8, 40
      - disabled, parked
      - writes a configuration lane
    * - WRITE
@@ -505,6 +505,10 @@ and one whose generation does not match is dropped with status STALE and counted
      - ``CH_CL_PHASE``
      - active, parked
      - CL phase request (see *CL phase requests*)
+   * - OVERLAY
+     - ``CH_OVERLAY``
+     - active, parked
+     - overlay phase request (see *Overlay phase requests*)
    * - READ
      - lane read
      - any state
@@ -513,7 +517,7 @@ and one whose generation does not match is dropped with status STALE and counted
 Statuses are OK (0), BAD_STATE (1), BAD_VALUE (2), BUSY (3), STALE (4) and UNSUPPORTED
 (5). A command in a state not listed is rejected with BAD_STATE. When a command breaks
 several rules, the first check in this order decides its status: STALE, UNSUPPORTED
-(the undefined opcodes 10 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
+(the undefined opcodes 11 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
 value checks (BAD_VALUE). STALE is counted only in ``REG_STALE_DROPS`` and is not a
 reject. The loop processor uses only its reserved entries. The result of INIT and SLEW is
 given when the slew engine starts, so software waits for the parked state in
@@ -536,18 +540,23 @@ checked before it is written.
 - CFG: reserved bits 31:20 zero, dump period legal for the selected profile as it is
   active at that moment, dither shift at most 8.
 - Correlator lanes: reserved bits zero and each offset in -512 to 512.
-- INIT lanes: bits 31:27 zero.
+- INIT lanes and lane 40: bits 31:27 zero, and in Weil mode the w and p ranges of
+  *Channel settings in Weil mode*.
+- CFG: a change of the profile field only in the disabled state (see *Signal changes*).
+- Correlator lanes: the subcarrier rules of *Subcarriers*.
 - Lanes 1, 9, 10 and 11 are written only by START and NCO, and a WRITE to them is
   BAD_VALUE.
 
-Any violation gives BAD_VALUE. A write to a lane of 12 or above is refused by the host
+Any violation gives BAD_VALUE. A write to a lane from 12 to 39 or above 40 is refused by the host
 port with SLVERR and never becomes a command.
 
 Context
 ~~~~~~~
 
-A channel's context is ten 128-bit words, each made of four 32-bit lanes. Lane l of word
-w is lane number 4w + l of the channel window. Words 0 to 2 are written only by
+A channel's context is ten 128-bit words, each made of four 32-bit lanes, and lane 40.
+Lane l of word w is lane number 4w + l of the channel window. Lane 40 holds the pilot
+arm's Weil parameters (see *Channel settings in Weil mode*) and is stored outside the ten
+words. Words 0 to 2 are written only by
 commands. Words 3 to 9 are written by the engine while the channel is active and by the
 slew engine while it is parked. Every lane can be read. A read returns the value in SRAM,
 which for an active channel is the value at the end of its last slot.
@@ -571,7 +580,8 @@ which for an active channel is the value at the end of its last slot.
    * - 4 to 7
      - CORR
      - correlators 2k (bits 15:0) and 2k+1 (bits 31:16) in lane 4+k: offset 10:0
-       (signed, 1/256 chip), arm 11 (0 data, 1 pilot), kind 12 (0 point, 1 gated)
+       (signed, 1/256 chip), arm 11 (0 data, 1 pilot), kind 12 (0 point, 1 gated),
+       BOC(1,1)-only 13 (see *Subcarriers*)
    * - 9
      - PEND_CARRIER
      - pending carrier rate
@@ -616,8 +626,8 @@ NCO updates
 ~~~~~~~~~~~
 
 An NCO command carries the carrier rate (``REG_CMD_ARG0``), the code rate
-(``REG_CMD_ARG1``) and the effective block E (the data written to ``CH_NCO``, bits
-15:0). It writes lanes 9 to 11 and sets the channel's pending bit. If the pending bit was
+(``REG_CMD_ARG1``), the effective block E (the data written to ``CH_NCO``, bits
+15:0) and a code move in bits 17:16 (see *Code moves*). It writes lanes 9 to 11 and sets the channel's pending bit. If the pending bit was
 already set, the earlier update is replaced and the replaced flag is set.
 
 When an active channel's context is loaded for the pass over block b and the pending bit
@@ -883,7 +893,8 @@ For each sample of an active channel, in order, the engine does the following.
    the reference of window entry clamp(floor(p / 256), -2, 2) + 2 of its arm. A gated
    correlator takes e = clamp(floor((p + 128) / 256), -1, 2) and t = p - 256 e. If
    -g <= t < g, with g the gate half width, its reference is R(e + 2) - R(e + 1), the
-   change across the chip edge before window entry e + 2. Otherwise it is 0.
+   change across the chip edge before window entry e + 2. Otherwise it is 0. A point
+   correlator on a BOC or TMBOC arm also takes the subcarrier sign of *Subcarriers*.
 5. Accumulation. Each correlator adds reference x yI and reference x yQ to its 27-bit
    accumulators.
 6. Advance. The carrier phase adds the carrier rate (signed). A carry out of bit 31 with
@@ -918,6 +929,330 @@ is then flagged as usual. The first dump after activation therefore
 carries the partial integration from the first sample of block b, the started flag and
 the block actually started. The epoch field of later dumps counts dumps since activation,
 starting at 1.
+
+Weil codes, subcarriers and L1C
+-------------------------------
+
+An L1C channel is an L1 channel like any other. It runs on the L1 engine and its 20.46
+Msps stream, set up through a code profile in Weil mode and its context. The signal
+facts are those of IS-GPS-800, *Navstar GPS Space Segment/User Segment L1C Interfaces*,
+section 3.2.2 (ranging codes, overlay code) and section 3.2.1 (TMBOC and BOC(1,1)
+modulation). Both L1C components are 10,230-chip codes at 1.023 Mcps, so a code period is
+10 ms. Each is a length-10,223 Weil code with a 7-chip pad. The data component is
+BOC(1,1) with one 100 sps symbol a code period, and the pilot is TMBOC with a 1,800-bit
+overlay code at one bit a code period. Only the L1 engine has the code table, so only L1
+channels can use a Weil profile.
+
+Legendre table
+~~~~~~~~~~~~~~
+
+The L1 engine holds one table of 16,384 bits in a single-port SRAM. Bit k of the table is
+bit k mod 32 of table word k >> 5. For a Weil length N, firmware loads bit k with L(k mod
+N) for k from 0 to N + 63, where L is the Legendre sequence of the prime N: L(0) = 0, and
+for k from 1 to N - 1, L(k) = 1 if k is a square modulo N and 0 otherwise. The 64 bits past
+N repeat bits 0 to 63, so the engine reads every stream without a wrap. N may be at most
+16,320. L1C uses N = 10,223.
+
+Firmware reaches the table through the table page (``REG_TABLE_BASE``), which the L1 band
+serves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - TABLE_INDEX
+     - RW
+     - word index 8:0
+   * - +0x04
+     - TABLE_DATA
+     - RW
+     - table word TABLE_INDEX, then TABLE_INDEX advances by one modulo 512
+   * - +0x08
+     - TABLE_STATUS
+     - RO
+     - busy 0: a write to TABLE_DATA would be refused now
+
+A read of TABLE_DATA returns the word and advances the index. A write stores the word
+and advances the index. While any L1 channel that is not disabled has a profile in Weil
+mode (the profile in its CFG lane, as the profile page is active at that moment), a write
+to TABLE_DATA is refused with SLVERR, stores nothing and leaves the index unchanged, so
+no pass ever reads a table that is changing. Reads are always served. The engine has
+the SRAM first, so a read waits for a cycle the engine leaves free and completes within
+the unit register bus limit of ``ML_UREG_TIMEOUT`` cycles. A write to TABLE_STATUS is
+ignored with OKAY. After a core reset TABLE_INDEX is 0 and the table contents are
+unknown.
+
+Weil mode
+~~~~~~~~~
+
+A profile is in Weil mode when either bit of its WEIL register's arm field is set. The
+WEIL, TMBOC and OVERLAY registers extend the profile page (see *Profile page*).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+   * - WEIL (+0x2C)
+     - 1:0
+     - Weil arms, bit 0 the data arm and bit 1 the pilot arm
+   * - 
+     - 3:2, 5:4
+     - modulation of the data arm and of the pilot arm: 0 BPSK, 1 BOC(1,1), 2 TMBOC, 3
+       acts as BPSK
+   * - 
+     - 7:6
+     - overlay select: bit 6 overlay LFSR 0, bit 7 overlay LFSR 1, XORed into the pilot
+   * - 
+     - 14:8
+     - pad chips, chip j of the pad in bit 8 + j
+   * - 
+     - 29:16
+     - Weil length N
+   * - TMBOC (+0x30)
+     - 31:0
+     - TMBOC slot mask bits 31:0, bit s set for a BOC(6,1) slot s
+   * - OVERLAY (+0x34)
+     - 0
+     - TMBOC slot mask bit 32
+   * - 
+     - 26:16
+     - overlay length, 0 for no cut
+
+The modulation fields apply to every profile, in Weil mode or not. For L1C, firmware sets
+both arms in Weil mode, the data arm BOC(1,1) and the pilot TMBOC with slots 0, 4, 6 and 29
+in the mask, overlay select 1 (or 3 for a satellite whose overlay is the sum of two
+LFSRs), pad 0x16 (the chips 0, 1, 1, 0, 1, 0, 0), N = 10,223, overlay length 1,800,
+``ms_chips`` 1,023, code period 10 ms, both arm slot masks 3 and no secondary codes.
+
+In Weil mode the code length is N + 7 chips, which must equal ``ms_chips`` times the code
+period. The three LFSRs are not clocked per chip. LFSR 0 and 1 serve as the overlay
+generators (see *Overlay*), and an arm that is not a Weil arm has reference 0.
+
+Channel settings in Weil mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A channel on a Weil profile takes its code parameters from its configuration lanes. Each
+arm has a Weil index w and an insertion index p.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Name
+     - Contents in Weil mode
+   * - 2
+     - INIT0
+     - overlay LFSR 0 initial state 10:0, taps 21:11
+   * - 3
+     - INIT1
+     - overlay LFSR 1 initial state 10:0, taps 21:11
+   * - 8
+     - INIT2
+     - data arm w 12:0, p 26:13
+   * - 40
+     - WEIL
+     - pilot arm w 12:0, p 26:13
+
+Lane 40 is written and read like the other configuration lanes (WRITE accepted in
+disabled and parked, bits 31:27 zero). It is kept apart from the channel's ten words, in
+lane c mod 4 of context array word 240 + c / 4, so every channel's context still fits the
+256-word array. When the channel's profile is in Weil mode, a WRITE of lane 8 or 40 also
+needs w from 1 to N - 1 and p from 1 to N, with N of the profile as active at that
+moment, or it gives BAD_VALUE. The other lanes keep their meaning.
+
+Chips of a Weil arm
+~~~~~~~~~~~~~~~~~~~
+
+Chip t of a Weil arm, for t from 0 to N + 6, is the pad chip t - (p - 1) when p - 1 <= t
+<= p + 5. Otherwise it is L(u) XOR L((u + w) mod N), with u = t when t < p - 1 and u =
+t - 7 when t > p + 5. A chip bit 0 gives +1 and 1 gives -1, as for the LFSR arms.
+
+The generator keeps the code index T of window entry 0 (the chip two before the prompt)
+and the TMBOC slot of that chip, T mod 33 for L1C, in word 5 of the context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word 5 bits
+     - Field in Weil mode
+   * - 10:0
+     - overlay LFSR 0 state (LFSR 0 field, bits 26:11 zero)
+   * - 37:27
+     - overlay LFSR 1 state (LFSR 1 field)
+   * - 67:54
+     - T, code index of window entry 0
+   * - 73:68
+     - TMBOC slot of window entry 0
+   * - 91:81
+     - overlay count (counter 0 field)
+
+The generator millisecond count, slot parity, secondary indices and the dump millisecond
+count run as in LFSR mode. Each composite chip that the generator produces in Weil mode,
+with code index t = T + 5 modulo N + 7 and slot s = the slot of entry 0 plus 5 modulo 33,
+is made as follows.
+
+1. If t is 0, the overlay is clocked (see *Overlay*), unless an overlay entry is
+   installed at this step.
+2. For each arm a with bit P of its slot mask set, the sign is -1 if the arm's secondary
+   code bit is 1 (as in LFSR mode), negated again for the pilot arm when the profile's
+   overlay select is not 0 and the overlay bit is 1. For a Weil arm the reference is the
+   sign times the chip t of that arm. An arm whose slot mask bit is clear, or that is
+   not a Weil arm, has reference 0.
+3. The chip enters the window at entry 4 with both references, the millisecond start mark
+   and its TMBOC flag, bit s of the TMBOC mask.
+4. T and the slot of entry 0 advance by one (modulo N + 7 and 33). The generator
+   millisecond count, parity and secondary indices step as in LFSR mode.
+
+In Weil mode the window lane (word 4, bits 120:96) stores the sign of each entry, not its
+reference: 01 for +1, 11 for -1, 00 for an arm with reference 0. The engine forms the
+references of entries 0 to 4 when it loads the context, as sign times chip T + e, and
+stores the signs back at the end of the slot. The TMBOC flag of entry e is bit (slot of
+entry 0 + e) mod 33 of the mask. So the slew engine, which never reads the table, can
+leave a correct window.
+
+Subcarriers
+~~~~~~~~~~~
+
+Each correlator forms its reference from the chip reference of its window entry and a
+subcarrier sign at its own position. With p = f + o + d as under *Sample processing* and
+q = p mod 256, the position inside the chip in 1/256 chip, a point correlator on an arm of
+modulation m takes the entry's reference times
+
+- 1 for BPSK,
+- the BOC(1,1) sign, -1 when bit 7 of q is 1 and +1 otherwise,
+- on a TMBOC arm, the BOC(6,1) sign when the entry's TMBOC flag is set and the
+  correlator's BOC(1,1)-only bit is clear, and the BOC(1,1) sign otherwise. The BOC(6,1)
+  sign is -1 when floor(3q / 64) is odd, the parity of the twelfths of a chip, and +1
+  otherwise.
+
+q is taken from p before the entry clamp, so a correlator clamped to entry 0 or 4 still
+sees its own subcarrier position. Gated correlators use no subcarrier. A WRITE of a
+correlator lane is refused with BAD_VALUE when a correlator is gated on an arm whose
+modulation is not BPSK, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
+arm that is not TMBOC, judged with the channel's profile as active at that moment.
+
+Overlay
+~~~~~~~
+
+The overlay generators are Galois LFSRs of 11 stages that take their taps and initial
+states from INIT0 and INIT1 of the channel. They are clocked once at each primary epoch
+(step 1 of the chip rule above). A clock steps both. When the overlay count plus one equals
+the profile's overlay length, both take their initial states and the count becomes 0.
+Otherwise each takes the Galois step of its own taps and the count increments (modulo
+2,048 when the length is 0). The overlay bit is the XOR of bit 0 of the selected states.
+
+After INIT the overlay is at its initial states with count 0, and the code period that
+starts at chip 0 uses overlay bit 0. Overlay bit k of the channel is the bit after k
+clocks from the initial states.
+
+Overlay phase requests
+~~~~~~~~~~~~~~~~~~~~~~
+
+An overlay phase request sets the overlay of a tracking channel to bit k at a primary
+epoch that firmware names, without disturbing the track. Firmware computes k from GPS
+time. It is served exactly like a CL phase request and shares the band's one entry and
+the status field in ``CH_STATUS`` bits 18:16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Register
+     - Accepted in
+     - Action
+   * - OVERLAY
+     - ``CH_OVERLAY``
+     - active, parked
+     - computes the overlay state for bit k, installs it at epoch E
+
+The data written to ``CH_OVERLAY`` holds bit index k in 10:0 (bits 15:11 zero) and the
+epoch count E in 31:16. The checks follow the usual order. A channel that is not active
+or parked gives BAD_STATE. BUSY is given as for CL_PHASE. A channel whose profile is not in
+Weil mode, a nonzero bit 15:11, or k at or above a nonzero overlay length gives
+BAD_VALUE. The result is given when the slew engine starts.
+
+The slew engine computes the overlay states and count after k clocks from the initial
+states in 2 + ceil(k / 8) cycles, at most 227 cycles for k = 1,799, into the entry (state
+0 in entry bits 26:0, the count in 51:32, E in 79:64, state 1 in 106:96). The engine
+installs the entry at the first generator step that produces chip 0 in a slot whose
+epoch count, after activation, equals E. At that step the overlay takes the entry
+instead of being clocked, so the code period that starts there uses bit k. The states
+none, computing, waiting, installed, late and discarded and their rules are those of
+*CL phase requests*, with the primary epoch in place of the CM epoch. With a 10 ms dump
+period every integration ends on a primary epoch, and E is the epoch field of the dump
+after which firmware wants bit k.
+
+INIT and SLEW in Weil mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+INIT of a channel on a Weil profile sets T = 0, the slot of entry 0 to 0, the overlay to
+its initial states and count 0, and then produces five chips, so the prompt is chip 2
+and the generator millisecond count is 5. Every other field is set as in LFSR mode.
+
+SLEW N advances the channel by N chips exactly as N generator steps of the chip rule
+would, with T modulo N + 7, the slot modulo 33, the overlay clocked at each chip 0, and
+the window signs, marks, millisecond and dump millisecond counts of the last five chips.
+It runs at eight chips a cycle and adds N to the integrated chip count, as in LFSR mode.
+
+Code moves
+~~~~~~~~~~
+
+An NCO command may carry a code move in bits 17:16 of its data (the PEND_BLOCK lane): 0
+none, 1 half a chip ahead (the code phase gains half a chip), 3 half a chip back. Value 2
+gives BAD_VALUE. When the update is promoted, on time or late, the code rate used for
+every sample of the block of the promotion is the new code rate plus 2^22 (ahead) or
+minus 2^22 (back), modulo 2^32.
+The stored active rate is the new rate without the move. A block of 512 samples thus
+moves the code by exactly 2^31 fraction units, half a chip, while the generator, its
+streams, the slot and the overlay only ever advance and the integrated chip count stays
+the integral of the rates used. A move is part of its update. An update that replaces it
+before promotion removes it (the replaced flag is set), unless it carries a move itself.
+
+Signal changes
+~~~~~~~~~~~~~~
+
+A channel changes its signal only while it is disabled. A WRITE of CFG whose profile field
+differs from the channel's present one is accepted only in the disabled state and gives
+BAD_STATE in parked. ENABLE then increments the generation, so a dump, mailbox entry,
+command or soft value of the old signal is dropped as stale, and firmware writes the
+channel's loop mode while the channel is disabled. A profile page commit that changes a
+profile in use by a channel that is not disabled changes that channel's code at the next
+pass, and firmware avoids it.
+
+When requests meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - TABLE_DATA write while an L1 channel on a Weil profile is not disabled
+     - SLVERR, nothing written, index unchanged
+   * - TABLE_DATA write in the cycle in which a CFG WRITE puts a parked channel on a
+       Weil profile
+     - the two are ordered by the unit register bus and the command processor: the write
+       is refused if the CFG WRITE completed before the write's check, stored otherwise.
+       Firmware loads the table before it sets any channel on a Weil profile
+   * - TABLE_DATA read while the engine loads a Weil channel
+     - waits for a free cycle, at most ``ML_UREG_TIMEOUT`` cycles
+   * - OVERLAY while the band's entry computes or waits, or while the slew engine works
+     - BUSY (one entry a band for CL and overlay)
+   * - CL_PHASE while an overlay entry computes or waits
+     - BUSY
+   * - two NCO commands for the same effective block, one with a move
+     - the later replaces the earlier with the replaced flag, and only its own move
+       applies
+   * - NCO command with a move promoted late
+     - the move applies to the block of the promotion, the dump reports late
+   * - correlator lane WRITE during the channel's own pass
+     - used from the next context load, as for every correlator lane
 
 Loop processor
 --------------
@@ -3442,6 +3777,8 @@ by its event and cleared by writing 1 to it.
      - time base events (see *Time base and measurements*)
    * - 29:27
      - front-end unit event of band b (see *Front-end unit page*)
+   * - 30
+     - a CL or overlay entry of any band was reported late
 
 Front-end page (shadowed)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -3488,6 +3825,16 @@ Profile p occupies 0x200 + 64p. Every register resets to 0.
    * - +0x28
      - SEC1
      - pilot arm secondary code and length
+   * - +0x2C
+     - WEIL
+     - Weil arms 1:0, modulations 3:2 and 5:4, overlay select 7:6, pad 14:8, Weil length
+       29:16 (see *Weil mode*)
+   * - +0x30
+     - TMBOC
+     - TMBOC slot mask bits 31:0
+   * - +0x34
+     - OVERLAY
+     - TMBOC slot mask bit 32 in bit 0, overlay length 26:16
 
 Commit
 ~~~~~~
@@ -3610,8 +3957,8 @@ numbers 24 to 31 and band 3 return SLVERR.
      - Access
      - Description
    * - 0x00 + 4l
-     - lane l (0 to 39)
-     - RW lanes 0 to 11, RO above
+     - lane l (0 to 40)
+     - RW lanes 0 to 11 and 40, RO lanes 12 to 39
      - context lane, read through a READ command, written through a WRITE command
    * - 0xC0
      - CH_STATUS
@@ -3650,6 +3997,11 @@ numbers 24 to 31 and band 3 return SLVERR.
      - CH_CL_PHASE
      - WO
      - CL phase request with the phase and epoch in the data (see *CL phase requests*)
+   * - 0xE4
+     - CH_OVERLAY
+     - WO
+     - overlay phase request with the bit index and epoch in the data (see *Overlay
+       phase requests*)
 
 Write-only registers read as 0. A write to a channel window returns its response once the
 command is queued, so it can wait while the queue is full. A lane read returns once the
@@ -3660,8 +4012,8 @@ Unit pages
 ~~~~~~~~~~
 
 The front-end unit page (band b at 0x300 + 0x40 b), the loop page at 0x600, the symbol
-page at 0x700, the acquisition page at 0x800 and the time page at 0x900 are served by
-their units. Each page is described with its unit. The rules of the register map hold
+page at 0x700, the acquisition page at 0x800, the time page at 0x900 and the table page
+at 0xA00 (served by the L1 band, see *Legendre table*) are served by their units. Each page is described with its unit. The rules of the register map hold
 there too. An access to a unit page is answered by the unit within 64 core cycles. If a
 unit does not answer in that time the access returns SLVERR and a later answer is
 ignored, so a unit can never hang the AXI4-Lite port. Addresses 0x3C0 to 0x3FF return

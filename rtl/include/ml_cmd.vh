@@ -22,6 +22,7 @@ localparam [3:0] CMD_START = 4'd6;
 localparam [3:0] CMD_NCO = 4'd7;
 localparam [3:0] CMD_CL_PHASE = 4'd8;
 localparam [3:0] CMD_READ = 4'd9;
+localparam [3:0] CMD_OVERLAY = 4'd10;
 
 // STATUS CODES
 localparam integer CMD_STATUS_BITS = 3;
@@ -71,6 +72,18 @@ localparam integer CL_CHIPS_BITS = 21;
 // INIT with this bit of slew_count set resets the generator and takes the
 // count in the low bits instead of the five fill chips.
 localparam integer CL_SLEW_FLAG_BIT = 23;
+
+// OVERLAY PHASE REQUEST, DATA FIELDS
+localparam integer OVL_BIT_LSB = 0;  // 11 bits, overlay bit index k
+localparam integer OVL_FIELD_BITS = 16;  // bits 15:11 must be zero
+localparam integer OVL_EPOCH_LSB = 16;  // 16 bits, epoch count of the install
+
+// NCO COMMAND, CODE MOVE IN THE PEND_BLOCK LANE
+localparam integer NCO_MOVE_LSB = 16;  // 2 bits
+localparam [1:0] MOVE_NONE = 2'b00;
+localparam [1:0] MOVE_AHEAD = 2'b01;  // code rate + 2^22 for one block
+localparam [1:0] MOVE_BACK = 2'b11;  // code rate - 2^22 for one block
+localparam integer MOVE_RATE_SHIFT = 22;
 
 // CL ENTRY STATES, CH_STATUS BITS 18:16
 localparam integer CL_STATE_BITS = 3;

@@ -24,7 +24,8 @@ localparam integer CTX_LANE_PEND_CARRIER = 9;  // word 2 lane 1
 localparam integer CTX_LANE_PEND_CODE = 10;  // word 2 lane 2
 localparam integer CTX_LANE_PEND_BLOCK = 11;  // word 2 lane 3
 localparam integer CTX_CONFIG_LANES = 12;
-localparam integer CTX_LANES = 40;
+localparam integer CTX_LANE_WEIL = 40;  // pilot arm w and p, held apart from the ten words
+localparam integer CTX_LANES = 41;
 
 // CFG LANE FIELDS
 localparam integer CFG_PROFILE_LSB = 0;  // 2 bits
@@ -41,7 +42,8 @@ localparam integer CORR_FIELD_BITS = 16;
 localparam integer CORR_OFFSET_LSB = 0;  // 11 bits signed, 1/256 chip
 localparam integer CORR_ARM_BIT = 11;  // 0 data arm, 1 pilot arm
 localparam integer CORR_KIND_BIT = 12;  // 0 point, 1 gated
-localparam integer CORR_USED_BITS = 13;
+localparam integer CORR_BOC11_BIT = 13;  // BOC(1,1)-only reference on a TMBOC arm
+localparam integer CORR_USED_BITS = 14;
 
 // WORD 3: PHASES
 localparam integer CTX_CARRIER_PHASE_LSB = 0;
@@ -58,6 +60,18 @@ localparam integer CTX_DUMP_MS_COUNT_LSB = 121;  // 5 bits
 localparam integer CTX_FLAG_STARTED_BIT = 126;
 localparam integer CTX_FLAG_LATE_BIT = 127;
 
+// WEIL LANES: INIT2 HOLDS THE DATA ARM, THE WEIL LANE THE PILOT ARM
+localparam integer WEIL_W_LSB = 0;  // 13 bits
+localparam integer WEIL_P_LSB = 13;  // 14 bits
+// INIT0 AND INIT1 IN WEIL MODE: OVERLAY LFSR 0 AND 1
+localparam integer OVL_INIT_LSB = 0;  // 11 bits
+localparam integer OVL_TAPS_LSB = 11;  // 11 bits
+
+// WEIL LANE STORAGE
+// Channel c keeps its Weil lane in lane c mod 4 of array word 240 + c / 4.
+localparam integer CTX_WEIL_BASE = 240;
+localparam integer CTX_W_WEIL = 11;  // load index, the lane arrives in bits 31:0
+
 // WORD 5: CODE GENERATOR
 localparam integer CTX_LFSR0_LSB = 0;
 localparam integer CTX_LFSR1_LSB = 27;
@@ -68,6 +82,13 @@ localparam integer CTX_COUNT1_LSB = 101;  // 14 bits
 localparam integer CTX_COUNT1_BITS = 14;
 localparam integer CTX_COUNT2_LSB = 115;  // 13 bits
 localparam integer CTX_COUNT2_BITS = 13;
+// Word 5 in Weil mode. LFSR 0 and 1 hold the overlay states, counter 0 the overlay
+// count, and the LFSR 2 field the code index and TMBOC slot of window entry 0.
+localparam integer CTX_OVERLAY0_LSB = 0;  // 11 bits
+localparam integer CTX_OVERLAY1_LSB = 27;  // 11 bits
+localparam integer CTX_WEIL_INDEX_LSB = 54;  // 14 bits, T
+localparam integer CTX_WEIL_SLOT_LSB = 68;  // 6 bits
+localparam integer CTX_OVERLAY_COUNT_LSB = 81;  // 11 bits
 
 // WORDS 6 TO 9: ACCUMULATORS AND COUNTERS
 // Word 6 + k holds correlators 2k and 2k + 1 as I, Q, I, Q from bit 0 up.
@@ -91,6 +112,7 @@ localparam integer CTX_W_CL = 10;
 localparam integer CL_WORD_STATE_LSB = 0;  // 27 bits, LFSR 0
 localparam integer CL_WORD_COUNT_LSB = 32;  // 20 bits, counter 0
 localparam integer CL_WORD_EPOCH_LSB = 64;  // 16 bits
+localparam integer CL_WORD_STATE1_LSB = 96;  // 11 bits, overlay LFSR 1 of an overlay entry
 
 // WINDOW ENTRY FIELDS, ENTRY 0 IS PROMPT - 2
 localparam integer WIN_ARM0_LSB = 0;  // 2-bit reference

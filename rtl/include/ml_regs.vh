@@ -79,12 +79,19 @@ localparam [15:0] REG_LOOP_BASE = 16'h0600;
 localparam [15:0] REG_SYMBOL_BASE = 16'h0700;
 localparam [15:0] REG_ACQ_BASE = 16'h0800;
 localparam [15:0] REG_TIME_BASE = 16'h0900;
+localparam [15:0] REG_TABLE_BASE = 16'h0A00;  // served by the L1 band
+localparam [15:0] TABLE_INDEX_OFFSET = 16'h0000;
+localparam [15:0] TABLE_DATA_OFFSET = 16'h0004;
+localparam [15:0] TABLE_STATUS_OFFSET = 16'h0008;
+localparam integer TABLE_WORDS = 512;  // 32-bit words, 16,384 bits
+localparam integer TABLE_INDEX_BITS = 9;
+localparam integer TABLE_BUSY_BIT = 0;
 
 // CHANNEL WINDOWS
 localparam [15:0] REG_CHANNEL_BASE = 16'h8000;
 localparam integer CHANNEL_BAND_STRIDE = 32'h2000;
 localparam integer CHANNEL_STRIDE = 32'h0100;
-localparam [7:0] CH_LANE_OFFSET = 8'h00;  // lanes 0 to 39, 4 bytes each
+localparam [7:0] CH_LANE_OFFSET = 8'h00;  // lanes 0 to 40, 4 bytes each
 localparam [7:0] CH_STATUS_OFFSET = 8'hC0;
 localparam [7:0] CH_ENABLE_OFFSET = 8'hC4;
 localparam [7:0] CH_DISABLE_OFFSET = 8'hC8;
@@ -94,6 +101,7 @@ localparam [7:0] CH_SLEW_OFFSET = 8'hD4;
 localparam [7:0] CH_START_OFFSET = 8'hD8;
 localparam [7:0] CH_NCO_OFFSET = 8'hDC;
 localparam [7:0] CH_CL_PHASE_OFFSET = 8'hE0;
+localparam [7:0] CH_OVERLAY_OFFSET = 8'hE4;
 
 // CHANNEL STATUS FIELDS
 localparam integer CHST_STATE_LSB = 0;  // 3 bits
@@ -115,4 +123,5 @@ localparam integer IRQ_ACQ_LSB = 21;  // 2 bits, defined with the acquisition pa
 localparam integer IRQ_SYMBOL_LSB = 23;  // 2 bits, defined with the symbol page
 localparam integer IRQ_TIME_LSB = 25;  // 2 bits, defined with the time page
 localparam integer IRQ_FE_LSB = 27;  // 3 bits, band b, defined with the front-end unit page
-localparam integer IRQ_BITS = 30;
+localparam integer IRQ_ENTRY_LATE_BIT = 30;  // a CL or overlay entry of any band reported late
+localparam integer IRQ_BITS = 31;
