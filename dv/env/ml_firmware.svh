@@ -14,9 +14,14 @@ function automatic bit [31:0] cfg_lane(int profile, int dump_ms, int dither_shif
       32'(raw_log) << CFG_RAW_LOG_BIT;
 endfunction
 
-function automatic bit [15:0] corr_field(int offset, bit pilot, bit gated);
+function automatic bit [15:0] corr_field(int offset, bit pilot, bit gated, bit boc11_only = 0);
   bit [ML_OFFSET_BITS-1:0] field = ML_OFFSET_BITS'(offset);
-  return 16'(field) | 16'(pilot) << CORR_ARM_BIT | 16'(gated) << CORR_KIND_BIT;
+  return 16'(field) | 16'(pilot) << CORR_ARM_BIT | 16'(gated) << CORR_KIND_BIT |
+      16'(boc11_only) << CORR_BOC11_BIT;
+endfunction
+
+function automatic bit [15:0] table_address(bit [15:0] offset);
+  return REG_TABLE_BASE + offset;
 endfunction
 
 typedef struct {
@@ -39,6 +44,7 @@ class ml_firmware;
   semaphore               command_lock;  // CMD_ARG registers are shared by every command
   bit              [31:0] arguments                                                      [3];
   ml_command_log_t        command_log                                                    [$];
+  bit              [31:0] table_words                                                    [$];  // as stored, by word index
 
   function new(ml_axil_driver axil);
     this.axil = axil;
@@ -66,6 +72,10 @@ class ml_firmware;
     bit [31:0] data;
     read(address, data);
     check_equal($sformatf("%s register 0x%04h", what, address), data, expected);
+  endtask
+
+  task write_response(bit [15:0] address, bit [31:0] data, output bit [1:0] response);
+    axil.write(address, data, response);
   endtask
 
   task wait_cycles(int unsigned cycles);
@@ -103,6 +113,38 @@ class ml_firmware;
       ml_profile profile = new(ml_kind_e'(kind));
       program_profile(kind, profile);
     end
+  endtask
+
+  // LEGENDRE TABLE
+  // Loads the words that cover N + 64 bits from word 0 and reads them back. Firmware loads
+  // the table before any channel is put on a Weil profile.
+  task load_table(int unsigned words = (L1C_TABLE_BITS + 31) / 32);
+    write(table_address(TABLE_INDEX_OFFSET), 0);
+    for (int unsigned k = 0; k < words; k++) begin
+      bit [31:0] word = legendre_word(k);
+      write(table_address(TABLE_DATA_OFFSET), word);
+      if (k < table_words.size()) table_words[k] = word;
+      else table_words.push_back(word);
+    end
+    expect_read(table_address(TABLE_INDEX_OFFSET), words % TABLE_WORDS, "TABLE_INDEX");
+    write(table_address(TABLE_INDEX_OFFSET), 0);
+    for (int unsigned k = 0; k < words; k++)
+      expect_read(table_address(TABLE_DATA_OFFSET), table_words[k], $sformatf("table word %0d", k));
+  endtask
+
+  // A TABLE_DATA write that must be refused: SLVERR, nothing stored, index unchanged
+  task table_write_refused(bit [8:0] index, bit [31:0] data);
+    bit [1:0] response;
+    bit [31:0] value;
+    write(table_address(TABLE_INDEX_OFFSET), 32'(index));
+    write_response(table_address(TABLE_DATA_OFFSET), data, response);
+    check_equal("TABLE_DATA write response with a Weil channel running", response,
+                ML_AXI_RESP_SLVERR);
+    expect_read(table_address(TABLE_INDEX_OFFSET), 32'(index), "TABLE_INDEX after a refused write");
+    read(table_address(TABLE_STATUS_OFFSET), value);
+    check_equal("TABLE_STATUS busy with a Weil channel running", value[TABLE_BUSY_BIT], 1);
+    if (index < table_words.size())
+      expect_read(table_address(TABLE_DATA_OFFSET), table_words[index], "table word after a refused write");
   endtask
 
   // CHANNEL COMMANDS
@@ -214,6 +256,22 @@ class ml_firmware;
     command_lock.put();
   endtask
 
+  // Code move in bits 17:16 of the block word
+  task nco_move(int band, int channel, bit [31:0] carrier_rate, bit [31:0] code_rate,
+                bit [15:0] block, bit [1:0] move, bit [2:0] expected = CMD_OK);
+    command_lock.get();
+    write(REG_CMD_ARG0, carrier_rate);
+    write(REG_CMD_ARG1, code_rate);
+    run(band, channel, CH_NCO_OFFSET, 32'(block) | 32'(move) << NCO_MOVE_LSB, CMD_NCO, expected);
+    command_lock.put();
+  endtask
+
+  task overlay_request(int band, int channel, int unsigned bit_index, bit [15:0] epoch,
+                       bit [2:0] expected = CMD_OK);
+    run(band, channel, CH_OVERLAY_OFFSET, 32'(epoch) << OVL_EPOCH_LSB | 32'(bit_index),
+        CMD_OVERLAY, expected);
+  endtask
+
   // Marks in the command log that the slew engine is known to be idle again
   task log_marker(int band, int channel);
     ml_command_log_t entry;
@@ -273,13 +331,15 @@ class ml_firmware;
   task setup_channel(int band, int channel, bit [31:0] cfg, bit [31:0] corr[4],
                      bit [26:0] init_state[ML_LFSRS], bit [31:0] carrier_rate, bit [31:0] code_rate,
                      bit [31:0] carrier_phase, bit [31:0] code_fraction, bit [31:0] chip_count,
-                     bit [31:0] slew_chips, bit [15:0] start_block);
+                     bit [31:0] slew_chips, bit [15:0] start_block,
+                     bit write_weil = 0, bit [31:0] weil_lane = 0);
     bit [31:0] now;
     enable(band, channel);
     lane_write(band, channel, CTX_LANE_CFG, cfg);
     lane_write(band, channel, CTX_LANE_INIT0, 32'(init_state[0]));
     lane_write(band, channel, CTX_LANE_INIT1, 32'(init_state[1]));
     lane_write(band, channel, CTX_LANE_INIT2, 32'(init_state[2]));
+    if (write_weil) lane_write(band, channel, CTX_LANE_WEIL, weil_lane);
     for (int k = 0; k < 4; k++) lane_write(band, channel, 4 + k, corr[k]);
     nco(band, channel, carrier_rate, code_rate, 0);
     init(band, channel, carrier_phase, code_fraction, chip_count);
@@ -292,5 +352,17 @@ class ml_firmware;
     if (16'(start_block - now[15:0]) < 2 || 16'(start_block - now[15:0]) >= 16'h8000)
       start_block = now[15:0] + 2;
     start(band, channel, start_block);
+  endtask
+
+  // The same for a channel on a Weil profile, with its four code lanes
+  task setup_l1c_channel(int band, int channel, bit [31:0] cfg, bit [31:0] corr[4],
+                         ml_l1c_code_t code, bit [31:0] carrier_rate, bit [31:0] code_rate,
+                         bit [31:0] carrier_phase, bit [31:0] code_fraction,
+                         bit [31:0] chip_count, bit [31:0] slew_chips, bit [15:0] start_block);
+    bit [26:0] lanes[ML_LFSRS];
+    for (int k = 0; k < ML_LFSRS; k++) lanes[k] = 27'(l1c_lane(code, CTX_LANE_INIT0 + k));
+    setup_channel(band, channel, cfg, corr, lanes, carrier_rate, code_rate, carrier_phase,
+                  code_fraction, chip_count, slew_chips, start_block, 1,
+                  l1c_lane(code, CTX_LANE_WEIL));
   endtask
 endclass

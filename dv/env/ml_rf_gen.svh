@@ -20,6 +20,7 @@ class ml_satellite;
   int unsigned chips_per_symbol;
   int unsigned symbol_chips                 = 0;
   ml_random    random;
+  real         pilot_share                  = L1C_PILOT_SHARE;  // power of the L1C pilot
 
   // NAVIGATION DATA
   // Off by default, when every symbol takes a random sign. A code symbol or bit 1 is sent
@@ -48,11 +49,40 @@ class ml_satellite;
     this.prn  = prn;
     satellite_init(kind, prn, init);
     code = new(profile, init);
+    if (kind == KIND_L1C) code.set_weil(l1c_code(prn));
     carrier_frequency = BAND_CARRIER[band];
     chip_rate = real'(profile.ms_chips) * 1000.0;
-    chips_per_symbol = profile.ms_chips * (kind == KIND_L5 ? 10 : 20);
+    chips_per_symbol = symbol_length(kind, profile);
     random = new(seed);
     next_chip();
+  endfunction
+
+  static function int unsigned symbol_length(ml_kind_e kind, ml_profile profile);
+    case (kind)
+      KIND_L5: return profile.ms_chips * 10;
+      KIND_L1C: return L1C_CHIPS;
+      default: return profile.ms_chips * 20;
+    endcase
+  endfunction
+
+  // Another L1C code or overlay phase for this satellite, from its next chip 0 on.
+  // The symbols sent restart with it, so symbol k belongs to code period k.
+  function void set_l1c_code(ml_l1c_code_t weil);
+    code.set_weil(weil);
+    symbol_chips = 0;
+    symbols.delete();
+    data_bits.delete();
+    next_chip();
+  endfunction
+
+  // SUBCARRIERS
+  // Signs at the position of the present sample inside its chip.
+  function int boc11_sign();
+    return chip_fraction < 0.5 ? 1 : -1;
+  endfunction
+
+  function int boc61_sign();
+    return int'($floor(12.0 * chip_fraction)) % 2 == 1 ? -1 : 1;
   endfunction
 
   function void next_chip();
@@ -91,7 +121,8 @@ class ml_satellite;
     prn = switch_prn;
     satellite_init(kind, prn, init);
     code = new(profile, init);
-    chips_per_symbol = profile.ms_chips * (kind == KIND_L5 ? 10 : 20);
+    if (kind == KIND_L1C) code.set_weil(l1c_code(prn));
+    chips_per_symbol = symbol_length(kind, profile);
     symbol_chips = 0;
     switch_pending = 0;
   endfunction
@@ -114,6 +145,12 @@ class ml_satellite;
     if (kind == KIND_L5) begin
       base_i = data;
       base_q = pilot;
+    end else if (kind == KIND_L1C) begin
+      // Both components on the same carrier phase, the data one BOC(1,1) and the pilot
+      // TMBOC, with three quarters of the power in the pilot.
+      base_i = $sqrt(1.0 - pilot_share) * data * real'(boc11_sign()) +
+          $sqrt(pilot_share) * pilot * real'(code.tmboc ? boc61_sign() : boc11_sign());
+      base_q = 0.0;
     end else begin
       base_i = data + pilot;
       base_q = 0.0;

@@ -97,6 +97,7 @@ endfunction
 `include "ml_tb_sym_tests.svh"
 `include "ml_tb_queue_tests.svh"
 `include "ml_tb_late_tests.svh"
+`include "ml_tb_l1c_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -127,6 +128,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_sym_tests(name, seed, found);
       if (!found) run_queue_tests(name, seed, found);
       if (!found) run_late_tests(name, seed, found);
+      if (!found) run_l1c_tests(name, seed, found);
       if (!found) fail($sformatf("no test named %s", name));
     end
   endcase
