@@ -44,6 +44,7 @@ class ml_band_model;
   bit [31:0] slew_args[3];
   bit [31:0] slew_rates[2];  // pending rates as loaded by an INIT
   bit slew_cl;
+  bit slew_overlay;  // the CL entry work is an overlay phase
 
   // CL entry of the band
   bit [CL_STATE_BITS-1:0] cl_state;
@@ -53,6 +54,9 @@ class ml_band_model;
   int cl_phase;
   bit [ML_LFSR_BITS-1:0] cl_lfsr;
   bit [19:0] cl_count;
+  bit cl_is_overlay;
+  bit [OVERLAY_BITS-1:0] cl_overlay1;
+  int unsigned entry_late_events;  // CL or overlay entries reported late
 
   // Counters as in CMD_STATUS, CMD_REJECTS, STALE_DROPS and OVERRUNS
   bit [15:0] executed;
@@ -86,12 +90,20 @@ class ml_band_model;
   endfunction
 
   // WRITE CHECKS
+  function bit configuration_lane(int l);
+    return l == CTX_LANE_CFG || l == CTX_LANE_INIT0 || l == CTX_LANE_INIT1 ||
+        l == CTX_LANE_INIT2 || l == CTX_LANE_WEIL;
+  endfunction
+
   function bit [CMD_STATUS_BITS-1:0] check_write(int c, int l, bit [31:0] value);
-    bit configuration = (l == CTX_LANE_CFG || l == CTX_LANE_INIT0 || l == CTX_LANE_INIT1 ||
-                         l == CTX_LANE_INIT2);
+    bit configuration = configuration_lane(l);
     bit correlator = (l >= 4 && l <= 7);
+    ml_profile active = engine.profiles[ctx[c].profile()];
     if (!configuration && !correlator) return CMD_BAD_VALUE;
     if (configuration && state[c] != RUN_DISABLED && state[c] != RUN_PARKED) return CMD_BAD_STATE;
+    if (l == CTX_LANE_CFG && state[c] != RUN_DISABLED &&
+        int'(value[CFG_PROFILE_LSB+:ML_PROFILE_BITS]) != ctx[c].profile())
+      return CMD_BAD_STATE;
     if (l == CTX_LANE_CFG) begin
       ml_profile p = engine.profiles[value[CFG_PROFILE_LSB+:ML_PROFILE_BITS]];
       if (value[31:CFG_USED_BITS] != 0) return CMD_BAD_VALUE;
@@ -101,13 +113,38 @@ class ml_band_model;
       for (int half = 0; half < 2; half++) begin
         bit [CORR_FIELD_BITS-1:0] field = value[CORR_FIELD_BITS*half+:CORR_FIELD_BITS];
         int offset = int'(signed'(field[CORR_OFFSET_LSB+:ML_OFFSET_BITS]));
+        int arm = int'(field[CORR_ARM_BIT]);
         if (field[CORR_FIELD_BITS-1:CORR_USED_BITS] != 0) return CMD_BAD_VALUE;
         if (offset < -ML_OFFSET_LIMIT || offset > ML_OFFSET_LIMIT) return CMD_BAD_VALUE;
+        if (field[CORR_KIND_BIT] && active.boc(arm)) return CMD_BAD_VALUE;
+        if (field[CORR_BOC11_BIT] && !active.tmboc(arm)) return CMD_BAD_VALUE;
       end
     end else begin
       if (value[31:ML_LFSR_BITS] != 0) return CMD_BAD_VALUE;
+      if ((l == CTX_LANE_INIT2 || l == CTX_LANE_WEIL) && active.weil_mode()) begin
+        int w = int'(value[WEIL_W_LSB+:WEIL_INDEX_BITS]);
+        int p = int'(value[WEIL_P_LSB+:WEIL_INSERT_BITS]);
+        int n = int'(active.weil_length);
+        if (w < 1 || w > n - 1 || p < 1 || p > n) return CMD_BAD_VALUE;
+      end
     end
     return CMD_OK;
+  endfunction
+
+  // Some channel that is not disabled has a profile in Weil mode
+  function bit weil_busy();
+    for (int c = 0; c < ML_CHANNELS; c++)
+    if (state[c] != RUN_DISABLED && engine.profiles[ctx[c].profile()].weil_mode()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // TABLE PAGE
+  // Returns 1 for OKAY and 0 for SLVERR. Only the L1 band holds the table.
+  function bit table_access(bit write, bit [15:0] offset, bit [31:0] write_data,
+                            output bit [31:0] read_data);
+    read_data = '0;
+    if (band != ML_BAND_L1) return 1'b0;
+    return engine.code_table.access(write, offset, write_data, weil_busy(), read_data);
   endfunction
 
   // COMMANDS
@@ -127,7 +164,7 @@ class ml_band_model;
       case (cmd.op)
         CMD_WRITE: begin
           status = check_write(c, cmd.lane, cmd.data);
-          if (status == CMD_OK) ctx[c].lane[cmd.lane] = cmd.data;
+          if (status == CMD_OK) ctx[c].write_lane(cmd.lane, cmd.data);
         end
         CMD_ENABLE: begin
           if (s != RUN_DISABLED) status = CMD_BAD_STATE;
@@ -186,10 +223,11 @@ class ml_band_model;
         end
         CMD_NCO: begin
           if (s == RUN_DISABLED) status = CMD_BAD_STATE;
+          else if (cmd.data[NCO_MOVE_LSB+:2] == 2'b10) status = CMD_BAD_VALUE;
           else begin
             ctx[c].lane[CTX_LANE_PEND_CARRIER] = cmd.arg[0];
             ctx[c].lane[CTX_LANE_PEND_CODE] = cmd.arg[1];
-            ctx[c].lane[CTX_LANE_PEND_BLOCK] = {16'd0, cmd.data[15:0]};
+            ctx[c].lane[CTX_LANE_PEND_BLOCK] = {14'd0, cmd.data[NCO_MOVE_LSB+:2], cmd.data[15:0]};
             if (pending[c]) replaced[c] = 1'b1;
             pending[c] = 1'b1;
           end
@@ -203,12 +241,36 @@ class ml_band_model;
           else begin
             slew_busy = 1'b1;
             slew_cl = 1'b1;
+            slew_overlay = 1'b0;
             slew_channel = c;
             cl_state = CL_COMPUTING;
             cl_channel = c;
             cl_generation = generation[c];
             cl_epoch = cmd.data[CL_EPOCH_LSB+:16];
             cl_phase = int'(cmd.data[CL_PHASE_LSB+:CL_PHASE_BITS]);
+            cl_is_overlay = 1'b0;
+            if (!defer_slew) finish_slew();
+          end
+        end
+        CMD_OVERLAY: begin
+          ml_profile p = engine.profiles[ctx[c].profile()];
+          int k = int'(cmd.data[OVL_BIT_LSB+:OVERLAY_COUNT_BITS]);
+          if (s != RUN_ACTIVE && s != RUN_PARKED) status = CMD_BAD_STATE;
+          else if (slew_busy || cl_open()) status = CMD_BUSY;
+          else if (!p.weil_mode() || cmd.data[OVL_FIELD_BITS-1:OVERLAY_COUNT_BITS] != 0 ||
+                   (p.overlay_length != 0 && k >= int'(p.overlay_length)))
+            status = CMD_BAD_VALUE;
+          else begin
+            slew_busy = 1'b1;
+            slew_cl = 1'b1;
+            slew_overlay = 1'b1;
+            slew_channel = c;
+            cl_state = CL_COMPUTING;
+            cl_channel = c;
+            cl_generation = generation[c];
+            cl_epoch = cmd.data[OVL_EPOCH_LSB+:16];
+            cl_phase = k;
+            cl_is_overlay = 1'b1;
             if (!defer_slew) finish_slew();
           end
         end
@@ -255,6 +317,7 @@ class ml_band_model;
     s.cl_epoch = cl_epoch;
     s.cl_state = cl_lfsr;
     s.cl_count = cl_count;
+    s.cl_state1 = cl_is_overlay ? cl_overlay1 : '0;
   endfunction
 
   // The stored install mark and epoch count decide the outcome.
@@ -262,7 +325,10 @@ class ml_band_model;
     bit [15:0] age = ctx[c].epoch - cl_epoch;
     if (!cl_open() || cl_channel != c || cl_generation != generation[c]) return;
     if (ctx[c].cl_mark && cl_state == CL_WAITING) cl_state = CL_INSTALLED;
-    else if (!ctx[c].cl_mark && age != 0 && !age[15]) cl_state = CL_LATE;
+    else if (!ctx[c].cl_mark && age != 0 && !age[15]) begin
+      cl_state = CL_LATE;
+      entry_late_events++;
+    end
   endfunction
 
   // SLEW ENGINE
@@ -274,9 +340,19 @@ class ml_band_model;
       slew_cl = 1'b0;
       slew_busy = 1'b0;
       if (cl_state == CL_COMPUTING) begin
-        ml_cgen_model::cl_phase_state(ctx[c], p, cl_phase, cl_lfsr, cl_count);
+        if (slew_overlay) begin
+          bit [OVERLAY_BITS-1:0] state0;
+          int overlay_count;
+          ml_cgen_model::overlay_phase_state(ctx[c], p, cl_phase, state0, cl_overlay1,
+                                             overlay_count);
+          cl_lfsr  = ML_LFSR_BITS'(state0);
+          cl_count = 20'(overlay_count);
+        end else begin
+          ml_cgen_model::cl_phase_state(ctx[c], p, cl_phase, cl_lfsr, cl_count);
+        end
         cl_state = CL_WAITING;
       end
+      slew_overlay = 1'b0;
       return;
     end
     if (slew_init) begin

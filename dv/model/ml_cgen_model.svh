@@ -35,6 +35,11 @@ class ml_cgen_model;
     bit [19:0] mask;
     bit cl_take = c.cl_armed && p.lfsr_slots[1][pbit] && c.count[1] == '0;
 
+    if (p.weil_mode()) begin
+      gen_weil_chip(c, p, 1'b0);
+      return;
+    end
+
     for (int a = 0; a < ML_ARMS; a++) begin
       int value = 0;
       if (p.arm_slots[a][pbit]) begin
@@ -86,6 +91,120 @@ class ml_cgen_model;
     end
 
     c.parity = ~c.parity;
+  endfunction
+
+  // WEIL MODE
+  static function bit [OVERLAY_BITS-1:0] overlay_step(bit [OVERLAY_BITS-1:0] state,
+                                                      bit [OVERLAY_BITS-1:0] taps);
+    return state[0] ? ((state >> 1) ^ taps) : (state >> 1);
+  endfunction
+
+  // One overlay clock, both generators, with the cut at the overlay length
+  static function void overlay_clock(ml_ctx c, ml_profile p);
+    int next = (c.overlay_count() + 1) % (1 << OVERLAY_COUNT_BITS);
+    if (p.overlay_length != 0 && next == int'(p.overlay_length))
+      c.set_overlay_state(c.overlay_init(0), c.overlay_init(1), 0);
+    else
+      c.set_overlay_state(overlay_step(c.overlay_state(0), c.overlay_taps(0)),
+                          overlay_step(c.overlay_state(1), c.overlay_taps(1)), next);
+  endfunction
+
+  static function bit overlay_bit(ml_ctx c, ml_profile p);
+    return (p.overlay_select[0] & c.overlay_state(0)[0]) ^
+        (p.overlay_select[1] & c.overlay_state(1)[0]);
+  endfunction
+
+  // Overlay states and count after k clocks from the initial states
+  static function void overlay_phase_state(ml_ctx c, ml_profile p, int k,
+                                           output bit [OVERLAY_BITS-1:0] state0,
+                                           output bit [OVERLAY_BITS-1:0] state1,
+                                           output int overlay_count);
+    ml_ctx g = c.copy();
+    g.set_overlay_state(g.overlay_init(0), g.overlay_init(1), 0);
+    for (int i = 0; i < k; i++) overlay_clock(g, p);
+    state0 = g.overlay_state(0);
+    state1 = g.overlay_state(1);
+    overlay_count = g.overlay_count();
+  endfunction
+
+  // One Weil-mode chip into window entry 4. The window keeps signs, and the
+  // engine multiplies them by the table chips. An INIT fill never clocks the
+  // overlay, because the first code period uses overlay bit 0.
+  static function void gen_weil_chip(ml_ctx c, ml_profile p, bit fill);
+    bit [ML_WINDOW_ENTRY_BITS-1:0] entry = '0;
+    int pbit = int'(c.parity);
+    int length = p.code_length();
+    int t = (c.code_index() + ML_WINDOW_CHIPS) % length;
+
+    if (t == 0 && !fill) begin
+      if (c.cl_armed) begin
+        c.set_overlay_state(OVERLAY_BITS'(c.cl_state), c.cl_state1, int'(c.cl_count));
+        c.cl_armed = 1'b0;
+        c.cl_mark  = 1'b1;
+      end else begin
+        overlay_clock(c, p);
+      end
+    end
+
+    for (int a = 0; a < ML_ARMS; a++) begin
+      int value = 0;
+      if (p.arm_slots[a][pbit] && p.weil_arm(a)) begin
+        value = 1;
+        if (p.sec_length[a] != 0 && p.sec_code[a][c.sec_index[a]]) value = -value;
+        if (a == ML_ARM_PILOT && p.overlay_select != 0 && overlay_bit(c, p)) value = -value;
+      end
+      entry[WIN_ARM0_LSB+2*a+:2] = reference_code(value);
+    end
+    entry[WIN_MS_START_BIT] = (c.gen_ms == 0);
+    c.window = {entry, c.window[ML_WINDOW_BITS-1:ML_WINDOW_ENTRY_BITS]};
+    c.set_code_index((c.code_index() + 1) % length, (c.tmboc_slot() + 1) % TMBOC_SLOTS);
+
+    c.gen_ms = c.gen_ms + 1'b1;
+    if (c.gen_ms == p.ms_chips) begin
+      c.gen_ms = '0;
+      for (int a = 0; a < ML_ARMS; a++) begin
+        if (p.sec_length[a] != 0) begin
+          if (int'(c.sec_index[a]) + 1 >= int'(p.sec_length[a])) c.sec_index[a] = '0;
+          else c.sec_index[a] = c.sec_index[a] + 1'b1;
+        end
+      end
+    end
+    c.parity = ~c.parity;
+  endfunction
+
+  // Generator of a Weil channel after INIT: T and the slot of entry 0 at 0,
+  // the overlay at its initial states, chips 0 to 4 in the window.
+  static function void weil_reset(ml_ctx c, ml_profile p);
+    int length = p.code_length();
+    c.set_overlay_state(c.overlay_init(0), c.overlay_init(1), 0);
+    c.count[1] = '0;
+    c.count[2] = '0;
+    c.set_code_index((length - ML_WINDOW_CHIPS % length) % length,
+                     TMBOC_SLOTS - ML_WINDOW_CHIPS);
+    c.gen_ms = '0;
+    c.parity = 1'b0;
+    c.sec_index[0] = '0;
+    c.sec_index[1] = '0;
+    c.window = '0;
+    c.cl_armed = 1'b0;
+    for (int i = 0; i < ML_WINDOW_CHIPS; i++) gen_weil_chip(c, p, 1'b1);
+  endfunction
+
+  // Sign and TMBOC flag of window entry e
+  static function bit tmboc_flag(ml_ctx c, ml_profile p, int e);
+    if (!p.weil_mode()) return 1'b0;
+    return p.tmboc_mask[(c.tmboc_slot()+e)%TMBOC_SLOTS];
+  endfunction
+
+  // Reference of window entry e in Weil mode, the sign times chip T + e
+  static function int weil_reference(ml_ctx c, ml_profile p, ml_code_table code_table, int e,
+                                     int arm);
+    int sign = window_reference(c, e, arm);
+    int t;
+    if (sign == 0) return 0;
+    t = (c.code_index() + e) % p.code_length();
+    if (code_table == null) return sign;
+    return code_table.weil_chip(p, c.weil_index(arm), c.weil_insert(arm), t) ? -sign : sign;
   endfunction
 
   // CL state for phase j: LFSR 0 and its counter after 20,460 j composite
@@ -140,16 +259,20 @@ class ml_cgen_model;
 
   // INIT, arguments are carrier phase, code fraction and chip count
   static function void init(ml_ctx c, ml_profile p, int band, int channel, bit [31:0] args[3]);
-    for (int k = 0; k < ML_LFSRS; k++) begin
-      c.lfsr[k]  = c.init_state(k);
-      c.count[k] = '0;
+    if (p.weil_mode()) begin
+      weil_reset(c, p);
+    end else begin
+      for (int k = 0; k < ML_LFSRS; k++) begin
+        c.lfsr[k]  = c.init_state(k);
+        c.count[k] = '0;
+      end
+      c.gen_ms = '0;
+      c.parity = 1'b0;
+      c.sec_index[0] = '0;
+      c.sec_index[1] = '0;
+      c.window = '0;
+      for (int i = 0; i < ML_WINDOW_CHIPS; i++) gen_chip(c, p);
     end
-    c.gen_ms = '0;
-    c.parity = 1'b0;
-    c.sec_index[0] = '0;
-    c.sec_index[1] = '0;
-    c.window = '0;
-    for (int i = 0; i < ML_WINDOW_CHIPS; i++) gen_chip(c, p);
 
     c.dump_ms = '0;
     c.carrier_phase = args[0];

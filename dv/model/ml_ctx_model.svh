@@ -3,6 +3,7 @@ typedef bit [ML_CTX_WORD_BITS-1:0] ml_word_t;
 class ml_ctx;
   // COMMAND-OWNED LANES 0 TO 11
   bit [31:0] lane[CTX_CONFIG_LANES];
+  bit [31:0] weil_lane;  // lane 40, kept apart from the ten words
 
   // WORD 3
   bit [31:0] carrier_phase;
@@ -41,6 +42,7 @@ class ml_ctx;
   bit cl_armed;
   bit [ML_LFSR_BITS-1:0] cl_state;
   bit [19:0] cl_count;
+  bit [OVERLAY_BITS-1:0] cl_state1;  // overlay LFSR 1 of an overlay entry
 
   // CONFIGURATION FIELDS
   function int profile();
@@ -90,6 +92,85 @@ class ml_ctx;
     return field[CORR_KIND_BIT];
   endfunction
 
+  function bit corr_boc11(int j);
+    bit [CORR_FIELD_BITS-1:0] field = corr_field(j);
+    return field[CORR_BOC11_BIT];
+  endfunction
+
+  // WEIL MODE FIELDS
+  // Arm 0 takes w and p from INIT2, arm 1 from the Weil lane.
+  function bit [31:0] weil_setting(int arm);
+    return arm == 0 ? lane[CTX_LANE_INIT2] : weil_lane;
+  endfunction
+
+  function int weil_index(int arm);
+    bit [31:0] value = weil_setting(arm);
+    return int'(value[WEIL_W_LSB+:WEIL_INDEX_BITS]);
+  endfunction
+
+  function int weil_insert(int arm);
+    bit [31:0] value = weil_setting(arm);
+    return int'(value[WEIL_P_LSB+:WEIL_INSERT_BITS]);
+  endfunction
+
+  function void set_weil(int arm, int w, int p);
+    bit [31:0] value = '0;
+    value[WEIL_W_LSB+:WEIL_INDEX_BITS]  = WEIL_INDEX_BITS'(w);
+    value[WEIL_P_LSB+:WEIL_INSERT_BITS] = WEIL_INSERT_BITS'(p);
+    if (arm == 0) lane[CTX_LANE_INIT2] = value;
+    else weil_lane = value;
+  endfunction
+
+  function bit [OVERLAY_BITS-1:0] overlay_init(int k);
+    bit [31:0] value = lane[k == 0 ? CTX_LANE_INIT0 : CTX_LANE_INIT1];
+    return value[OVL_INIT_LSB+:OVERLAY_BITS];
+  endfunction
+
+  function bit [OVERLAY_BITS-1:0] overlay_taps(int k);
+    bit [31:0] value = lane[k == 0 ? CTX_LANE_INIT0 : CTX_LANE_INIT1];
+    return value[OVL_TAPS_LSB+:OVERLAY_BITS];
+  endfunction
+
+  function void set_overlay(int k, bit [OVERLAY_BITS-1:0] init, bit [OVERLAY_BITS-1:0] taps);
+    bit [31:0] value = '0;
+    value[OVL_INIT_LSB+:OVERLAY_BITS] = init;
+    value[OVL_TAPS_LSB+:OVERLAY_BITS] = taps;
+    lane[k == 0 ? CTX_LANE_INIT0 : CTX_LANE_INIT1] = value;
+  endfunction
+
+  // Word 5 in Weil mode. The overlay states sit in the LFSR 0 and 1 fields,
+  // T and the TMBOC slot in the LFSR 2 field and the overlay count in counter 0.
+  localparam int WeilSlotShift = CTX_WEIL_SLOT_LSB - CTX_WEIL_INDEX_LSB;
+
+  function int code_index();
+    return int'(lfsr[2][WEIL_LENGTH_BITS-1:0]);
+  endfunction
+
+  function int tmboc_slot();
+    return int'(lfsr[2][WeilSlotShift+:TMBOC_SLOT_BITS]);
+  endfunction
+
+  function void set_code_index(int t, int slot);
+    lfsr[2] = '0;
+    lfsr[2][WEIL_LENGTH_BITS-1:0] = WEIL_LENGTH_BITS'(t);
+    lfsr[2][WeilSlotShift+:TMBOC_SLOT_BITS] = TMBOC_SLOT_BITS'(slot);
+  endfunction
+
+  function bit [OVERLAY_BITS-1:0] overlay_state(int k);
+    return lfsr[k][OVERLAY_BITS-1:0];
+  endfunction
+
+  function int overlay_count();
+    return int'(count[0][OVERLAY_COUNT_BITS-1:0]);
+  endfunction
+
+  function void set_overlay_state(bit [OVERLAY_BITS-1:0] state0, bit [OVERLAY_BITS-1:0] state1,
+                                  int overlay_count_value);
+    lfsr[0]  = ML_LFSR_BITS'(state0);
+    lfsr[1]  = ML_LFSR_BITS'(state1);
+    count[0] = 20'(OVERLAY_COUNT_BITS'(overlay_count_value));
+  endfunction
+
   function void set_cfg(int profile_index, int dump_ms_period, int dither_k, int gate_half,
                         bit raw);
     bit [31:0] value = '0;
@@ -101,11 +182,12 @@ class ml_ctx;
     lane[CTX_LANE_CFG] = value;
   endfunction
 
-  function void set_corr(int j, int offset, int arm, bit gated);
+  function void set_corr(int j, int offset, int arm, bit gated, bit boc11_only = 1'b0);
     bit [CORR_FIELD_BITS-1:0] field = '0;
     field[CORR_OFFSET_LSB+:ML_OFFSET_BITS] = ML_OFFSET_BITS'(offset);
     field[CORR_ARM_BIT] = arm[0];
     field[CORR_KIND_BIT] = gated;
+    field[CORR_BOC11_BIT] = boc11_only;
     lane[4+j/2][CORR_FIELD_BITS*(j%2)+:CORR_FIELD_BITS] = field;
   endfunction
 
@@ -231,12 +313,19 @@ class ml_ctx;
   endfunction
 
   function bit [31:0] read_lane(int l);
-    ml_word_t word = pack(l / ML_CTX_LANES);
+    ml_word_t word;
+    if (l == CTX_LANE_WEIL) return weil_lane;
+    word = pack(l / ML_CTX_LANES);
     return word[32*(l%ML_CTX_LANES)+:32];
   endfunction
 
   function void write_lane(int l, bit [31:0] value);
-    ml_word_t word = pack(l / ML_CTX_LANES);
+    ml_word_t word;
+    if (l == CTX_LANE_WEIL) begin
+      weil_lane = value;
+      return;
+    end
+    word = pack(l / ML_CTX_LANES);
     word[32*(l%ML_CTX_LANES)+:32] = value;
     unpack(l / ML_CTX_LANES, word);
   endfunction
@@ -244,6 +333,7 @@ class ml_ctx;
   function ml_ctx copy();
     ml_ctx other = new();
     for (int w = 0; w < ML_CTX_WORDS; w++) other.unpack(w, pack(w));
+    other.weil_lane = weil_lane;
     return other;
   endfunction
 

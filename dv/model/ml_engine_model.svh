@@ -12,6 +12,7 @@ class ml_slot_info;
   bit [15:0] cl_epoch;
   bit [ML_LFSR_BITS-1:0] cl_state;
   bit [19:0] cl_count;
+  bit [OVERLAY_BITS-1:0] cl_state1;  // overlay entry only
 endclass
 
 class ml_dump;
@@ -32,6 +33,8 @@ endclass
 class ml_engine_model;
   int band;
   ml_profile profiles[ML_PROFILES];
+  ml_code_table code_table;  // read only in Weil mode
+  bit [31:0] move_rate;  // code rate offset of a code move, this slot only
 
   // MEASUREMENT LATCH
   // A slot over latch_block while latch_armed captures the state that the
@@ -42,7 +45,8 @@ class ml_engine_model;
   ml_capture captures[$];
 
   function new(int band_index);
-    band = band_index;
+    band  = band_index;
+    code_table = new();
     for (int p = 0; p < ML_PROFILES; p++) profiles[p] = new();
   endfunction
 
@@ -109,6 +113,51 @@ class ml_engine_model;
         ) - ml_cgen_model::window_reference(
             c, e + 1, arm
         );
+      return 0;
+    end
+  endfunction
+
+  // SUBCARRIERS
+  // q is the position inside the chip in 1/256 chip.
+  static function int boc11_sign(int q);
+    return q[7] ? -1 : 1;
+  endfunction
+
+  static function int boc61_sign(int q);
+    return ((3 * q) / 64) % 2 != 0 ? -1 : 1;
+  endfunction
+
+  static function int subcarrier(ml_ctx c, ml_profile p, int j, int e, int position);
+    int arm = c.corr_arm(j);
+    int q = position & 255;
+    case (p.modulation[arm])
+      MOD_BOC11: return boc11_sign(q);
+      MOD_TMBOC: begin
+        if (ml_cgen_model::tmboc_flag(c, p, e) && !c.corr_boc11(j)) return boc61_sign(q);
+        return boc11_sign(q);
+      end
+      default: return 1;
+    endcase
+  endfunction
+
+  // Reference of window entry e of an arm, through the table in Weil mode
+  function int entry_reference(ml_ctx c, ml_profile p, int e, int arm);
+    if (p.weil_mode()) return ml_cgen_model::weil_reference(c, p, code_table, e, arm);
+    return ml_cgen_model::window_reference(c, e, arm);
+  endfunction
+
+  // Reference of correlator j with its subcarrier, for any profile
+  function int correlator_reference(ml_ctx c, ml_profile p, int j, int position);
+    int arm = c.corr_arm(j);
+    if (!c.corr_gated(j)) begin
+      int e = clamp(floor256(position), -2, 2) + 2;
+      return entry_reference(c, p, e, arm) * subcarrier(c, p, j, e, position);
+    end else begin
+      int e = clamp(floor256(position + 128), -1, 2);
+      int t = position - 256 * e;
+      int g = c.gate();
+      if (t >= -g && t < g)
+        return entry_reference(c, p, e + 2, arm) - entry_reference(c, p, e + 1, arm);
       return 0;
     end
   endfunction
@@ -207,9 +256,13 @@ class ml_engine_model;
       c.started = 1'b1;
       c.epoch = block_tag;
     end
+    move_rate = '0;
     if (s.pending && !distance[15]) begin
+      bit [1:0] move = c.lane[CTX_LANE_PEND_BLOCK][NCO_MOVE_LSB+:2];
       c.carrier_rate = c.lane[CTX_LANE_PEND_CARRIER];
       c.code_rate = c.lane[CTX_LANE_PEND_CODE];
+      if (move == MOVE_AHEAD) move_rate = 32'd1 << MOVE_RATE_SHIFT;
+      if (move == MOVE_BACK) move_rate = -(32'd1 << MOVE_RATE_SHIFT);
       if (block_tag != effective) c.late = 1'b1;
       if (s.replaced) c.replaced = 1'b1;
       promoted = 1'b1;
@@ -220,6 +273,7 @@ class ml_engine_model;
     c.cl_armed = s.cl_valid && c.epoch == s.cl_epoch;
     c.cl_state = s.cl_state;
     c.cl_count = s.cl_count;
+    c.cl_state1 = s.cl_state1;
     return promoted;
   endfunction
 
@@ -244,7 +298,7 @@ class ml_engine_model;
       wipe(c.carrier_phase, sample_i(sample), sample_q(sample), y_i, y_q);
       f = int'(c.code_fraction[31:24]);
       for (int j = 0; j < ML_CORRELATORS; j++) begin
-        int r = reference(c, j, f + c.corr_offset(j) + d);
+        int r = correlator_reference(c, p, j, f + c.corr_offset(j) + d);
         c.acc_i[j] = c.acc_i[j] + ML_ACC_BITS'(r * y_i);
         c.acc_q[j] = c.acc_q[j] + ML_ACC_BITS'(r * y_q);
       end
@@ -255,7 +309,7 @@ class ml_engine_model;
     if (!c.carrier_rate[31] && sum[32]) c.carrier_cycles = c.carrier_cycles + 1;
     if (c.carrier_rate[31] && !sum[32]) c.carrier_cycles = c.carrier_cycles - 1;
 
-    sum = {1'b0, c.code_fraction} + {1'b0, c.code_rate};
+    sum = {1'b0, c.code_fraction} + {1'b0, c.code_rate + move_rate};
     c.code_fraction = sum[31:0];
     if (sum[32]) return ml_cgen_model::prompt_advance(c, p);
     return 1'b0;
@@ -275,6 +329,7 @@ class ml_engine_model;
     end
     if (epoch_due) dumps.push_back(make_dump(c, s, s.block[15:0] + 16'd1, 0));
     c.cl_armed = 1'b0;
+    move_rate  = '0;
     return promoted;
   endfunction
 endclass

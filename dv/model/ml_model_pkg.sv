@@ -5,9 +5,14 @@
 //                    from_regs/to_reg the profile page registers.
 //   ml_ctx           Channel context. pack(w)/unpack(w, word) convert words 0 to 9
 //                    at the ml_ctx.vh positions, read_lane/write_lane one lane.
+//   ml_code_table    Legendre table of the L1 engine. load_legendre(n) fills it
+//                    as firmware does, access() serves the table page.
 //   ml_cgen_model    Static functions: init(ctx, profile, band, channel, args),
-//                    slew(ctx, profile, n), prompt_advance, gen_chip.
-//   ml_engine_model  new(band), set_profile_bus(bus), then for each slot
+//                    slew(ctx, profile, n), prompt_advance, gen_chip. In Weil
+//                    mode the window holds signs and weil_reference() forms the
+//                    references through the table.
+//   ml_engine_model  new(band), set_profile_bus(bus), load engine.code_table for
+//                    Weil profiles, then for each slot
 //                    run_slot(ctx, slot_info, samples, dumps) which appends
 //                    ml_dump objects and returns 1 when the rates were promoted.
 //   ml_fe_model      push_slot(gap, fe_input_data, track, block) once per input
@@ -33,6 +38,7 @@ package ml_model_pkg;
 
   `include "ml_profile_model.svh"
   `include "ml_ctx_model.svh"
+  `include "ml_table_model.svh"
   `include "ml_cgen_model.svh"
   `include "ml_engine_model.svh"
   `include "ml_fe_model.svh"

@@ -87,7 +87,7 @@ module ml_model_tb;
       end
       check(data_errors == 0 && pilot_errors == 0, $sformatf("L5 secondary code, ms %0d", ms));
     end
-    // XA short cycle: chip 8190 repeats chip 0 of the XA sequence
+    // XA short cycle: chip 8190 repeats chip 0 of the XA symbols
     begin
       ml_ctx xa = new_channel(ml_test_profiles::ProfileL5, init_states);
       bit [ML_LFSR_BITS-1:0] seen[$];
@@ -206,7 +206,7 @@ module ml_model_tb;
     check(c.gap_count == 1 && c.blank_count == 1 && int'(signed'(c.acc_i[0])) == -4,
           "marked samples");
 
-    // Dither values are odd, span 255 values and average near zero
+    // Dither symbols are odd, span 255 symbols and average near zero
     for (int n = 0; n < 100000; n++) begin
       x = ml_engine_model::dither_step(x);
       dither_seen[ml_engine_model::dither_value(x, 8)]++;
@@ -254,15 +254,22 @@ module ml_model_tb;
     cmd.data = 32'h0000_0001 | (3 << 2);  // L2C, 3 ms
     result = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "dump period 3 on L2C, disabled");
+    cmd.data = 32'h0000_0001 | (2 << 2);
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "profile change while disabled");
     cmd.op = CMD_ENABLE;
     result = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_OK && band.generation[5] == 1, "ENABLE");
-    cmd.op = CMD_WRITE;
-    result = band.command(cmd);
+    cmd.op   = CMD_WRITE;
+    cmd.data = 32'h0000_0001 | (3 << 2);
+    result   = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "dump period 3 on L2C");
     cmd.data = 32'h0000_0001 | (4 << 2);
     result   = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "dump period 4 on L2C");
+    cmd.data = 32'h0000_0000 | (4 << 2);
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE, "profile change while parked");
     cmd.lane = CTX_LANE_PEND_CODE;
     result   = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "WRITE to lane 10");
@@ -270,7 +277,7 @@ module ml_model_tb;
     cmd.data = 32'h0201_1E00;
     result   = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "offset 513");
-    cmd.data = 32'h0000_2000;
+    cmd.data = 32'h0000_4000;
     result   = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "reserved correlator bit");
     cmd.data = 32'h0200_1E00;
@@ -313,7 +320,435 @@ module ml_model_tb;
     check(band.state[5] == RUN_PARKING, "DISABLE inside the slot");
     band.slot_stored(5);
     check(band.state[5] == RUN_DISABLED && band.generation[5] == 2, "DISABLE after the store");
-    check(band.rejects == 7 && band.executed == 15, "reject and command counts");
+    check(band.rejects == 8 && band.executed == 17, "reject and command counts");
+  endtask
+
+
+  // L1C
+  // Legendre symbol by Euler's criterion, independent of the table model
+  function automatic bit euler_legendre(int k, int n);
+    longint modulus = longint'(n);
+    longint result = 1;
+    longint base = longint'(k) % modulus;
+    int e = (n - 1) / 2;
+    if (base == 0) return 1'b0;
+    while (e > 0) begin
+      if (e % 2 != 0) result = (result * base) % modulus;
+      base = (base * base) % modulus;
+      e = e / 2;
+    end
+    return result == 1;
+  endfunction
+
+  // Chip t of a Weil arm written straight from the chip rule
+  function automatic int direct_chip(bit legendre[], bit [6:0] pad, int w, int p, int t);
+    int n = legendre.size();
+    int u;
+    if (t >= p - 1 && t <= p + 5) return pad[t-(p-1)] ? -1 : 1;
+    u = t < p - 1 ? t : t - 7;
+    return (legendre[u] ^ legendre[(u+w)%n]) ? -1 : 1;
+  endfunction
+
+  function automatic ml_ctx l1c_channel(int w0, int p0, int w1, int p1,
+                                        bit [OVERLAY_BITS-1:0] taps0, bit [OVERLAY_BITS-1:0] init0);
+    ml_ctx c = new();
+    c.set_cfg(1, 10, 0, 64, 1'b0);
+    c.set_weil(0, w0, p0);
+    c.set_weil(1, w1, p1);
+    c.set_overlay(0, init0, taps0);
+    c.set_overlay(1, 11'h5A1, 11'h4A3);
+    return c;
+  endfunction
+
+  task automatic test_legendre();
+    ml_code_table code_table = new();
+    bit symbols[];
+    int ones = 0;
+    int n = ml_test_profiles::L1cLength;
+    ml_code_table::legendre(n, symbols);
+    for (int k = 0; k < n; k++) begin
+      ones += symbols[k];
+      if (k % 97 == 0 || k < 64)
+        check(symbols[k] == euler_legendre(k, n), $sformatf("Legendre bit %0d", k));
+    end
+    check(ones == (n - 1) / 2, $sformatf("Legendre symbols has %0d ones", ones));
+    code_table.load_legendre(n);
+    for (int k = 0; k < n + WEIL_EXTENSION; k++)
+    check(code_table.table_bit(k) == symbols[k%n], $sformatf("table bit %0d", k));
+    for (int k = n + WEIL_EXTENSION; k < TABLE_WORDS * 32; k++)
+    check(code_table.table_bit(k) == 1'b0, $sformatf("table bit %0d past the extension", k));
+
+    // Every Weil code of the prime 10,223 has 5,112 ones
+    for (int trial = 0; trial < 6; trial++) begin
+      int w = trial == 0 ? 1 : trial == 1 ? n - 1 : $urandom_range(1, n - 1);
+      ones = 0;
+      for (int k = 0; k < n; k++) if (symbols[k] != symbols[(k+w)%n]) ones++;
+      check(ones == (n + 1) / 2, $sformatf("Weil code w %0d has %0d ones", w, ones));
+    end
+  endtask
+
+  // Chips of both arms through INIT and the generator against the chip rule,
+  // insertion indices at both code ends, with the overlay sign on the pilot
+  task automatic test_weil_chips();
+    ml_profile p = ml_test_profiles::l1c();
+    ml_code_table code_table = new();
+    bit symbols[];
+    bit [31:0] args[3] = '{0, 0, 0};
+    int n = ml_test_profiles::L1cLength;
+    int inserts[4] = '{1, n, 2, 0};
+    ml_code_table::legendre(n, symbols);
+    code_table.load_legendre(n);
+    inserts[3] = $urandom_range(3, n - 1);
+    foreach (inserts[i]) begin
+      int w0 = $urandom_range(1, 5111);
+      int w1 = $urandom_range(1, 5111);
+      ml_ctx c = l1c_channel(w0, inserts[i], w1, inserts[(i+1)%4], 11'h405, 11'h001);
+      int errors_data = 0;
+      int errors_pilot = 0;
+      int errors_slot = 0;
+      bit [OVERLAY_BITS-1:0] state = 11'h001;
+      ml_cgen_model::init(c, p, 0, 3, args);
+      check(c.code_index() == 0 && c.tmboc_slot() == 0 && c.gen_ms == 5 && c.parity,
+            "Weil INIT counters");
+      check(c.overlay_state(0) == 11'h001 && c.overlay_count() == 0, "Weil INIT overlay");
+      for (int period = 0; period < 3; period++) begin
+        int overlay_sign = state[0] ? -1 : 1;
+        for (int t = 0; t < n + 7; t++) begin
+          int data = ml_cgen_model::weil_reference(c, p, code_table, 0, 0);
+          int pilot = ml_cgen_model::weil_reference(c, p, code_table, 0, 1);
+          if (data != direct_chip(symbols, p.pad, w0, inserts[i], t)) errors_data++;
+          if (pilot != overlay_sign * direct_chip(symbols, p.pad, w1, inserts[(i+1)%4], t))
+            errors_pilot++;
+          if (c.code_index() != t || c.tmboc_slot() != t % 33) errors_slot++;
+          ml_cgen_model::gen_chip(c, p);
+        end
+        state = ml_cgen_model::overlay_step(state, 11'h405);
+      end
+      check(errors_data == 0 && errors_pilot == 0 && errors_slot == 0, $sformatf(
+            "Weil chips, p %0d and %0d: %0d data, %0d pilot, %0d slot errors", inserts[i],
+            inserts[(i+1)%4], errors_data, errors_pilot, errors_slot));
+    end
+  endtask
+
+  // Overlay cut at 1,800, the phase state, and SLEW across the code end
+  task automatic test_overlay();
+    ml_profile p = ml_test_profiles::l1c(1'b1);
+    bit [31:0] args[3] = '{0, 0, 0};
+    ml_ctx c = l1c_channel(7, 9, 11, 13, 11'h4F3, 11'h2C9);
+    ml_ctx g;
+    bit bits[$];
+    bit [OVERLAY_BITS-1:0] state0;
+    bit [OVERLAY_BITS-1:0] state1;
+    int overlay_count;
+    ml_cgen_model::init(c, p, 0, 1, args);
+    g = c.copy();
+    for (int k = 0; k < 3700; k++) begin
+      bits.push_back(ml_cgen_model::overlay_bit(g, p));
+      ml_cgen_model::overlay_clock(g, p);
+    end
+    for (int k = 0; k < 1900; k++)
+    check(bits[k] == bits[k+1800], $sformatf("overlay bit %0d repeats at 1,800", k));
+    check(g.overlay_count() == 3700 % 1800, "overlay count after the cut");
+    ml_cgen_model::overlay_phase_state(c, p, 1799, state0, state1, overlay_count);
+    check(overlay_count == 1799, "overlay phase count");
+    for (int k = 0; k < 1799; k++) ml_cgen_model::overlay_clock(c, p);
+    check(c.overlay_state(0) == state0 && c.overlay_state(1) == state1, "overlay phase state");
+
+    // SLEW: k code periods clock the overlay k times, and T stays at chip 0
+    c = l1c_channel(7, 9, 11, 13, 11'h4F3, 11'h2C9);
+    ml_cgen_model::init(c, p, 0, 1, args);
+    ml_cgen_model::slew(c, p, 10230 - 5);
+    check(c.code_index() == 10225 && c.overlay_count() == 0, "SLEW to the code end");
+    ml_cgen_model::slew(c, p, 1);
+    check(c.code_index() == 10226 && c.overlay_count() == 1, "overlay clocked at chip 0 in entry 4");
+    ml_cgen_model::slew(c, p, 4 + 10230 * 1801);
+    check(c.code_index() == 0 && c.tmboc_slot() == 0 && c.overlay_count() == 2 % 1800 + 0,
+          $sformatf("SLEW of 1,801 periods: T %0d count %0d", c.code_index(), c.overlay_count()));
+    check(c.chip_count == 32'(10230 * 1802), "SLEW chip count");
+  endtask
+
+  // Correlation of a noiseless L1C signal at 20 samples a chip. The data
+  // arm is BOC(1,1): the prompt is large and half a chip away the reference
+  // gives about minus half of it. The pilot's BOC(1,1)-only reference keeps
+  // about 29/33 of the TMBOC power.
+  task automatic test_subcarriers();
+    ml_engine_model engine = new(0);
+    ml_profile p = ml_test_profiles::l1c();
+    bit symbols[];
+    bit [31:0] args[3] = '{0, 0, 0};
+    bit [7:0] samples[ML_BLOCK_SAMPLES];
+    int n = ml_test_profiles::L1cLength;
+    ml_ctx c = l1c_channel(1234, 4000, 4321, 77, 11'h4F3, 11'h2C9);
+    ml_ctx signal;
+    ml_slot_info slot = new();
+    ml_dump dumps[$];
+    longint unsigned phase;
+    int prompt;
+    int half_late;
+    int half_early;
+    real ratio;
+    engine.profiles[1] = p;
+    engine.code_table.load_legendre(n);
+    ml_code_table::legendre(n, symbols);
+    c.lane[CTX_LANE_PEND_CODE] = 32'h0CCC_CCCD;
+    ml_cgen_model::init(c, p, 0, 4, args);
+    c.set_corr(0, 0, 0, 1'b0);
+    c.set_corr(1, 128, 0, 1'b0);
+    c.set_corr(2, -128, 0, 1'b0);
+    c.set_corr(3, 0, 1, 1'b0);
+    c.set_corr(4, 0, 1, 1'b0, 1'b1);
+    c.set_corr(5, 0, 1, 1'b1);
+    c.set_corr(6, 24, 1, 1'b0);
+    c.set_corr(7, 24, 1, 1'b0, 1'b1);
+
+    // Data arm only, then pilot arm only; the carrier is 0, so yI = 2I + Q
+    for (int arm = 0; arm < 2; arm++) begin
+      ml_ctx run = c.copy();
+      phase = 0;
+      for (int b = 0; b < 4; b++) begin
+        for (int k = 0; k < ML_BLOCK_SAMPLES; k++) begin
+          longint unsigned position = phase + 2 * (longint'(1) << 32);
+          int t = int'(position >> 32);
+          int q = int'(position[31:24]);
+          int chip = direct_chip(symbols, p.pad, arm == 0 ? 1234 : 4321, arm == 0 ? 4000 : 77, t);
+          int sub = q[7] ? -1 : 1;
+          if (arm == 1 && p.tmboc_mask[t%33]) sub = ((3 * q) / 64) % 2 != 0 ? -1 : 1;
+          if (arm == 1 && c.overlay_init(0) [0]) sub = -sub;
+          samples[k] = {4'(3 * chip * sub), 4'(0)};
+          phase += 64'h0CCC_CCCD;
+        end
+        slot.channel = 3;
+        slot.block = b;
+        slot.activate = (b == 0);
+        void'(engine.run_slot(run, slot, samples, dumps));
+      end
+      if (arm == 0) begin
+        prompt = int'(signed'(run.acc_i[0]));
+        half_late = int'(signed'(run.acc_i[1]));
+        half_early = int'(signed'(run.acc_i[2]));
+        check(prompt > 0 && real'(half_late) < -0.4 * prompt && real'(half_late) > -0.6 * prompt &&
+              real'(half_early) < -0.4 * prompt && real'(half_early) > -0.6 * prompt, $sformatf(
+              "BOC(1,1) correlation: prompt %0d, half a chip late %0d, early %0d", prompt,
+              half_late, half_early));
+      end else begin
+        prompt = int'(signed'(run.acc_i[3]));
+        ratio  = real'(int'(signed'(run.acc_i[4]))) / prompt;
+        check(prompt == 6 * 4 * ML_BLOCK_SAMPLES, $sformatf("TMBOC prompt %0d", prompt));
+        check(ratio > 29.0 / 33.0 - 0.03 && ratio < 29.0 / 33.0 + 0.03, $sformatf(
+              "BOC(1,1)-only over TMBOC prompt %0.3f", ratio));
+        check(int'(signed'(run.acc_i[6])) < int'(signed'(run.acc_i[7])),
+              "TMBOC loses more than BOC(1,1)-only at 3/32 chip");
+      end
+    end
+  endtask
+
+  // Code moves: the integrated code phase moves by half a chip in the block
+  // of the promotion, and the stored rate is the new rate.
+  task automatic test_code_move();
+    ml_engine_model engine = new(0);
+    ml_profile p = ml_test_profiles::l1c();
+    bit [31:0] args[3] = '{0, 32'h1234_5678, 32'd1000};
+    bit [7:0] samples[ML_BLOCK_SAMPLES];
+    ml_dump dumps[$];
+    int moves[3] = '{0, 1, 3};
+    longint phase[3];
+    engine.profiles[1] = p;
+    engine.code_table.load_legendre(ml_test_profiles::L1cLength);
+    foreach (samples[k]) samples[k] = 8'h11;
+    foreach (moves[i]) begin
+      ml_ctx c = l1c_channel(5, 6, 7, 8, 11'h4F3, 11'h2C9);
+      ml_slot_info slot = new();
+      c.lane[CTX_LANE_PEND_CODE] = 32'h0CCC_CCCD;
+      ml_cgen_model::init(c, p, 0, 4, args);
+      c.lane[CTX_LANE_PEND_CODE] = 32'h0CCC_D000;
+      c.lane[CTX_LANE_PEND_BLOCK] = {14'd0, 2'(moves[i]), 16'd7};
+      slot.channel = 4;
+      slot.block = 8;
+      slot.pending = 1'b1;
+      check(engine.run_slot(c, slot, samples, dumps), "move promoted");
+      check(c.code_rate == 32'h0CCC_D000, "stored rate without the move");
+      check(c.late, "late promotion flagged");
+      phase[i] = longint'(c.chip_count) * 2 ** 32 + longint'(c.code_fraction);
+      slot.block = 9;
+      slot.pending = 1'b0;
+      void'(engine.run_slot(c, slot, samples, dumps));
+      check(c.code_rate == 32'h0CCC_D000, "rate after the block of the move");
+    end
+    check(phase[1] - phase[0] == 2 ** 31, "half a chip ahead");
+    check(phase[0] - phase[2] == 2 ** 31, "half a chip back");
+  endtask
+
+  // Overlay entry installed at chip 0 of a slot with its epoch count
+  task automatic test_overlay_entry();
+    ml_engine_model engine = new(0);
+    ml_profile p = ml_test_profiles::l1c();
+    bit [31:0] args[3] = '{0, 0, 0};
+    bit [7:0] samples[ML_BLOCK_SAMPLES];
+    ml_dump dumps[$];
+    bit [OVERLAY_BITS-1:0] state0;
+    bit [OVERLAY_BITS-1:0] state1;
+    int overlay_count;
+    engine.profiles[1] = p;
+    foreach (samples[k]) samples[k] = 8'h11;
+    for (int offset = -1; offset <= 1; offset++) begin
+      ml_ctx c = l1c_channel(5, 6, 7, 8, 11'h4F3, 11'h2C9);
+      ml_slot_info slot = new();
+      c.lane[CTX_LANE_PEND_CODE] = 32'h8000_0000;
+      ml_cgen_model::init(c, p, 0, 4, args);
+      ml_cgen_model::slew(c, p, 10230 - 5 - 100);
+      c.epoch = 16'd40;
+      ml_cgen_model::overlay_phase_state(c, p, 1234, state0, state1, overlay_count);
+      slot.channel = 4;
+      slot.block = 100;
+      slot.cl_valid = 1'b1;
+      slot.cl_epoch = 16'(40 + offset);
+      slot.cl_state = ML_LFSR_BITS'(state0);
+      slot.cl_state1 = state1;
+      slot.cl_count = 20'(overlay_count);
+      void'(engine.run_slot(c, slot, samples, dumps));
+      if (offset == 0)
+        check(c.cl_mark && c.overlay_state(0) == state0 && c.overlay_state(1) == state1 &&
+              c.overlay_count() == 1234, "overlay entry installed");
+      else
+        check(!c.cl_mark && c.overlay_count() == 1, $sformatf("overlay entry for epoch %0d",
+                                                              40 + offset));
+    end
+  endtask
+
+  // Commands and the table page of an L1 band with a Weil profile
+  task automatic test_band_l1c();
+    ml_band_model band = new(0);
+    ml_command cmd = new();
+    bit [RESULT_BITS-1:0] result;
+    bit [ML_PROFILES*PBUS_BITS-1:0] bus = ml_test_profiles::bus();
+    bit [31:0] read_data;
+    ml_profile l1c = ml_test_profiles::l1c();
+    bus[PBUS_BITS*1+:PBUS_BITS] = l1c.to_bus();
+    band.engine.set_profile_bus(bus);
+
+    // Table page while no channel is on the Weil profile
+    check(band.table_access(1'b1, TABLE_INDEX_OFFSET, 32'h0000_0FFE, read_data), "index write");
+    check(band.table_access(1'b0, TABLE_INDEX_OFFSET, 0, read_data) && read_data == 32'h1FE,
+          "index keeps 9 bits");
+    check(band.table_access(1'b1, TABLE_DATA_OFFSET, 32'hDEAD_BEEF, read_data), "data write");
+    check(band.table_access(1'b1, TABLE_DATA_OFFSET, 32'h0123_4567, read_data), "data write 2");
+    check(band.table_access(1'b0, TABLE_INDEX_OFFSET, 0, read_data) && read_data == 0,
+          "index wraps at 512");
+    check(band.table_access(1'b1, TABLE_INDEX_OFFSET, 32'h1FE, read_data) &&
+          band.table_access(1'b0, TABLE_DATA_OFFSET, 0, read_data) && read_data == 32'hDEAD_BEEF,
+          "data read back");
+    check(!band.table_access(1'b0, 16'h000C, 0, read_data), "unlisted table offset");
+
+    cmd.channel = 2;
+    cmd.op = CMD_WRITE;
+    cmd.lane = CTX_LANE_CFG;
+    cmd.data = 32'h0000_0001 | (10 << 2);
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "CFG on the Weil profile while disabled");
+    cmd.lane = CTX_LANE_INIT2;
+    cmd.data = 32'h0000_0000;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "w 0");
+    cmd.data = {5'd0, 14'd10224, 13'd5};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "p N + 1");
+    cmd.data = {5'd0, 14'd10223, 13'd8191};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "p N, w 8191");
+    cmd.lane = CTX_LANE_WEIL;
+    cmd.data = {5'd1, 14'd10223, 13'd1};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "lane 40 bit 27");
+    cmd.data = {5'd0, 14'd1, 13'd1};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK && band.ctx[2].weil_lane == cmd.data, "lane 40");
+    cmd.op = CMD_READ;
+    result = band.command(cmd);
+    check(result[31:0] == cmd.data, "READ lane 40");
+    cmd.lane = CTX_LANES;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "READ lane 41");
+    cmd.op   = CMD_WRITE;
+    cmd.lane = 5;
+    cmd.data = 32'h0000_1000;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "gated on the BOC(1,1) arm");
+    cmd.data = 32'h0000_2000;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "BOC(1,1)-only on the BOC(1,1) arm");
+    cmd.data = 32'h2800_0000;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "BOC(1,1)-only on the TMBOC arm");
+    cmd.data = 32'h1800_0000;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "gated on the TMBOC arm");
+
+    // Enabled: the table refuses writes, the profile is fixed
+    cmd.op = CMD_ENABLE;
+    void'(band.command(cmd));
+    check(band.weil_busy(), "Weil busy after ENABLE");
+    check(!band.table_access(1'b1, TABLE_DATA_OFFSET, 32'h5555_5555, read_data), "refused write");
+    check(band.table_access(1'b0, TABLE_INDEX_OFFSET, 0, read_data) && read_data == 32'h1FF,
+          "refused write keeps the index");
+    check(band.table_access(1'b0, TABLE_STATUS_OFFSET, 0, read_data) && read_data == 1,
+          "table busy");
+    check(band.table_access(1'b1, TABLE_STATUS_OFFSET, 0, read_data), "status write ignored");
+    cmd.op   = CMD_WRITE;
+    cmd.lane = CTX_LANE_CFG;
+    cmd.data = 32'h0000_0000 | (10 << 2);
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE, "profile change while parked");
+    cmd.data = 32'h0000_0001 | (5 << 2);
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "CFG write on the same profile");
+
+    // OVERLAY and NCO moves
+    cmd.op   = CMD_OVERLAY;
+    cmd.data = {16'd3, 16'd1800};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "overlay bit 1,800");
+    cmd.data = {16'd3, 16'h0800};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "overlay bit 11");
+    band.defer_slew = 1'b1;
+    cmd.data = {16'd3, 16'd1799};
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK && band.cl_state == CL_COMPUTING, "OVERLAY");
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BUSY, "OVERLAY while computing");
+    cmd.op = CMD_CL_PHASE;
+    cmd.data = 32'h0003_0001;
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BUSY, "CL_PHASE while an overlay computes");
+    band.finish_slew();
+    check(band.cl_state == CL_WAITING && band.cl_count == 1799, "overlay entry ready");
+    check(band.status_word(2)[CL_STATUS_LSB+:3] == CL_WAITING, "overlay entry status");
+    cmd.op = CMD_NCO;
+    cmd.data = 32'h0002_0010;
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE && !band.pending[2], "move value 2");
+    cmd.data = 32'hFFFF_0010;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK && band.ctx[2].lane[CTX_LANE_PEND_BLOCK] == 32'h0003_0010,
+          "move back stored in lane 11");
+    cmd.op = CMD_DISABLE;
+    void'(band.command(cmd));
+    check(band.cl_state == CL_DISCARDED && !band.weil_busy(), "DISABLE discards, table free");
+    check(band.table_access(1'b1, TABLE_DATA_OFFSET, 32'h5555_5555, read_data), "write after DISABLE");
+
+    // A non-Weil channel gets BAD_VALUE for OVERLAY
+    cmd.channel = 3;
+    cmd.op = CMD_ENABLE;
+    void'(band.command(cmd));
+    cmd.op = CMD_OVERLAY;
+    cmd.data = {16'd3, 16'd5};
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "OVERLAY on a C/A channel");
+    cmd.op   = CMD_WRITE;
+    cmd.lane = CTX_LANE_INIT2;
+    cmd.data = 32'h0000_0000;
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "INIT2 0 outside Weil mode");
   endtask
 
   initial begin
@@ -325,6 +760,13 @@ module ml_model_tb;
     test_engine_sample();
     test_front_end();
     test_band();
+    test_legendre();
+    test_weil_chips();
+    test_overlay();
+    test_subcarriers();
+    test_code_move();
+    test_overlay_entry();
+    test_band_l1c();
     $display("model self-test: %0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -10,6 +10,15 @@ class ml_profile;
   bit [ML_SEC_BITS-1:0] sec_code[ML_ARMS];
   bit [4:0] sec_length[ML_ARMS];
 
+  // WEIL MODE AND SUBCARRIERS
+  bit [1:0] weil_arms;
+  bit [MODULATION_BITS-1:0] modulation[ML_ARMS];
+  bit [1:0] overlay_select;
+  bit [WEIL_PAD_CHIPS-1:0] pad;
+  bit [WEIL_LENGTH_BITS-1:0] weil_length;
+  bit [TMBOC_SLOTS-1:0] tmboc_mask;
+  bit [OVERLAY_COUNT_BITS-1:0] overlay_length;
+
   // BUS FORMAT
   function void from_bus(bit [PBUS_BITS-1:0] bus);
     taps[0] = bus[PBUS_TAPS0_LSB+:ML_LFSR_BITS];
@@ -32,6 +41,14 @@ class ml_profile;
     sec_length[0] = bus[PBUS_SEC0_LENGTH_LSB+:5];
     sec_code[1] = bus[PBUS_SEC1_LSB+:ML_SEC_BITS];
     sec_length[1] = bus[PBUS_SEC1_LENGTH_LSB+:5];
+    weil_arms = bus[PBUS_WEIL_ARMS_LSB+:2];
+    modulation[0] = bus[PBUS_MOD0_LSB+:MODULATION_BITS];
+    modulation[1] = bus[PBUS_MOD1_LSB+:MODULATION_BITS];
+    overlay_select = bus[PBUS_OVERLAY_LSB+:2];
+    pad = bus[PBUS_PAD_LSB+:WEIL_PAD_CHIPS];
+    weil_length = bus[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS];
+    tmboc_mask = bus[PBUS_TMBOC_LSB+:TMBOC_SLOTS];
+    overlay_length = bus[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS];
   endfunction
 
   function bit [PBUS_BITS-1:0] to_bus();
@@ -56,6 +73,14 @@ class ml_profile;
     bus[PBUS_SEC0_LENGTH_LSB+:5] = sec_length[0];
     bus[PBUS_SEC1_LSB+:ML_SEC_BITS] = sec_code[1];
     bus[PBUS_SEC1_LENGTH_LSB+:5] = sec_length[1];
+    bus[PBUS_WEIL_ARMS_LSB+:2] = weil_arms;
+    bus[PBUS_MOD0_LSB+:MODULATION_BITS] = modulation[0];
+    bus[PBUS_MOD1_LSB+:MODULATION_BITS] = modulation[1];
+    bus[PBUS_OVERLAY_LSB+:2] = overlay_select;
+    bus[PBUS_PAD_LSB+:WEIL_PAD_CHIPS] = pad;
+    bus[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS] = weil_length;
+    bus[PBUS_TMBOC_LSB+:TMBOC_SLOTS] = tmboc_mask;
+    bus[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS] = overlay_length;
     return bus;
   endfunction
 
@@ -79,6 +104,14 @@ class ml_profile;
       sec_code[a]   = regs[PROF_SEC0+a][PSEC_CODE_LSB+:ML_SEC_BITS];
       sec_length[a] = regs[PROF_SEC0+a][PSEC_LENGTH_LSB+:5];
     end
+    weil_arms = regs[PROF_WEIL][PWEIL_ARMS_LSB+:2];
+    modulation[0] = regs[PROF_WEIL][PWEIL_MOD0_LSB+:MODULATION_BITS];
+    modulation[1] = regs[PROF_WEIL][PWEIL_MOD1_LSB+:MODULATION_BITS];
+    overlay_select = regs[PROF_WEIL][PWEIL_OVERLAY_LSB+:2];
+    pad = regs[PROF_WEIL][PWEIL_PAD_LSB+:WEIL_PAD_CHIPS];
+    weil_length = regs[PROF_WEIL][PWEIL_LENGTH_LSB+:WEIL_LENGTH_BITS];
+    tmboc_mask = {regs[PROF_OVERLAY][POVL_TMBOC_TOP_BIT], regs[PROF_TMBOC]};
+    overlay_length = regs[PROF_OVERLAY][POVL_LENGTH_LSB+:OVERLAY_COUNT_BITS];
   endfunction
 
   function bit [31:0] to_reg(int index);
@@ -107,6 +140,19 @@ class ml_profile;
         value[PSEC_CODE_LSB+:ML_SEC_BITS] = sec_code[index-PROF_SEC0];
         value[PSEC_LENGTH_LSB+:5] = sec_length[index-PROF_SEC0];
       end
+      PROF_WEIL: begin
+        value[PWEIL_ARMS_LSB+:2] = weil_arms;
+        value[PWEIL_MOD0_LSB+:MODULATION_BITS] = modulation[0];
+        value[PWEIL_MOD1_LSB+:MODULATION_BITS] = modulation[1];
+        value[PWEIL_OVERLAY_LSB+:2] = overlay_select;
+        value[PWEIL_PAD_LSB+:WEIL_PAD_CHIPS] = pad;
+        value[PWEIL_LENGTH_LSB+:WEIL_LENGTH_BITS] = weil_length;
+      end
+      PROF_TMBOC: value = tmboc_mask[31:0];
+      PROF_OVERLAY: begin
+        value[POVL_TMBOC_TOP_BIT] = tmboc_mask[32];
+        value[POVL_LENGTH_LSB+:OVERLAY_COUNT_BITS] = overlay_length;
+      end
       default: value = '0;
     endcase
     return value;
@@ -116,6 +162,29 @@ class ml_profile;
     ml_profile other = new();
     other.from_bus(to_bus());
     return other;
+  endfunction
+
+  // WEIL MODE
+  function bit weil_mode();
+    return weil_arms != 0;
+  endfunction
+
+  function bit weil_arm(int a);
+    return weil_arms[a];
+  endfunction
+
+  // Chips of a code period in Weil mode, the length plus the pad
+  function int code_length();
+    return int'(weil_length) + WEIL_PAD_CHIPS;
+  endfunction
+
+  // Modulation 3 is reserved and acts as BPSK.
+  function bit boc(int a);
+    return modulation[a] == MOD_BOC11 || modulation[a] == MOD_TMBOC;
+  endfunction
+
+  function bit tmboc(int a);
+    return modulation[a] == MOD_TMBOC;
   endfunction
 
   // DUMP PERIOD RULE

@@ -111,6 +111,57 @@ class ml_test_profiles;
     return p;
   endfunction
 
+  // L1C: both arms Weil codes of length 10,223, data BOC(1,1), pilot TMBOC
+  // with BOC(6,1) in slots 0, 4, 6 and 29, overlay of LFSR 0 or of both.
+  localparam int L1cLength = 10223;
+  localparam int L1cOverlayLength = 1800;
+
+  static function ml_profile l1c(bit two_overlays = 1'b0);
+    ml_profile p = new();
+    p.weil_arms = 2'b11;
+    p.modulation[ML_ARM_DATA] = MOD_BOC11;
+    p.modulation[ML_ARM_PILOT] = MOD_TMBOC;
+    p.overlay_select = two_overlays ? 2'b11 : 2'b01;
+    p.pad = 7'b0010110;
+    p.weil_length = WEIL_LENGTH_BITS'(L1cLength);
+    p.tmboc_mask = '0;
+    p.tmboc_mask[0] = 1'b1;
+    p.tmboc_mask[4] = 1'b1;
+    p.tmboc_mask[6] = 1'b1;
+    p.tmboc_mask[29] = 1'b1;
+    p.overlay_length = OVERLAY_COUNT_BITS'(L1cOverlayLength);
+    p.arm_slots[0] = 2'b11;
+    p.arm_slots[1] = 2'b11;
+    p.ms_chips = 1023;
+    p.period_ms = 10;
+    return p;
+  endfunction
+
+  // Random settings of an L1C channel: w and p of each arm and 11-stage
+  // overlay generators with the top tap set and a nonzero start.
+  static function void random_l1c_channel(ml_ctx c, int n = L1cLength);
+    int ends[4] = '{1, 2, n - 1, n};
+    for (int a = 0; a < ML_ARMS; a++) begin
+      int w = $urandom_range(1, (1 << WEIL_INDEX_BITS) - 1);
+      int p = $urandom_range(3) == 0 ? ends[$urandom_range(3)] : $urandom_range(1, n);
+      if (w > n - 1) w = n - 1;
+      c.set_weil(a, w, p);
+    end
+    for (int k = 0; k < 2; k++) c.set_overlay(k, random_overlay_init(), random_overlay_taps());
+  endfunction
+
+  static function bit [OVERLAY_BITS-1:0] random_overlay_taps();
+    bit [OVERLAY_BITS-1:0] value = OVERLAY_BITS'($urandom);
+    value[OVERLAY_BITS-1] = 1'b1;
+    return value;
+  endfunction
+
+  static function bit [OVERLAY_BITS-1:0] random_overlay_init();
+    bit [OVERLAY_BITS-1:0] value;
+    do value = OVERLAY_BITS'($urandom); while (value == 0);
+    return value;
+  endfunction
+
   static function ml_profile by_index(int index);
     case (index)
       ProfileCa: return ca();
