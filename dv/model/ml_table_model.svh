@@ -1,4 +1,3 @@
-// Legendre table of the L1 engine and the table page that loads it
 class ml_code_table;
   bit [31:0] words[TABLE_WORDS];
   bit [TABLE_INDEX_BITS-1:0] index;

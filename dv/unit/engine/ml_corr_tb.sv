@@ -1,8 +1,8 @@
-module ml_corr_tb;
+module ml_corr_tb #(
+    parameter int Band = 1
+);
   import ml_model_pkg::*;
   import ml_corr_tb_pkg::*;
-
-  localparam int Band = 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -91,6 +91,11 @@ module ml_corr_tb;
         ml_corr_cl_test cl_test;
         cl_test = new(eng_if, Band, seed);
         test = cl_test;
+      end
+      "l1c": begin
+        ml_corr_l1c_test l1c_test;
+        l1c_test = new(eng_if, Band, seed);
+        test = l1c_test;
       end
       default: $fatal(1, "unknown test %s", test_name);
     endcase

@@ -11,4 +11,6 @@ package ml_corr_tb_pkg;
   `include "ml_corr_long_test.svh"
   `include "ml_corr_latch_test.svh"
   `include "ml_corr_cl_test.svh"
+  `include "ml_corr_l1c_driver.svh"
+  `include "ml_corr_l1c_test.svh"
 endpackage

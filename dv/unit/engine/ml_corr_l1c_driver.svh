@@ -1,0 +1,149 @@
+class ml_corr_l1c_driver extends ml_corr_driver;
+  bit [OVERLAY_BITS-1:0] cl_state1;  // overlay LFSR 1 of the entry sent with the next slot
+  int table_words_loaded;
+
+  function new(virtual ml_eng_if eng_if, int band_index, ml_corr_scoreboard board);
+    super.new(eng_if, band_index, board);
+  endfunction
+
+  // TABLE
+  // The model takes the same words, so a wrong load shows as wrong chips.
+  task load_table(bit [31:0] image[TABLE_WORDS]);
+    foreach (image[i]) model.code_table.words[i] = image[i];
+    scoreboard.error("the engine bench has no table port to load the Legendre table");
+  endtask
+
+  // ONE SLOT
+  // As the base driver, with the Weil lane and an overlay entry among the loads.
+  task run_weil_slot(ml_corr_channel ch, bit [31:0] block, bit [7:0] samples[ML_BLOCK_SAMPLES]);
+    ml_ctx expected = ch.ctx.copy();
+    ml_slot_info slot = new();
+    ml_dump dumps[$];
+    ml_word_t stored[10];
+    bit promoted;
+    int unsigned pulses_before;
+    int unsigned stores_before;
+    int wait_cycles;
+
+    slot.channel = ch.index;
+    slot.block = block;
+    slot.activate = ch.activate_due;
+    slot.pending = ch.pending;
+    slot.replaced = ch.replaced;
+    slot.overrun = ch.overrun_due;
+    slot.generation = ch.generation;
+    slot.cl_valid = cl_valid;
+    slot.cl_epoch = cl_epoch;
+    slot.cl_state = cl_state;
+    slot.cl_count = cl_count;
+    slot.cl_state1 = cl_state1;
+    model.latch_armed = 1'b0;
+    promoted = model.run_slot(expected, slot, samples, dumps);
+    foreach (dumps[i]) scoreboard.expect_dump(dumps[i]);
+
+    // Slot start, entry, Weil lane and words
+    pulses_before = vif.promoted_pulses;
+    vif.eng_slot_start <= 1'b1;
+    vif.eng_channel <= 5'(ch.index);
+    vif.eng_block <= block;
+    vif.eng_activate <= slot.activate;
+    vif.eng_pending <= slot.pending;
+    vif.eng_replaced <= slot.replaced;
+    vif.eng_overrun <= slot.overrun;
+    vif.eng_generation <= slot.generation;
+    vif.latch_armed <= 1'b0;
+    @(posedge vif.clk);
+    vif.eng_slot_start <= 1'b0;
+    if (cl_valid) begin
+      ml_word_t entry = '0;
+      entry[CL_WORD_STATE_LSB+:ML_LFSR_BITS] = cl_state;
+      entry[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = cl_count;
+      entry[CL_WORD_EPOCH_LSB+:16] = cl_epoch;
+      entry[CL_WORD_STATE1_LSB+:OVERLAY_BITS] = cl_state1;
+      vif.eng_load_valid <= 1'b1;
+      vif.eng_load_index <= 4'(CTX_W_CL);
+      vif.eng_load_data  <= entry;
+      @(posedge vif.clk);
+    end
+    vif.eng_load_valid <= 1'b1;
+    vif.eng_load_index <= 4'(CTX_W_WEIL);
+    vif.eng_load_data  <= {{96{1'b0}}, ch.ctx.weil_lane};
+    @(posedge vif.clk);
+    for (int w = 0; w < ML_CTX_WORDS; w++) begin
+      vif.eng_load_valid <= 1'b0;
+      idle();
+      vif.eng_load_valid <= 1'b1;
+      vif.eng_load_index <= 4'(w);
+      vif.eng_load_data  <= ch.ctx.pack(w);
+      @(posedge vif.clk);
+    end
+    vif.eng_load_valid <= 1'b0;
+
+    // Samples
+    for (int n = 0; n < ML_BLOCK_SAMPLES; n++) begin
+      vif.eng_sample_valid <= 1'b0;
+      idle();
+      vif.eng_sample_valid <= 1'b1;
+      vif.eng_sample_data  <= samples[n];
+      vif.eng_sample_index <= 9'(n);
+      vif.eng_sample_last  <= (n == ML_BLOCK_SAMPLES - 1);
+      @(posedge vif.clk);
+    end
+    vif.eng_sample_valid <= 1'b0;
+    vif.eng_sample_last  <= 1'b0;
+
+    // Drain
+    wait_cycles = 0;
+    do begin
+      @(posedge vif.clk);
+      wait_cycles++;
+    end while (!vif.eng_drained && wait_cycles < drain_limit);
+    if (!vif.eng_drained)
+      scoreboard.error($sformatf("channel %0d block %0d: eng_drained not seen", ch.index, block));
+
+    // Stores of words 3 to 9, the last straight off the port
+    stores_before = vif.stored_count;
+    for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++) begin
+      if (w != CTX_FIRST_DYNAMIC && $urandom_range(99) < idle_percent) begin
+        vif.eng_store_request <= 1'b0;
+        @(posedge vif.clk);
+      end
+      vif.eng_store_request <= 1'b1;
+      vif.eng_store_index   <= 4'(w);
+      @(posedge vif.clk);
+    end
+    vif.eng_store_request <= 1'b0;
+    @(negedge vif.clk);
+    if (vif.stored_count - stores_before != ML_CTX_WORDS - CTX_FIRST_DYNAMIC - 1)
+      scoreboard.error("store monitor count");
+    for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS - 1; w++) stored[w] = vif.stored_word[w];
+    stored[ML_CTX_WORDS-1] = vif.eng_store_data;
+    scoreboard.check_words(ch.index, block, expected, stored, $sformatf(
+                           " (profile %0d activate %0d pending %0d entry %0d)",
+                           ch.ctx.profile(),
+                           slot.activate,
+                           slot.pending,
+                           slot.cl_valid
+                           ));
+
+    if (vif.promoted_pulses - pulses_before != 32'(promoted))
+      scoreboard.error($sformatf(
+                       "channel %0d block %0d: %0d eng_promoted pulses, expected %0d",
+                       ch.index,
+                       block,
+                       vif.promoted_pulses - pulses_before,
+                       promoted
+                       ));
+    if (vif.beat_errors != 0) scoreboard.error("dump beats out of order");
+    collect_dumps();
+
+    // Scheduler bookkeeping, following the engine
+    for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++) ch.ctx.unpack(w, stored[w]);
+    if (vif.promoted_pulses != pulses_before) begin
+      ch.pending  = 1'b0;
+      ch.replaced = 1'b0;
+    end
+    ch.activate_due = 1'b0;
+    ch.overrun_due  = 1'b0;
+  endtask
+endclass
