@@ -1,6 +1,7 @@
 class ml_corr_l1c_driver extends ml_corr_driver;
   bit [OVERLAY_BITS-1:0] cl_state1;  // overlay LFSR 1 of the entry sent with the next slot
-  int table_words_loaded;
+  ml_ctx last_expected;  // the model's context after the last slot
+  bit follow_model;  // keep the model's words after a mismatch, so one error does not spread
 
   function new(virtual ml_eng_if eng_if, int band_index, ml_corr_scoreboard board);
     super.new(eng_if, band_index, board);
@@ -40,6 +41,7 @@ class ml_corr_l1c_driver extends ml_corr_driver;
     model.latch_armed = 1'b0;
     promoted = model.run_slot(expected, slot, samples, dumps);
     foreach (dumps[i]) scoreboard.expect_dump(dumps[i]);
+    last_expected = expected;
 
     // Slot start, entry, Weil lane and words
     pulses_before = vif.promoted_pulses;
@@ -138,8 +140,9 @@ class ml_corr_l1c_driver extends ml_corr_driver;
     collect_dumps();
 
     // Scheduler bookkeeping, following the engine
-    for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++) ch.ctx.unpack(w, stored[w]);
-    if (vif.promoted_pulses != pulses_before) begin
+    for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++)
+    ch.ctx.unpack(w, follow_model ? expected.pack(w) : stored[w]);
+    if (follow_model ? promoted : vif.promoted_pulses != pulses_before) begin
       ch.pending  = 1'b0;
       ch.replaced = 1'b0;
     end

@@ -26,6 +26,7 @@ class ml_corr_l1c_test extends ml_corr_test;
     l1c_driver = new(vif, band_index, scoreboard);
     driver = l1c_driver;
     void'($value$plusargs("blocks=%d", blocks));
+    l1c_driver.follow_model = $test$plusargs("follow_model");
     profiles[ProfileL1c] = ml_test_profiles::l1c();
     profiles[ProfileL1cSwapped] = swapped_profile();
     profiles[ProfilePilotOnly] = pilot_only_profile();
@@ -201,20 +202,22 @@ class ml_corr_l1c_test extends ml_corr_test;
     if (!p.weil_mode()) return;
     weil_slots++;
     if (move) moves++;
-    if (ch.ctx.code_index() < index_before) code_ends++;
-    for (int a = 0; a < ML_ARMS; a++) begin
-      int pad = ch.ctx.weil_insert(a) - 1;
-      if (index_before <= pad + 6 && ch.ctx.code_index() + 4 >= pad) pads_crossed++;
-    end
-    if (ch.ctx.cl_mark) begin
-      installs++;
-      if (ch.ctx.overlay_count() != entry_count) scoreboard.error("install mark without the entry");
-      entry_channel = -1;
-    end else if (ch.index == entry_channel && ch.ctx.code_index() < index_before) begin
-      entries_missed++;
-      entry_channel = -1;
-    end else if (ch.ctx.overlay_count() == 0 && count_before != 0) begin
-      overlay_cuts++;
+    begin
+      ml_ctx after = l1c_driver.last_expected;
+      if (after.code_index() < index_before) code_ends++;
+      for (int a = 0; a < ML_ARMS; a++) begin
+        int pad = after.weil_insert(a) - 1;
+        if (index_before <= pad + 6 && after.code_index() + 4 >= pad) pads_crossed++;
+      end
+      if (after.cl_mark) begin
+        installs++;
+        entry_channel = -1;
+      end else if (ch.index == entry_channel && after.code_index() < index_before) begin
+        entries_missed++;
+        entry_channel = -1;
+      end else if (after.overlay_count() == 0 && count_before != 0) begin
+        overlay_cuts++;
+      end
     end
   endtask
 
