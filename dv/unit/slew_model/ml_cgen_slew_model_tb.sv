@@ -1,8 +1,8 @@
-module ml_cgen_slew_model_tb;
+module ml_cgen_slew_model_tb #(
+    parameter int Band = 2
+);
   import ml_model_pkg::*;
   import ml_slew_model_tb_pkg::*;
-
-  localparam int Band = 2;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -36,13 +36,22 @@ module ml_cgen_slew_model_tb;
 
   initial begin
     int unsigned seed;
+    string name;
     ml_slew_model_test test;
+    ml_slew_l1c_test l1c_test;
 
     seed = 1;
+    name = "random";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("test=%s", name));
     void'($urandom(seed));
     rst_n = 1'b0;
-    test  = new(slew_if, Band, seed);
+    if (name == "l1c") begin
+      l1c_test = new(slew_if, Band, seed);
+      test = l1c_test;
+    end else begin
+      test = new(slew_if, Band, seed);
+    end
     test.reset_outputs();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

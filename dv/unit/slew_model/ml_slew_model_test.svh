@@ -154,7 +154,7 @@ class ml_slew_model_test;
     return distance + $urandom_range(16);
   endfunction
 
-  task run();
+  virtual task run();
     bit [31:0] args[3];
     for (int c = 0; c < ML_CHANNELS; c++) begin
       int profile_index = c % ML_PROFILES;
@@ -202,7 +202,7 @@ class ml_slew_model_test;
     operate(3, 1'b0, (1 << ML_SLEW_BITS) - 1, args);
   endtask
 
-  function bit passed();
+  virtual function bit passed();
     $display("slew_model: seed %0d, %0d operations, %0d words compared, %0d errors", seed,
              operations, words_checked, errors);
     return errors == 0;
