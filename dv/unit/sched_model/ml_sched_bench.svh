@@ -81,6 +81,8 @@ class ml_sched_bench;
   bit slew_is_init;
   bit slew_cl;  // INIT with the CL flag
   bit slot_cl_seen;
+  bit slot_weil_seen;
+  bit [31:0] slot_weil_lane;
   bit [95:0] slew_arguments;
   int unsigned slew_n;
   ml_ctx slew_result;
@@ -142,6 +144,8 @@ class ml_sched_bench;
   int cover_cl_runs;
   int cover_cl_sent;
   int cover_cl_busy;
+  int cover_weil_loads;
+  int cover_overlay_runs;
   int last_cl_pending = -1000;
   int generation_events;
   bit [ML_GENERATION_BITS-1:0] event_generation[ML_CHANNELS];
@@ -403,6 +407,8 @@ class ml_sched_bench;
     slot_info = new();
     slot_info.channel = c;
     slot_cl_seen = 1'b0;
+    slot_weil_seen = 1'b0;
+    slot_weil_lane = '0;
     slot_info.block = vif.eng_block;
     slot_info.activate = vif.eng_activate;
     slot_info.pending = vif.eng_pending;
@@ -469,9 +475,25 @@ class ml_sched_bench;
     want[CL_WORD_STATE_LSB+:ML_LFSR_BITS] = slot_info.cl_state;
     want[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = slot_info.cl_count;
     want[CL_WORD_EPOCH_LSB+:16] = slot_info.cl_epoch;
+    want[CL_WORD_STATE1_LSB+:OVERLAY_BITS] = slot_info.cl_state1;
     if (vif.eng_load_data != want)
       error($sformatf("CL entry of channel %0d is %h, model %h", c, vif.eng_load_data, want));
     cover_cl_sent++;
+  endfunction
+
+  // The Weil lane comes once a slot before the samples, in bits 31:0.
+  function void slot_weil_load();
+    int c = slot_channel;
+    if (!slot_busy || slot_weil_seen || sample_next != 0) begin
+      error($sformatf("Weil lane load of channel %0d out of place", c));
+      return;
+    end
+    slot_weil_seen = 1'b1;
+    slot_weil_lane = vif.eng_load_data[31:0];
+    cover_weil_loads++;
+    if (c < ML_CHANNELS && slot_weil_lane != model.ctx[c].weil_lane)
+      error($sformatf("Weil lane of channel %0d loaded %h, model %h", c, slot_weil_lane,
+                      model.ctx[c].weil_lane));
   endfunction
 
   function void slot_load();
@@ -479,6 +501,10 @@ class ml_sched_bench;
     int c = slot_channel;
     if (w == CTX_W_CL) begin
       slot_cl_load();
+      return;
+    end
+    if (w == CTX_W_WEIL) begin
+      slot_weil_load();
       return;
     end
     if (slot_busy && load_next == 0 && slot_info.cl_valid && !slot_cl_seen)
@@ -525,6 +551,7 @@ class ml_sched_bench;
       bit promoted;
       slot_result = new();
       for (int k = 0; k < ML_CTX_WORDS; k++) slot_result.unpack(k, loaded[k]);
+      slot_result.weil_lane = c < ML_CHANNELS ? model.ctx[c].weil_lane : '0;
       block_samples(int'(slot_info.block), samples);
       promoted = model.engine.run_slot(slot_result, slot_info, samples, dumps);
       if (promoted != slot_promote)
@@ -534,6 +561,9 @@ class ml_sched_bench;
 
   function void slot_sample();
     int position;
+    if (sample_next == 0 && slot_channel < ML_CHANNELS && !slot_weil_seen &&
+        model.engine.profiles[model.ctx[slot_channel].profile()].weil_mode())
+      error($sformatf("Weil lane of channel %0d not loaded before the samples", slot_channel));
     if (!slot_busy || load_next != ML_CTX_WORDS || sample_next >= ML_BLOCK_SAMPLES) begin
       error($sformatf(
             "sample outside the stream of a slot (loads %0d, samples %0d)", load_next, sample_next
@@ -676,7 +706,16 @@ class ml_sched_bench;
     slew_result = new();
     for (int w = 0; w < ML_CTX_WORDS; w++) slew_result.unpack(w, slew_loaded[w]);
     p = model.engine.profiles[slew_result.profile()];
-    if (slew_cl) begin
+    if (slew_cl && p.weil_mode()) begin
+      bit [OVERLAY_BITS-1:0] state0;
+      bit [OVERLAY_BITS-1:0] state1;
+      int count;
+      slew_n = slew_n & ((1 << CL_SLEW_FLAG_BIT) - 1);
+      ml_cgen_model::overlay_phase_state(slew_result, p, int'(slew_n), state0, state1, count);
+      slew_result.set_overlay_state(state0, state1, count);
+      slew_timer = int'(slew_n / ML_SLEW_CHIPS_PER_CYCLE) + $urandom_range(slew_extra_max, 2);
+      cover_overlay_runs++;
+    end else if (slew_cl) begin
       slew_n = slew_n & ((1 << CL_SLEW_FLAG_BIT) - 1);
       ml_cgen_model::cl_run(slew_result, p, slew_n);
       slew_timer = int'(slew_n / ML_SLEW_CHIPS_PER_CYCLE) + $urandom_range(slew_extra_max, 2);
@@ -702,12 +741,17 @@ class ml_sched_bench;
     if (slew_cl) begin
       if (!model.slew_busy || !model.slew_cl || model.slew_channel != c)
         error($sformatf("slew engine ran a CL state on channel %0d, model does not", c));
-      else if (slew_n != model.cl_phase * CL_PHASE_CHIPS)
+      else if (model.slew_overlay && slew_n != model.cl_phase)
+        error($sformatf("overlay run of %0d clocks, model bit %0d", slew_n, model.cl_phase));
+      else if (!model.slew_overlay && slew_n != model.cl_phase * CL_PHASE_CHIPS)
         error($sformatf("CL run of %0d chips, model phase %0d", slew_n, model.cl_phase));
       model.finish_slew();
       if (model.cl_state == CL_WAITING &&
           (model.cl_lfsr != slew_result.lfsr[0] || model.cl_count != slew_result.count[0]))
         error($sformatf("CL state of channel %0d differs from the model", c));
+      if (model.cl_state == CL_WAITING && model.cl_is_overlay &&
+          model.cl_overlay1 != slew_result.overlay_state(1))
+        error($sformatf("overlay state 1 of channel %0d differs from the model", c));
       slew_running = 1'b0;
       slew_finishing = 1'b0;
       quiet = 1'b0;
@@ -895,7 +939,8 @@ class ml_sched_bench;
     check.cycle = cycle;
     check.channel = status_pipe[1];
     // The CL entry is taken over when the request starts, before its result.
-    foreach (expected[i]) if (expected[i].op == CMD_CL_PHASE) last_cl_pending = cycle;
+    foreach (expected[i])
+    if (expected[i].op == CMD_CL_PHASE || expected[i].op == CMD_OVERLAY) last_cl_pending = cycle;
     check.observed = vif.status_word;
     check.expected = model.status_word(status_pipe[1]);
     checks.push_back(check);
@@ -986,6 +1031,8 @@ class ml_sched_bench;
         cover_slews);
     $display("sched: %0d CL states computed, %0d CL entries sent, %0d CL requests busy", cover_cl_runs,
              cover_cl_sent, cover_cl_busy);
+    $display("sched: %0d overlay states computed, %0d Weil lanes loaded", cover_overlay_runs,
+             cover_weil_loads);
     $display("sched: %0d CH_STATUS and %0d counter comparisons, at most %0d host commands waiting",
              status_compared, counters_compared, host_most);
     if (status_compared == 0 || counters_compared == 0) error("status or counters never compared");

@@ -1,8 +1,8 @@
-module ml_sched_model_tb;
+module ml_sched_model_tb #(
+    parameter int Band = 1
+);
   import ml_model_pkg::*;
   import ml_sched_model_pkg::*;
-
-  localparam int Band = 1;
 
   logic clk = 1'b0;
   logic rst_n;

@@ -19,6 +19,7 @@ class ml_sched_test;
       "park_slew": park_slew_test();
       "hold": hold_test();
       "full_load": full_load_test();
+      "l1c": l1c_test();
       default: error($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -86,8 +87,8 @@ class ml_sched_test;
   endtask
 
   // CHANNEL SETUP
-  function bit [31:0] legal_cfg();
-    int profile = $urandom_range(ML_PROFILES - 1);
+  function bit [31:0] legal_cfg(int fixed_profile = -1);
+    int profile = fixed_profile >= 0 ? fixed_profile : $urandom_range(ML_PROFILES - 1);
     int period;
     bit [31:0] value = '0;
     do
@@ -124,14 +125,27 @@ class ml_sched_test;
 
   // Writes every command-owned lane and runs INIT, so that no lane holds the
   // unknown power-up contents of the context SRAM. The channel ends parked.
-  task prepare(int c);
-    bit [31:0] cfg = legal_cfg();
+  // The profile changes only while the channel is disabled, so a parked
+  // channel keeps its own.
+  task prepare(int c, int fixed_profile = -1);
+    bit disabled = model.state[c] == RUN_DISABLED;
+    bit [31:0] cfg = legal_cfg(disabled ? fixed_profile : model.ctx[c].profile());
     int profile = int'(cfg[CFG_PROFILE_LSB+:ML_PROFILE_BITS]);
-    if (model.state[c] == RUN_DISABLED) host(word(CMD_ENABLE, c));
+    ml_ctx weil = new();
     host(word(CMD_WRITE, c, CTX_LANE_CFG, cfg));
-    host(word(CMD_WRITE, c, CTX_LANE_INIT0, 32'(ml_test_profiles::random_init(profile, 0))));
-    host(word(CMD_WRITE, c, CTX_LANE_INIT1, 32'(ml_test_profiles::random_init(profile, 1))));
-    host(word(CMD_WRITE, c, CTX_LANE_INIT2, 32'(ml_test_profiles::random_init(profile, 2))));
+    if (disabled) host(word(CMD_ENABLE, c));
+    if (model.engine.profiles[profile].weil_mode()) begin
+      ml_test_profiles::random_l1c_channel(weil, int'(model.engine.profiles[profile].weil_length));
+      host(word(CMD_WRITE, c, CTX_LANE_INIT0, weil.lane[CTX_LANE_INIT0]));
+      host(word(CMD_WRITE, c, CTX_LANE_INIT1, weil.lane[CTX_LANE_INIT1]));
+      host(word(CMD_WRITE, c, CTX_LANE_INIT2, weil.lane[CTX_LANE_INIT2]));
+    end else begin
+      host(word(CMD_WRITE, c, CTX_LANE_INIT0, 32'(ml_test_profiles::random_init(profile, 0))));
+      host(word(CMD_WRITE, c, CTX_LANE_INIT1, 32'(ml_test_profiles::random_init(profile, 1))));
+      host(word(CMD_WRITE, c, CTX_LANE_INIT2, 32'(ml_test_profiles::random_init(profile, 2))));
+      ml_test_profiles::random_l1c_channel(weil);
+    end
+    host(word(CMD_WRITE, c, CTX_LANE_WEIL, weil.weil_lane));
     for (int l = 4; l < 8; l++) host(word(CMD_WRITE, c, l, legal_corr()));
     host(word(CMD_NCO, c, 0, 32'(bench.filling_block()), carrier_rate(), code_rate()));
     host(word(CMD_START, c, 0, 32'(bench.filling_block() + 16'h4000)));
@@ -182,10 +196,19 @@ class ml_sched_test;
     return model.state[c] == RUN_INITIALIZING || queued(c, CMD_INIT);
   endfunction
 
-  function bit [31:0] random_write_value(int lane);
+  function bit [31:0] random_write_value(int lane, int c = 0);
     int pick = $urandom_range(9);
+    ml_profile active = model.engine.profiles[model.ctx[c].profile()];
+    if ((lane == CTX_LANE_INIT2 || lane == CTX_LANE_WEIL) && active.weil_mode() && pick > 2) begin
+      int n = int'(active.weil_length);
+      int w = pick == 3 ? $urandom_range(1) * (n - 1) : $urandom_range(1, n - 1);
+      int insert = pick == 4 ? n + $urandom_range(1) : $urandom_range(1, n);
+      w = w > (1 << WEIL_INDEX_BITS) - 1 ? (1 << WEIL_INDEX_BITS) - 1 : w;
+      return {5'd0, WEIL_INSERT_BITS'(insert), WEIL_INDEX_BITS'(w)};
+    end
     if (lane == CTX_LANE_CFG) begin
-      bit [31:0] value = legal_cfg();
+      bit [31:0] value = legal_cfg(
+          model.state[c] != RUN_DISABLED && pick > 4 ? model.ctx[c].profile() : -1);
       if (pick == 0) value[31:CFG_USED_BITS] = 12'($urandom_range(4095, 1));
       if (pick == 1) value[CFG_DITHER_LSB+:CFG_DITHER_BITS] = 4'($urandom_range(15, 9));
       if (pick == 2) value[CFG_DUMP_MS_LSB+:ML_DUMP_MS_BITS] = 5'($urandom_range(31));
@@ -213,7 +236,9 @@ class ml_sched_test;
     bit [31:0] data = $urandom;
     bit [31:0] arg0 = $urandom;
     bit [31:0] arg1 = $urandom;
-    int config_lanes[4] = '{CTX_LANE_CFG, CTX_LANE_INIT0, CTX_LANE_INIT1, CTX_LANE_INIT2};
+    int config_lanes[5] = '{
+        CTX_LANE_CFG, CTX_LANE_INIT0, CTX_LANE_INIT1, CTX_LANE_INIT2, CTX_LANE_WEIL
+    };
 
     if (source && $urandom_range(9) < 2) generation = generation + 4'($urandom_range(15, 1));
     if (pick < 4) begin
@@ -229,7 +254,7 @@ class ml_sched_test;
       RUN_DISABLED: begin
         if (pick < 40) begin
           op   = CMD_WRITE;
-          lane = config_lanes[$urandom_range(3)];
+          lane = config_lanes[$urandom_range(4)];
         end else if (pick < 60) op = CMD_ENABLE;
         else if (pick < 70) begin
           op   = CMD_WRITE;
@@ -242,7 +267,7 @@ class ml_sched_test;
       RUN_PARKED: begin
         if (pick < 15) begin
           op   = CMD_WRITE;
-          lane = $urandom_range(1) == 1 ? config_lanes[$urandom_range(3)] : $urandom_range(7, 4);
+          lane = $urandom_range(1) == 1 ? config_lanes[$urandom_range(4)] : $urandom_range(7, 4);
         end else if (pick < 30) op = CMD_INIT;
         else if (pick < 40) op = CMD_SLEW;
         else if (pick < 58) op = CMD_START;
@@ -277,7 +302,7 @@ class ml_sched_test;
           if (lane == 12) lane = $urandom_range(63, 12);
         end else if (pick < 86) begin
           op   = CMD_WRITE;
-          lane = config_lanes[$urandom_range(3)];
+          lane = config_lanes[$urandom_range(4)];
         end else if (pick < 92) op = CMD_OP_BITS'($urandom_range(1) == 1 ? CMD_START : CMD_INIT);
         else if (pick < 96) op = CMD_CL_PHASE;
         else op = CMD_ENABLE;
@@ -294,7 +319,8 @@ class ml_sched_test;
     endcase
 
     case (op)
-      CMD_WRITE: if (lane < CTX_CONFIG_LANES) data = random_write_value(lane);
+      CMD_WRITE:
+      if (lane < CTX_CONFIG_LANES || lane == CTX_LANE_WEIL) data = random_write_value(lane, c);
       CMD_SLEW: begin
         int size = $urandom_range(9);
         data = size < 7 ? $urandom_range(4000) :
@@ -306,6 +332,10 @@ class ml_sched_test;
         bit [15:0] epoch = model.ctx[c].epoch + 16'($urandom_range(2));
         data = {epoch, 16'(pick_phase < 80 ? $urandom_range(3) :
                            pick_phase < 85 ? CL_PHASE_LAST : $urandom_range(32'hFFFF))};
+        if (model.engine.profiles[model.ctx[c].profile()].weil_mode() && $urandom_range(3) != 0) begin
+          op   = CMD_OVERLAY;
+          data = {epoch, 16'(pick_phase < 85 ? $urandom_range(1799) : $urandom_range(32'hFFFF))};
+        end
       end
       CMD_NCO: begin
         if (init_queued(c)) begin
@@ -315,6 +345,8 @@ class ml_sched_test;
         arg0 = carrier_rate();
         arg1 = code_rate();
         data = 32'(block + $urandom_range(3)) - 2 + ($urandom & 32'hFFFF_0000);
+        if (model.engine.profiles[model.ctx[c].profile()].weil_mode() && $urandom_range(1) == 0)
+          data[NCO_MOVE_LSB+:2] = 2'($urandom_range(3));
       end
       CMD_INIT: begin
         if (model.ctx[c].dump_period() == 0 || queued(c, CMD_NCO)) begin
@@ -431,6 +463,160 @@ class ml_sched_test;
     coverage_check("CL state computed", bench.cover_cl_runs);
     coverage_check("CL entry sent to the engine", bench.cover_cl_sent);
     coverage_check("CL request while the entry is busy", bench.cover_cl_busy);
+  endtask
+
+  // L1C
+  // Profiles 2 and 3 become Weil profiles, one with the 1,800-bit overlay cut
+  // and one with two overlays and a cut of 20.
+  task use_l1c_profiles();
+    ml_profile one = ml_test_profiles::l1c();
+    ml_profile two = ml_test_profiles::l1c(1'b1);
+    two.overlay_length = OVERLAY_COUNT_BITS'(20);
+    bench.profiles[PBUS_BITS*2+:PBUS_BITS] = one.to_bus();
+    bench.profiles[PBUS_BITS*3+:PBUS_BITS] = two.to_bus();
+    bench.vif.profile_bus <= bench.profiles;
+    model.engine.set_profile_bus(bench.profiles);
+    wait_cycles(2);
+  endtask
+
+  function bit [31:0] weil_value(int w, int insert, bit [4:0] top = '0);
+    return {top, WEIL_INSERT_BITS'(insert), WEIL_INDEX_BITS'(w)};
+  endfunction
+
+  function bit [15:0] corr_half(int offset, int arm, bit gated, bit boc11);
+    bit [15:0] field = '0;
+    field[CORR_OFFSET_LSB+:ML_OFFSET_BITS] = ML_OFFSET_BITS'(offset);
+    field[CORR_ARM_BIT] = arm[0];
+    field[CORR_KIND_BIT] = gated;
+    field[CORR_BOC11_BIT] = boc11;
+    return field;
+  endfunction
+
+  // Lane checks of a parked Weil channel: w and p ranges, reserved bits,
+  // subcarrier rules and the fixed profile
+  task weil_lane_checks(int c);
+    int n = ml_test_profiles::L1cLength;
+    int lanes[2] = '{CTX_LANE_INIT2, CTX_LANE_WEIL};
+    int other = model.ctx[c].profile() == 2 ? 3 : 2;
+    foreach (lanes[i]) begin
+      host(word(CMD_WRITE, c, lanes[i], weil_value(0, 5)));
+      host(word(CMD_WRITE, c, lanes[i], weil_value(7, 0)));
+      host(word(CMD_WRITE, c, lanes[i], weil_value(7, n + 1)));
+      host(word(CMD_WRITE, c, lanes[i], weil_value(7, 9, 5'h10)));
+      host(word(CMD_WRITE, c, lanes[i], weil_value(8191, n)));
+      host(word(CMD_READ, c, lanes[i]));
+      host(word(CMD_WRITE, c, lanes[i], weil_value(1, 1)));
+      host(word(CMD_READ, c, lanes[i]));
+      host(word(CMD_WRITE, c, lanes[i], weil_value($urandom_range(1, 5111), $urandom_range(1, n))));
+    end
+    host(word(CMD_WRITE, c, 4, {corr_half(-128, 1, 1'b0, 1'b1), corr_half(0, 0, 1'b1, 1'b0)}));
+    host(word(CMD_WRITE, c, 4, {corr_half(-128, 1, 1'b1, 1'b0), corr_half(0, 0, 1'b0, 1'b0)}));
+    host(word(CMD_WRITE, c, 5, {corr_half(12, 0, 1'b0, 1'b1), corr_half(0, 1, 1'b0, 1'b1)}));
+    host(word(CMD_WRITE, c, 5, {corr_half(512, 1, 1'b0, 1'b1), corr_half(-512, 0, 1'b0, 1'b0)}));
+    host(word(CMD_READ, c, 5));
+    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(other)));
+    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
+    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(0)));
+  endtask
+
+  // Brings a parked Weil channel near its code end and starts it at a
+  // quarter chip a sample, so chip 0 comes a few blocks after activation.
+  task weil_track(int c);
+    int chips = ml_test_profiles::L1cLength + WEIL_PAD_CHIPS - ML_WINDOW_CHIPS - 640;
+    host(word(CMD_SLEW, c, 0, 32'(chips)));
+    host(word(CMD_NCO, c, 0, 32'(bench.filling_block() + 1), carrier_rate(), 32'h4000_0000));
+    host(word(CMD_START, c, 0, 32'(bench.filling_block() + 2)));
+  endtask
+
+  task wait_active(int c);
+    int limit = 20;
+    while (model.state[c] != RUN_ACTIVE && limit > 0) begin
+      wait_passes(1);
+      limit--;
+    end
+    if (limit == 0) error($sformatf("channel %0d never became active", c));
+  endtask
+
+  task l1c_test();
+    int weil[$];
+    int plain[$];
+    int outcomes[8];
+    int commands = 1500;
+    void'($value$plusargs("commands=%d", commands));
+    use_l1c_profiles();
+    for (int c = 0; c < ML_CHANNELS; c++) begin
+      prepare(c, c % 3 == 2 ? 0 : 2 + c % 2);
+      if (c % 3 == 2) plain.push_back(c);
+      else weil.push_back(c);
+    end
+    for (int i = 0; i < 4; i++) weil_lane_checks(weil[i]);
+    wait_idle();
+
+    // NCO moves, value 2 refused, lane 11 read back
+    for (int n = 0; n < 8; n++) begin
+      int c = weil[n];
+      bit [31:0] data = 32'(bench.filling_block() + 40) & 32'hFFFF;
+      data[NCO_MOVE_LSB+:2] = 2'(n % 4);
+      host(word(CMD_NCO, c, 0, data, carrier_rate(), code_rate()));
+      host(word(CMD_READ, c, CTX_LANE_PEND_BLOCK));
+    end
+    wait_idle();
+
+    // OVERLAY checks on parked channels
+    host(word(CMD_OVERLAY, plain[0], 0, {16'd0, 16'd5}));
+    host(word(CMD_OVERLAY, weil[0], 0, {16'd0, 16'd1800}));
+    host(word(CMD_OVERLAY, weil[1], 0, {16'd0, 16'd20}));
+    host(word(CMD_OVERLAY, weil[0], 0, {16'd0, 16'h0805}));
+    host(word(CMD_OVERLAY, weil[0], 0, {16'd0, 16'd1799}));
+    host(word(CMD_OVERLAY, weil[1], 0, {16'd0, 16'd19}));
+    host(word(CMD_CL_PHASE, weil[1], 0, {16'd0, 16'd3}));
+    wait_idle();
+
+    // Entries on tracking channels: installed, late and discarded
+    for (int i = 0; i < 3; i++) weil_track(weil[i]);
+    wait_idle();
+    for (int i = 0; i < 3; i++) begin
+      int c = weil[i];
+      bit [15:0] epoch;
+      wait_active(c);
+      wait_passes(1);
+      epoch = model.ctx[c].epoch;
+      if (i == 1) epoch = epoch - 16'd1;
+      if (i == 2) epoch = epoch + 16'd50;
+      host(word(CMD_OVERLAY, c, 0, {epoch, 16'($urandom_range(1799))}));
+      wait_idle();
+      if (i == 2) host(word(CMD_DISABLE, c));
+      wait_passes(i == 0 ? 8 : 2);
+      wait_idle();
+      outcomes[model.cl_state]++;
+      $display("l1c: channel %0d overlay entry for epoch %0d ends %0d", c, epoch, model.cl_state);
+    end
+    if (outcomes[CL_INSTALLED] != 1 || outcomes[CL_LATE] != 1 || outcomes[CL_DISCARDED] != 1)
+      error("overlay entries did not end installed, late and discarded");
+
+    // Random mix with the Weil profiles
+    for (int c = 0; c < ML_CHANNELS; c += 3)
+    if (model.state[c] == RUN_PARKED) activate(c, bench.filling_block() + $urandom_range(1));
+    wait_idle();
+    for (int n = 0; n < commands; n++) begin
+      if ($urandom_range(99) < 75) host(random_command(1'b0));
+      else bench.loop_queue.push_back(random_command(1'b1));
+      while (bench.host_queue.size() > 2 || bench.loop_queue.size() > 1) @(posedge bench.vif.clk);
+      if ($urandom_range(9) == 0) wait_cycles($urandom_range(400));
+    end
+    wait_idle();
+    wait_passes(2);
+    read_all_lanes();
+    wait_idle();
+
+    coverage_check("status OK", bench.cover_status[CMD_OK]);
+    coverage_check("status BAD_STATE", bench.cover_status[CMD_BAD_STATE]);
+    coverage_check("status BAD_VALUE", bench.cover_status[CMD_BAD_VALUE]);
+    coverage_check("status BUSY", bench.cover_status[CMD_BUSY]);
+    coverage_check("OVERLAY command", bench.cover_op[CMD_OVERLAY], 10);
+    coverage_check("overlay state computed", bench.cover_overlay_runs, 3);
+    coverage_check("Weil lane loaded", bench.cover_weil_loads, 20);
+    coverage_check("CL or overlay entry sent to the engine", bench.cover_cl_sent);
   endtask
 
   task park_slew_test();
