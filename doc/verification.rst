@@ -131,6 +131,68 @@ Not covered at unit level:
 - Dumps closer than 512 samples apart, which the specification excludes, and a dump
   millisecond count above the dump period are never generated.
 
+L1C in the model
+~~~~~~~~~~~~~~~~
+
+The model follows *Weil codes, subcarriers and L1C* of the interface specification. In
+Weil mode ``ml_cgen_model`` keeps T, the TMBOC slot and the overlay in the word 5 fields of
+the LFSRs, and the window holds signs. ``ml_engine_model`` forms each reference as the
+sign times chip T + e, read from its own ``ml_code_table`` through the chip rule, and
+multiplies a point correlator's reference by the subcarrier sign at the correlator's own
+position. A promotion with a code move adds 2^22 to the code rate, or subtracts it, for
+the block of the promotion only. ``ml_band_model`` adds lane 40, the new WRITE checks, the
+code move of NCO, OVERLAY with its entry, and the table page. ``ml_test_profiles`` has an
+L1C profile, and the tests pick their own Weil indices, insertion indices and 11-stage
+overlay generators at random.
+
+The self-test checks the L1C part against values computed another way. The Legendre
+sequence of 10,223 matches Euler's criterion, the loaded table repeats bits 0 to 63 past
+N, and every Weil code of that prime has 5,112 ones. Three code periods of both arms,
+with insertion indices 1, 2, N and a random one, match the chip rule written out
+directly, with the overlay sign on the pilot. The overlay repeats after its cut at 1,800,
+the phase state equals k clocks, and SLEW clocks it at each chip 0. On a noiseless signal
+at 20 samples a chip, the BOC(1,1) reference half a chip early or late gives between
+-0.4 and -0.6 of the prompt, and the BOC(1,1)-only reference keeps 29/33 of the TMBOC
+prompt within 0.03. A move shifts the integrated code phase by exactly 2^31 fraction
+units either way and leaves the stored rate without it.
+
+We read the specification as follows where it leaves room.
+
+- INIT in Weil mode leaves T and the slot at 0 with chips 0 to 4 in the window, all made
+  with overlay bit 0. The five fill chips never clock the overlay.
+- A TMBOC arm on a profile that is not in Weil mode has no slot, so it acts as BOC(1,1).
+- Modulation 3 acts as BPSK everywhere, so a gated correlator on such an arm is accepted.
+- The LFSR restart bits have no effect in Weil mode.
+- A CFG write that changes the profile of a parked channel is refused with BAD_STATE at
+  the state check, ahead of the value checks.
+- Lane 11 keeps bits 17:0 of the NCO data, so the move reads back in bits 17:16.
+- An overlay entry installs only its 11-bit states, so bits 26:11 of word 5 stay zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``engine_l1c1``, ``engine_l1c2`` (``engine_l1c3`` in ``extended.list``)
+     - ``ml_corr`` of band 0 with the table loaded. 24 channels over 100 blocks on C/A
+       and three Weil profiles: L1C, L1C with the modulations swapped, two overlays, a
+       random pad and mask and a short cut, and a profile whose only Weil arm is the
+       pilot with a secondary code. Random w and p with p = 1, 2, N - 1 and N favoured
+       and pads placed just ahead of the prompt, overlays at any bit and just before
+       their cut, contexts slewed near the code end, dither shifts 0 to 8, offsets at
+       every position, BOC(1,1)-only references on TMBOC arms and gated correlators on
+       BPSK arms. NCO updates carry moves ahead and back, on time and late, and one
+       channel at a time receives an overlay entry for its epoch count or a neighbour.
+       The test fails unless code ends, pads, moves and installs were all reached.
+   * - ``slew_l1c1`` (``slew_l1c2`` in ``extended.list``)
+     - ``ml_cgen_slew`` of band 0. INIT over garbage words on the three Weil profiles,
+       SLEW to each window entry around the code end, whole periods, the overlay cut
+       from its last bits, a second INIT from another profile and the largest count.
+       Overlay phases 0, the last bit and a random one, each within 2 + ceil(k / 8)
+       cycles.
+   * - ``sched_l1c1`` (``sched_l1c2`` in ``extended.list``)
+     - ``ml_sched`` of band 0 with two Weil profiles. See *Scheduler unit tests*.
+
 Top-level environment and tests
 -------------------------------
 
@@ -811,6 +873,17 @@ SRAM powers up with random contents. Every test prepares all 24 channels first.
      - 5
      - 24 active channels with NCO updates and READs for four full passes. Every slot and
        pass in every test is checked against 40 cycles of overhead and 13,248 cycles.
+
+``sched_l1c1`` runs the same bench on band 0 with profiles 2 and 3 in Weil mode. Every
+channel is prepared with its profile written while disabled and its lane 40. On four
+parked Weil channels it writes lanes 8 and 40 with w of 0, p of 0 and N + 1, a reserved
+bit, and the extremes w = 8,191 and p = N, gated and BOC(1,1)-only correlators on both
+arms, and CFG with another profile. NCO updates carry each move value and lane 11 is read
+back. OVERLAY is sent to a C/A channel, with bit 1,800 and 20 against the two cuts, with a
+nonzero bit 15:11, and twice in a row, followed by CL_PHASE. Three tracking channels then
+receive an entry that ends installed, late and discarded, and 1,500 random commands mix
+OVERLAY and moves into the usual set. The engine stub also checks that a Weil channel's
+slot loads its lane 40 once before the samples, and the CL entry's state 1 field.
 
 With the engine's drain of six cycles the slot overhead is 26 cycles and a full pass
 takes 12,912 cycles. The overhead is 20 cycles plus the drain, so a drain of 20 cycles
