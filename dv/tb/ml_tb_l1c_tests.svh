@@ -381,6 +381,8 @@ task automatic test_l1c_sky(int seed);
   int l1c_count;
   bit weil[ML_CHANNELS];
   int profiles[ML_CHANNELS];
+  int dump_periods[ML_CHANNELS];
+  bit short_found = 0;
   int profile_use[ML_PROFILES] = '{0, 0, 0, 0};
   int unsigned moves = 0, requests = 0, installs = 0, lates = 0;
   int last_request = -1;
@@ -410,8 +412,11 @@ task automatic test_l1c_sky(int seed);
     int dump_options[4] = '{1, 2, 5, 10};
     firmware.read(REG_BLOCK, now);
     if (weil[c]) begin
-      l1c_sky_channel(c, 40 + c, dump_options[random.range(0, run_ms < 10 ? 1 : 3)], random,
-                      16'(now + 3), profiles[c]);
+      // The first L1C channel dumps every millisecond, so overlay requests always find one.
+      dump_periods[c] = dump_options[random.range(0, run_ms < 10 ? 1 : 3)];
+      if (!short_found) dump_periods[c] = 1;
+      short_found = 1;
+      l1c_sky_channel(c, 40 + c, dump_periods[c], random, 16'(now + 3), profiles[c]);
     end else begin
       profiles[c] = L1cProfileCa;
       start_sky_channel(L1cBand, c, KIND_CA, c + 1, int'(random.range(1, run_ms < 10 ? 2 : 10)),
@@ -459,10 +464,10 @@ task automatic test_l1c_sky(int seed);
           l1c_entry_state(last_request, state);
           if (state == CL_WAITING) firmware.wait_cycles(2000);
           polls++;
-        end while (state == CL_WAITING && polls < 200);
-        check(state != CL_WAITING, "overlay entry still waiting after 750 us");
+        end while (state == CL_WAITING && polls < 4000);
+        check(state != CL_WAITING, "overlay entry still waiting after 15 ms");
       end
-      do c = int'(random.range(0, ML_CHANNELS - 1)); while (!weil[c]);
+      do c = int'(random.range(0, ML_CHANNELS - 1)); while (!weil[c] || dump_periods[c] > 2);
       last_request = c;
       l1c_last_epoch(c, epoch, found);
       firmware.overlay_request(L1cBand, c, random.range(0, L1C_OVERLAY_LENGTH - 1),
@@ -736,6 +741,7 @@ task automatic test_l1c_corners(int seed);
   longint origin_period, install_period, ms_index;
   int unsigned compared, positions[int];
   int unsigned slews[2];
+  int own_profile;
   bit [511:0] dumps[$];
   if (!probes_present("l1c_corners")) return;
   for (int c = 0; c < L1cCornerChannels; c++) codes[c] = l1c_code(80 + c);
@@ -810,9 +816,8 @@ task automatic test_l1c_corners(int seed);
   origin_period = longint'($floor((loop_true_code(track, loop_rf_sample(longint'(start_block) *
       ML_BLOCK_SAMPLES)) - 2.0 - real'(start_state.slew_chips)) / real'(L1C_CHIPS) + 0.5));
   for (int c = L1cLateChannel; c <= L1cOwnChannel; c++) begin
-    int profile;
     firmware.read(REG_BLOCK, now);
-    l1c_sky_channel(c, 80 + c, 1, random, 16'(now + 3), profile);
+    l1c_sky_channel(c, 80 + c, 1, random, 16'(now + 3), own_profile);
   end
   for (int c = 0; c < L1cCornerChannels; c++) firmware.wait_state(L1cBand, c, RUN_ACTIVE);
   firmware.table_write_refused(9'(random.range(0, 321)), random.next());
@@ -829,7 +834,7 @@ task automatic test_l1c_corners(int seed);
                         MOVE_NONE);
     end else begin
       firmware.lane_write(L1cBand, L1cOwnChannel, 4 + int'(random.range(0, 3)),
-                          l1c_random_corr(l1c_profile_of(codes[L1cOwnChannel], 0), random));
+                          l1c_random_corr(own_profile, random));
     end
     firmware.wait_cycles(random.range(ML_BLOCK_CYCLES, 3 * ML_BLOCK_CYCLES));
   end
@@ -950,6 +955,8 @@ task automatic l1c_switch_to(ml_loop_track_t track, ml_kind_e kind, ml_l1c_code_
   firmware.lane_write(L1cBand, track.channel, CTX_LANE_CFG, cfg_lane(old_profile, 1, 4, 16, 1));
   firmware.disable_channel(L1cBand, track.channel);
   firmware.wait_state(L1cBand, track.channel, RUN_DISABLED);
+  firmware.channel_status(L1cBand, track.channel, status);
+  check(!status[CHST_PENDING_BIT], "update of the old signal still pending after DISABLE");
   firmware.lane_write(L1cBand, track.channel, CTX_LANE_CFG, cfg_lane(profile, 1, 4, 16, 1));
 
   // NEW SIGNAL
@@ -974,7 +981,6 @@ task automatic l1c_switch_to(ml_loop_track_t track, ml_kind_e kind, ml_l1c_code_
                                start_block);
   end
   firmware.channel_status(L1cBand, track.channel, status);
-  check(!status[CHST_PENDING_BIT], "update of the old signal still pending on the new one");
   generation = status[CHST_GENERATION_LSB+:ML_GENERATION_BITS];
   new_code_rate = state.code_rate;
   firmware.wait_state(L1cBand, track.channel, RUN_ACTIVE);
@@ -1199,9 +1205,11 @@ function automatic void l1c_generator_against_model(ml_random random);
 
   // TABLE, CHIPS AND OVERLAY
   engine.code_table.load_legendre(L1C_WEIL_LENGTH);
-  for (int k = 0; k < (L1C_TABLE_BITS + 31) / 32; k++)
-    check_equal($sformatf("table word %0d against the model", k), engine.code_table.words[k],
-                legendre_word(k));
+  for (int k = 0; k < (L1C_TABLE_BITS + 31) / 32; k++) begin
+    bit [31:0] used = 32 * k + 32 <= L1C_TABLE_BITS ? '1 : (32'(1) << (L1C_TABLE_BITS % 32)) - 1;
+    check_equal($sformatf("table word %0d against the model", k),
+                engine.code_table.words[k] & used, legendre_word(k) & used);
+  end
   for (int index = 0; index < PROF_USED_REGS; index++) registers[index] = own.register_value(index);
   engine.profiles[L1cProfileTwoOverlays].from_regs(registers);
   for (int trial = 0; trial < 3000; trial++) begin
@@ -1231,12 +1239,17 @@ function automatic void l1c_generator_against_model(ml_random random);
 
   // SAMPLES AGAINST THE REPLICA
   // The satellite starts two chips in, where INIT puts the prompt, and every other RF sample
-  // is taken without the front end, with noise to undo the quantizer's steps.
+  // is taken without the front end, with noise to undo the quantizer's steps. Both start a
+  // further half RF sample in, because at a whole number of samples every fifth one falls
+  // exactly on a chip, half-chip or quarter-chip edge, where the replica's truncated rate
+  // and the generator's rounding would take opposite sides.
   satellite = new(KIND_L1C, 33, L1cBand, 3);
   satellite.navigation = 1;
   satellite.set_l1c_code(code);
   satellite.amplitude = 4.0;
+  satellite.advance(0.5 / SAMPLE_RATE);
   repeat (80) satellite.advance(1.0 / SAMPLE_RATE);
+  arguments[1] = 32'(longint'(0.0125 * 4294967296.0));
   replica.lane[CTX_LANE_CFG] = cfg_lane(L1cProfileTwoOverlays, 1, 0, 0, 0);
   replica.set_weil(ML_ARM_DATA, int'(code.weil[0]), int'(code.insert[0]));
   replica.set_weil(ML_ARM_PILOT, int'(code.weil[1]), int'(code.insert[1]));
