@@ -327,15 +327,16 @@ class ml_firmware;
 
   // Configure, enable, init and start one channel; rates go in as a pending update first.
   // A start block less than two blocks ahead is moved to two blocks ahead, so the block of
-  // activation never depends on when the command executes.
+  // activation never depends on when the command executes. CFG is written while the channel
+  // is still disabled, because a parked channel refuses a change of its profile.
   task setup_channel(int band, int channel, bit [31:0] cfg, bit [31:0] corr[4],
                      bit [26:0] init_state[ML_LFSRS], bit [31:0] carrier_rate, bit [31:0] code_rate,
                      bit [31:0] carrier_phase, bit [31:0] code_fraction, bit [31:0] chip_count,
                      bit [31:0] slew_chips, bit [15:0] start_block,
                      bit write_weil = 0, bit [31:0] weil_lane = 0);
     bit [31:0] now;
-    enable(band, channel);
     lane_write(band, channel, CTX_LANE_CFG, cfg);
+    enable(band, channel);
     lane_write(band, channel, CTX_LANE_INIT0, 32'(init_state[0]));
     lane_write(band, channel, CTX_LANE_INIT1, 32'(init_state[1]));
     lane_write(band, channel, CTX_LANE_INIT2, 32'(init_state[2]));
@@ -359,8 +360,9 @@ class ml_firmware;
                          ml_l1c_code_t code, bit [31:0] carrier_rate, bit [31:0] code_rate,
                          bit [31:0] carrier_phase, bit [31:0] code_fraction,
                          bit [31:0] chip_count, bit [31:0] slew_chips, bit [15:0] start_block);
+    int numbers[ML_LFSRS] = '{CTX_LANE_INIT0, CTX_LANE_INIT1, CTX_LANE_INIT2};
     bit [26:0] lanes[ML_LFSRS];
-    for (int k = 0; k < ML_LFSRS; k++) lanes[k] = 27'(l1c_lane(code, CTX_LANE_INIT0 + k));
+    for (int k = 0; k < ML_LFSRS; k++) lanes[k] = 27'(l1c_lane(code, numbers[k]));
     setup_channel(band, channel, cfg, corr, lanes, carrier_rate, code_rate, carrier_phase,
                   code_fraction, chip_count, slew_chips, start_block, 1,
                   l1c_lane(code, CTX_LANE_WEIL));

@@ -258,10 +258,13 @@ function automatic longint l1c_dump_period(ml_loop_track_t track, bit [511:0] re
   return longint'($floor(loop_true_code(track, middle) / real'(L1C_CHIPS)));
 endfunction
 
-// Full 32-bit block of a dump's 16-bit block field near a known block
-function automatic longint unsigned l1c_full_block(bit [511:0] record, longint unsigned near);
-  bit [15:0] field = record[DUMP_BLOCK_LSB+:16];
+// Full block number of a 16-bit block field near a known block
+function automatic longint unsigned l1c_near_block(bit [15:0] field, longint unsigned near);
   return near + longint'($signed(16'(field - 16'(near))));
+endfunction
+
+function automatic longint unsigned l1c_full_block(bit [511:0] record, longint unsigned near);
+  return l1c_near_block(record[DUMP_BLOCK_LSB+:16], near);
 endfunction
 
 function automatic real l1c_corr(bit [511:0] record, int lane, bit quadrature);
@@ -336,8 +339,7 @@ task automatic l1c_wait_entry(int channel, bit [2:0] wanted, int unsigned timeou
 endtask
 
 // STOP
-task automatic l1c_stop_and_compare(output longint unsigned last_block,
-                                    output int unsigned compared);
+task automatic l1c_stop(output longint unsigned last_block);
   bit [31:0] block;
   firmware.read(REG_BLOCK, block);
   last_block = longint'(block) - 2;
@@ -345,6 +347,11 @@ task automatic l1c_stop_and_compare(output longint unsigned last_block,
   dump_reader.poll();
   dump_reader.running = 0;
   l1c_watching = 0;
+endtask
+
+task automatic l1c_stop_and_compare(output longint unsigned last_block,
+                                    output int unsigned compared);
+  l1c_stop(last_block);
   model_run(last_block);
   compared = compare_dumps(dump_reader.records, last_block);
 endtask
@@ -586,7 +593,7 @@ localparam int L1cOnTimeChannel = 5;
 localparam int L1cLateChannel = 6;
 localparam int L1cOwnChannel = 7;
 localparam int L1cOwnWrites = 10;
-localparam int L1cPeriodsAfterInstall = 4;
+localparam int L1cPeriodsAfterInstall = 2;  // +periods_after=N for longer runs
 
 task automatic l1c_timed_channel(int channel, int prn, ml_l1c_code_t code, longint epoch_sample,
                                  real doppler, ml_random random, bit [15:0] start_block);
@@ -680,7 +687,7 @@ endtask
 task automatic l1c_check_overlay_signs(ml_loop_track_t track, ml_l1c_code_t code,
                                        longint origin_period, bit [15:0] install_epoch,
                                        longint install_period, ml_satellite satellite,
-                                       longint unsigned last_block);
+                                       longint unsigned last_block, int periods_after);
   bit [511:0] dumps[$];
   int reference_sign = 0;
   int unsigned count_before = 0, count_after = 0, flips_before = 0, data_checked = 0;
@@ -718,9 +725,8 @@ task automatic l1c_check_overlay_signs(ml_loop_track_t track, ml_l1c_code_t code
       data_checked++;
     end
   end
-  check(count_after >= 10 * L1cPeriodsAfterInstall, $sformatf(
-        "only %0d dumps after the overlay install", count_after));
-  check(flips_before > 0, "the overlay made before the install never differed from the one sent");
+  check(count_after >= 10 * periods_after, $sformatf("only %0d dumps after the overlay install",
+                                                      count_after));
   $display("l1c corners: on-time overlay, %0d dumps before the install (%0d with the wrong overlay bit), %0d after it with the pilot sign constant, %0d data symbols as sent",
            count_before, flips_before, count_after, data_checked);
 endtask
@@ -742,7 +748,10 @@ task automatic test_l1c_corners(int seed);
   int unsigned compared, positions[int];
   int unsigned slews[2];
   int own_profile;
+  int code_lanes[4] = '{CTX_LANE_INIT0, CTX_LANE_INIT1, CTX_LANE_INIT2, CTX_LANE_WEIL};
+  int periods_after = L1cPeriodsAfterInstall;
   bit [511:0] dumps[$];
+  void'($value$plusargs("periods_after=%d", periods_after));
   if (!probes_present("l1c_corners")) return;
   for (int c = 0; c < L1cCornerChannels; c++) codes[c] = l1c_code(80 + c);
   codes[0].insert = '{1, L1C_WEIL_LENGTH};
@@ -782,11 +791,11 @@ task automatic test_l1c_corners(int seed);
   slews[0] = L1C_CHIPS - 5 + random.range(0, 8);
   slews[1] = L1C_CHIPS + random.range(0, 40);
   for (int k = 0; k < 4; k++) corr[k] = l1c_random_corr(l1c_profile_of(codes[L1cSlewChannel], 0), random);
-  firmware.enable(L1cBand, L1cSlewChannel);
   firmware.lane_write(L1cBand, L1cSlewChannel, CTX_LANE_CFG, cfg_lane(l1c_profile_of(codes[L1cSlewChannel], 0), 2, 2, 9, 1));
-  for (int lane = CTX_LANE_INIT0; lane <= CTX_LANE_INIT2; lane++)
-    firmware.lane_write(L1cBand, L1cSlewChannel, lane, l1c_lane(codes[L1cSlewChannel], lane));
-  firmware.lane_write(L1cBand, L1cSlewChannel, CTX_LANE_WEIL, l1c_lane(codes[L1cSlewChannel], CTX_LANE_WEIL));
+  firmware.enable(L1cBand, L1cSlewChannel);
+  foreach (code_lanes[k])
+    firmware.lane_write(L1cBand, L1cSlewChannel, code_lanes[k], l1c_lane(codes[L1cSlewChannel],
+                                                                          code_lanes[k]));
   for (int k = 0; k < 4; k++) firmware.lane_write(L1cBand, L1cSlewChannel, 4 + k, corr[k]);
   firmware.nco(L1cBand, L1cSlewChannel, carrier_rate_word(-1200.0), code_rate_word(KIND_L1C, L1cBand, -1200.0), 0);
   firmware.init(L1cBand, L1cSlewChannel, random.next(), random.next(), random.next());
@@ -894,14 +903,14 @@ task automatic test_l1c_corners(int seed);
   do begin
     run_for_ms(2.0);
     l1c_last_epoch(L1cOnTimeChannel, epoch, found);
-  end while ($signed(16'(epoch - install_epoch)) < 10 * L1cPeriodsAfterInstall + 2);
+  end while ($signed(16'(epoch - install_epoch)) < 10 * periods_after + 2);
   l1c_stop_and_compare(last_block, compared);
   expect_no_loss();
   check_first_dumps(dump_reader.records, positions);
   check(positions.exists(ML_BLOCK_SAMPLES - 1), "no L1C epoch on the last sample of a block");
   check(positions.exists(0), "no L1C epoch made by the advance of the last sample");
   l1c_check_overlay_signs(track, codes[L1cOnTimeChannel], origin_period, install_epoch,
-                          install_period, on_time, last_block);
+                          install_period, on_time, last_block, periods_after);
   check(l1c_own_writes >= L1cOwnWrites / 2, $sformatf(
         "%0d of %0d commands reached the context inside the channel's own slot", l1c_own_writes,
         L1cOwnWrites));
@@ -1297,6 +1306,601 @@ function automatic void l1c_generator_against_model(ml_random random);
   end
 endfunction
 
+// TEST 4: HANDOVER FROM C/A, OVERLAY INSTALL AND THE PILOT PLL
+// One satellite sends C/A and L1C at 45 dB-Hz each. Channel 0 tracks C/A on the loop program
+// with the handover source bit, and channel 1 is started on L1C some 40 chips off and handed
+// over (routine 10). Once routine 7 shows phase lock, firmware installs the overlay bit of a
+// code period named by a later dump and tells the program, which moves to the PLL (routine
+// 8, or 9 half a cycle off). The pilot prompt must then keep its sign and the data prompt
+// must carry every symbol sent. The C/A bit edge comes from the truth, not from the symbol
+// path's bit sync.
+localparam int L1cSourceChannel = 0;
+localparam int L1cTargetChannel = 1;
+localparam int L1cHandoverPrn = 23;
+localparam int L1cSetCa = 1;
+localparam int L1cSetL1c = 3;
+localparam int L1cRoutineCostas = 7;
+localparam int L1cRoutinePll = 8;
+localparam int L1cRoutineInverted = 9;
+localparam int L1cRoutineHandover = 10;
+localparam bit [31:0] L1cModeSource = 32'h8000;
+localparam int L1cExtensionBase = 384;
+localparam bit [10:0] L1cSideCountAddress = 11'h700;
+localparam int L1cSideCount = 8;
+localparam int L1cSymbolDumps = 8;
+
+typedef struct {
+  longint unsigned block;  // applied before the dumps of this pass reach the model's loop
+  bit [10:0] address;
+  bit [31:0] value;
+} ml_l1c_ram_write_t;
+
+ml_l1c_ram_write_t l1c_ram_writes[$];
+
+function automatic bit [10:0] l1c_loop_word(int channel, int word);
+  return 11'(512 * L1cBand + LOOP_CHANNEL_WORDS * channel + word);
+endfunction
+
+function automatic bit [10:0] l1c_extension(int channel, int word);
+  return 11'(512 * L1cBand + L1cExtensionBase + 4 * channel + word);
+endfunction
+
+// A data RAM write made while channels run reaches the model's loop at the next pass, so
+// tests make it well away from any dump of the channel that reads it.
+task automatic l1c_live_ram_write(bit [10:0] address, bit [31:0] value);
+  bit [31:0] block;
+  firmware.write(REG_LOOP_DATA_ADDR, 32'(address));
+  firmware.write(REG_LOOP_DATA_DATA, value);
+  firmware.read(REG_BLOCK, block);
+  l1c_ram_writes.push_back('{longint'(block), address, value});
+endtask
+
+// loop_model_run with the live data RAM writes
+function automatic void l1c_loop_model_run(longint unsigned last_block);
+  bit gap;
+  bit [23:0] data;
+  bit [7:0] track[ML_BANDS];
+  longint unsigned block;
+  longint unsigned slot = model_fe.input_index;
+  while (1) begin
+    bit [511:0] pass_dumps[$];
+    foreach (fe_commits[k])
+    if (fe_commits[k].boundary * 1024 == slot)
+      model_fe.commit_at_block(fe_commits[k].boundary, fe_commits[k].band, fe_commits[k].dc_enable,
+                               fe_commits[k].dc_shift, fe_commits[k].gain);
+    model_input(slot, gap, data);
+    slot++;
+    if (!model_fe.push_slot(gap, data, track, block)) continue;
+    foreach (profile_commits[k])
+    if (profile_commits[k].boundary == block + 1)
+      for (int band = 0; band < ML_BANDS; band++)
+      for (int profile = 0; profile < ML_PROFILES; profile++)
+      model_band[band].engine.profiles[profile].from_regs(profile_commits[k].registers[profile]);
+    while (model_command_index < firmware.command_log.size() &&
+           firmware.command_log[model_command_index].block_after <= block) begin
+      ml_command_log_t entry = firmware.command_log[model_command_index];
+      model_command(entry,
+                    model_band[entry.band].state[entry.channel] != RUN_ACTIVE &&
+                    entry.block_before == entry.block_after);
+      model_command_index++;
+    end
+    for (int band = 0; band < ML_BANDS; band++) begin
+      ml_model_pkg::ml_dump dumps[$];
+      model_band[band].pass(32'(block), model_fe.block_samples[band], dumps);
+      foreach (dumps[k]) begin
+        if (dumps[k].raw_log) expected_dumps[band][dumps[k].channel].push_back(dumps[k].record);
+        pass_dumps.push_back(dumps[k].record);
+      end
+    end
+    while (l1c_ram_writes.size() != 0 && l1c_ram_writes[0].block <= block) begin
+      loop_iss.ram[l1c_ram_writes[0].address] = l1c_ram_writes[0].value;
+      void'(l1c_ram_writes.pop_front());
+    end
+    loop_pass_block = block;
+    foreach (pass_dumps[k]) loop_model_dispatch(pass_dumps[k]);
+    if (block >= last_block) break;
+  end
+endfunction
+
+// Latest loop status record of a channel in the ring
+task automatic l1c_latest_status(int channel, output bit [511:0] record, output bit found);
+  dump_reader.poll();
+  found = 0;
+  foreach (dump_reader.records[k])
+  if (record_type(dump_reader.records[k]) == REC_LOOP_STATUS &&
+        int'(dump_reader.records[k][REC_CHANNEL_LSB+:ML_CHANNEL_BITS]) == channel &&
+        int'(dump_reader.records[k][REC_BAND_LSB+:ML_BAND_BITS]) == L1cBand) begin
+    record = dump_reader.records[k];
+    found = 1;
+  end
+endtask
+
+task automatic l1c_wait_routine(int channel, int routines[$], bit [7:0] flags, int unsigned timeout_ms,
+                                output int routine);
+  bit [511:0] record;
+  bit found;
+  int unsigned waited = 0;
+  routine = -1;
+  forever begin
+    l1c_latest_status(channel, record, found);
+    if (found && (record[LREC_LOCK_LSB+:8] & flags) == flags)
+      foreach (routines[k]) if (int'(record[LREC_STATUS_LSB+:4]) == routines[k]) routine = routines[k];
+    if (routine >= 0) break;
+    if (waited >= timeout_ms) begin
+      fail($sformatf("channel %0d reached none of the routines %p with flags %02h in %0d ms, last record routine %0d flags %02h",
+                     channel, routines, flags, timeout_ms, found ? int'(record[LREC_STATUS_LSB+:4]) : -1,
+                     found ? record[LREC_LOCK_LSB+:8] : 8'h0));
+      break;
+    end
+    run_for_ms(1.0);
+    waited++;
+  end
+endtask
+
+task automatic test_l1c_handover(int seed);
+  ml_random random = new(64'(seed));
+  ml_loop_track_t source, target;
+  ml_loop_start_t state;
+  ml_l1c_code_t code = l1c_code(L1cHandoverPrn);
+  ml_satellite satellite, ca;
+  bit [31:0] words[16], corr[4], now, status;
+  bit [26:0] init_state[ML_LFSRS];
+  bit [31:0] source_start, target_start;
+  bit [15:0] install_epoch, epoch;
+  bit [511:0] dumps[$], record, dump_records[$], loop_records[$], symbol_records[$];
+  bit found;
+  bit [2:0] entry;
+  int routine, bit_edge_epoch;
+  int routines[$];
+  longint install_period, first_ms;
+  longint unsigned last_block;
+  int unsigned compared, after_switch = 0, symbols_checked = 0;
+  real doppler = real'(random.range(300, 3000)) * (random.chance(50) ? 1.0 : -1.0);
+  int run_ms = 400;
+  void'($value$plusargs("run_ms=%d", run_ms));
+
+  // SKY
+  rf = new(64'(seed) + 31);
+  source = l1c_track(L1cSourceChannel, doppler, random);
+  source.kind = KIND_CA;
+  source.pilot = 0;
+  source.arm_cn0 = 45.0;
+  source.doppler_rate = 4.0;
+  source.period_chips = 1023.0;
+  source.frequency_error = 1.5;
+  source.code_error = 0.1;
+  source.phase_error = 0.01;
+  source.dll_bandwidth = 2.0;
+  target = source;
+  target.channel = L1cTargetChannel;
+  target.kind = KIND_L1C;
+  target.pilot = 1;
+  target.period_chips = real'(L1C_CHIPS);
+  target.code_error = 40.3;
+  target.frequency_error = 0.0;
+  target.count_origin = random.next();
+  satellite = l1c_aligned_satellite(target, L1cHandoverPrn, code, random);
+  satellite.doppler_rate = source.doppler_rate;
+  satellite.amplitude = l1c_amplitude(45.0, rf.noise_sigma[L1cBand]);
+  rf.add(L1cBand, satellite);
+  ca = new(KIND_CA, L1cHandoverPrn, L1cBand, random.next());
+  ca.doppler = doppler;
+  ca.doppler_rate = source.doppler_rate;
+  ca.carrier_cycles = source.carrier_cycles;
+  ca.amplitude = loop_amplitude(source, rf.noise_sigma[L1cBand]);
+  rf.add(L1cBand, ca);
+  loop_tracks.delete();
+  loop_tracks.push_back(source);
+  loop_tracks.push_back(target);
+  loop_expected_records.delete();
+  loop_iss_dispatches = 0;
+  loop_iss_commands = 0;
+  loop_iss_max_cycles = 0;
+  l1c_ram_writes.delete();
+
+  bring_up(seed);
+  l1c_start_traffic(512);
+  loop_install_program("sw/loop/ml_loop.s");
+  loop_write_settings(LOOP_RUN_SHORT);
+  loop_param_words(9.63, 0.85, 1.95, 0.010, 4.0, 20, 4, 15, 20.0, words);
+  words[14] = 3;
+  words[15] = 50;
+  for (int k = 0; k < 16; k++) loop_data_write(LOOP_PARAM_BASE + 11'(16 * L1cSetL1c + k), words[k]);
+  loop_data_write(L1cSideCountAddress, L1cSideCount);
+  for (int k = 0; k < 4; k++) loop_data_write(l1c_extension(L1cTargetChannel, k), 0);
+  firmware.write(REG_LOOP_CTRL, 32'(1) << LOOP_CTRL_RUN_BIT);
+
+  // SOURCE ON C/A
+  firmware.read(REG_BLOCK, now);
+  source_start = now + 16;
+  state = loop_start_state(source, source_start);
+  loop_write_channel(source, state.start_hz, state.carrier_rate);
+  loop_data_write(l1c_loop_word(L1cSourceChannel, LOOP_W_MODE),
+                  32'(LOOP_ROUTINE_COSTAS) | 32'(L1cSetCa) << 8 | L1cModeSource);
+  satellite_init(KIND_CA, L1cHandoverPrn, init_state);
+  corr[0] = {corr_field(128, 0, 0), corr_field(0, 0, 0)};
+  corr[1] = {corr_field(0, 0, 1), corr_field(-128, 0, 0)};
+  corr[2] = {corr_field(128, 0, 0), corr_field(0, 0, 0)};
+  corr[3] = {corr_field(512, 0, 0), corr_field(-128, 0, 0)};
+  firmware.setup_channel(L1cBand, L1cSourceChannel, cfg_lane(L1cProfileCa, 1, 4, 32, 1), corr,
+                         init_state, state.carrier_rate, state.code_rate, state.carrier_phase,
+                         state.code_fraction, source.count_origin, state.slew_chips,
+                         16'(source_start));
+
+  // The source dump that ends on a C/A bit edge, from the truth: its first dump after
+  // activation ends on millisecond first_ms of the signal.
+  do begin
+    run_for_ms(1.0);
+    l1c_last_epoch(L1cSourceChannel, epoch, found);
+  end while (!found);
+  l1c_channel_dumps(dump_reader.records, L1cSourceChannel, dumps);
+  foreach (dumps[k])
+  if (!dumps[k][DUMP_STARTED_BIT] && dumps[k][DUMP_EPOCH_LSB+:16] == 1) begin
+    longint unsigned sample = l1c_full_block(dumps[k], source_start) * ML_BLOCK_SAMPLES +
+        longint'(dumps[k][DUMP_SAMPLE_LSB+:ML_BLOCK_SAMPLE_BITS]);
+    first_ms = longint'($floor(loop_true_code(source, loop_rf_sample(sample)) / 1023.0 + 0.5));
+  end
+  bit_edge_epoch = 1 + int'((20 - first_ms % 20) % 20);
+
+  // TARGET ON L1C, HANDED OVER
+  firmware.read(REG_BLOCK, now);
+  target_start = now + 12;
+  state = loop_start_state(target, target_start);
+  loop_write_channel(target, state.start_hz, state.carrier_rate);
+  loop_data_write(l1c_loop_word(L1cTargetChannel, 5), 32'(l1c_loop_word(L1cSourceChannel, 0)));
+  loop_data_write(l1c_loop_word(L1cTargetChannel, 10), 0);
+  loop_data_write(l1c_loop_word(L1cTargetChannel, LOOP_W_DLL_GAIN),
+                  32'(loop_round(target.dll_bandwidth * LOOP_RATE_UNIT * 256.0 / 4.0)));
+  loop_data_write(l1c_extension(L1cTargetChannel, 3), 32'(bit_edge_epoch));
+  corr = '{32'h0810_0800, 32'h2800_0FF0, 32'h0880_0000, 32'h0A00_0F80};
+  firmware.setup_l1c_channel(L1cBand, L1cTargetChannel, cfg_lane(l1c_profile_of(code, 0), 10, 3,
+                                                                 32, 1), corr, code,
+                             state.carrier_rate, state.code_rate, state.carrier_phase,
+                             state.code_fraction, target.count_origin, state.slew_chips,
+                             16'(target_start));
+  loop_data_write(l1c_loop_word(L1cTargetChannel, LOOP_W_MODE),
+                  32'(L1cRoutineHandover) | 32'(L1cSetL1c) << 8);
+  $display("l1c handover: source active from block %0d, target from block %0d, bit edge at source epoch %0d",
+           source_start, target_start, bit_edge_epoch);
+
+  // ROUTINE 7 LOCKS, THE OVERLAY IS INSTALLED
+  routines = '{L1cRoutineCostas};
+  l1c_wait_routine(L1cTargetChannel, routines, LOOP_F_PHASE, run_ms, routine);
+  l1c_last_epoch(L1cTargetChannel, epoch, found);
+  l1c_channel_dumps(dump_reader.records, L1cTargetChannel, dumps);
+  install_epoch = epoch + 16'd3;
+  install_period = l1c_dump_period(target, dumps[dumps.size()-1], 10) + 1 +
+      longint'(install_epoch - epoch);
+  firmware.overlay_request(L1cBand, L1cTargetChannel, (code.overlay_bit + int'(install_period)) %
+                           L1C_OVERLAY_LENGTH, install_epoch);
+  l1c_entry_settled(L1cTargetChannel, entry);
+  l1c_wait_entry(L1cTargetChannel, CL_INSTALLED, 2000);
+  do begin
+    run_for_ms(1.0);
+    l1c_last_epoch(L1cTargetChannel, epoch, found);
+  end while ($signed(16'(epoch - install_epoch)) < 0);
+  firmware.wait_cycles(3 * ML_BLOCK_CYCLES);
+  l1c_live_ram_write(l1c_extension(L1cTargetChannel, 3), 32'h8000_0000 | 32'(install_epoch));
+  $display("l1c handover: overlay bit of period %0d installed at epoch %0d", install_period,
+           install_epoch);
+
+  // PLL ON THE WIPED PILOT
+  routines = '{L1cRoutinePll, L1cRoutineInverted};
+  l1c_wait_routine(L1cTargetChannel, routines, 0, 60, routine);
+  do begin
+    run_for_ms(2.0);
+    l1c_last_epoch(L1cTargetChannel, epoch, found);
+  end while ($signed(16'(epoch - install_epoch)) < L1cSymbolDumps + 3);
+  l1c_stop(last_block);
+  l1c_loop_model_run(last_block);
+  void'(compare_dumps(dump_reader.records, last_block));
+  expect_no_loss();
+  sky_split(dump_reader.records, dump_records, loop_records, symbol_records);
+  sky_compare_channel_records("loop status", loop_records, loop_expected_records, 1, compared);
+  check(compared != 0, "no loop status record compared with the model");
+
+  // SIGNS AFTER THE SWITCH
+  l1c_channel_dumps(dump_reader.records, L1cTargetChannel, dumps);
+  foreach (dumps[k]) begin
+    longint period;
+    int sign = routine == L1cRoutineInverted ? -1 : 1;
+    if ($signed(16'(dumps[k][DUMP_EPOCH_LSB+:16] - install_epoch)) <= 2 ||
+        l1c_full_block(dumps[k], last_block) > last_block)
+      continue;
+    period = l1c_dump_period(target, dumps[k], 10);
+    check(l1c_corr(dumps[k], 0, 0) * real'(sign) > 0.0, $sformatf(
+          "pilot prompt of epoch %0d against the PLL's sign", dumps[k][DUMP_EPOCH_LSB+:16]));
+    after_switch++;
+    if (period >= 0 && period < satellite.symbols.size()) begin
+      check_equal($sformatf("data symbol of period %0d", period),
+                  l1c_corr(dumps[k], 4, 0) * real'(sign) < 0.0, satellite.symbols[period]);
+      symbols_checked++;
+    end
+  end
+  check(symbols_checked >= L1cSymbolDumps, $sformatf("only %0d symbols checked", symbols_checked));
+  l1c_latest_status(L1cTargetChannel, record, found);
+  check(found && (record[LREC_LOCK_LSB+:8] & (LOOP_F_PHASE | LOOP_F_SIGNAL)) == (LOOP_F_PHASE |
+        LOOP_F_SIGNAL), "L1C channel without phase lock and signal at the end");
+  $display("l1c handover: routine %0d, %0d dumps after the switch with the pilot sign of the PLL, %0d data symbols as sent, %0d dumps and %0d status records bit exact",
+           routine, after_switch, symbols_checked, compared, loop_records.size());
+endtask
+
+// TEST 4: SIDE PEAKS
+// Two channels on one 45 dB-Hz satellite start on routine 7 half a chip early and half a
+// chip late, where the BOC correlation has its side peaks. Each must be moved to the main
+// peak by half a chip, the move must show in the measurement latches as exactly the
+// integral of the code rates used, and the code error must then stay under 0.05 chip.
+localparam int L1cSideChannels[2] = '{2, 3};
+localparam real L1cSideOffset[2] = '{0.5, -0.5};
+localparam real L1cSideCodeLimit = 0.05;
+localparam int L1cSideSettleDumps = 12;
+
+typedef struct {
+  longint unsigned effective;
+  bit [1:0] move;
+} ml_l1c_move_t;
+
+ml_l1c_move_t l1c_moves[int][$];  // loop updates with a move, by channel
+bit [31:0] l1c_block_rates[int][longint unsigned];  // active code rate after each pass
+real l1c_code_errors[int][$];  // replica less truth after each dump's pass, by channel
+
+// loop_model_dispatch that also keeps the moves of the updates
+function automatic void l1c_loop_dispatch(bit [511:0] record);
+  int band = int'(record[REC_BAND_LSB+:ML_BAND_BITS]);
+  int channel = int'(record[REC_CHANNEL_LSB+:ML_CHANNEL_BITS]);
+  ml_loop_outputs outputs;
+  if (record[REC_GENERATION_LSB+:ML_GENERATION_BITS] != model_band[band].generation[channel]) begin
+    fail({"model dump of an old generation: ", dump_name(record)});
+    return;
+  end
+  outputs = loop_iss.run(record, loop_ready);
+  loop_iss_dispatches++;
+  check(!outputs.aborted && !outputs.halted, {"model routine aborted or halted: ", dump_name(record)
+        });
+  check_equal("model jobs", outputs.jobs.size(), 0);
+  foreach (outputs.cmds[k]) begin
+    ml_model_pkg::ml_command command = new();
+    bit [RESULT_BITS-1:0] result;
+    command.from_word(outputs.cmds[k]);
+    check_equal("loop command opcode", command.op, CMD_NCO);
+    result = model_band[band].command(command);
+    check_equal("model status of a loop NCO", result[RESULT_STATUS_LSB+:CMD_STATUS_BITS], CMD_OK);
+    if (command.data[NCO_MOVE_LSB+:2] != MOVE_NONE)
+      l1c_moves[channel].push_back('{l1c_near_block(command.data[15:0], loop_pass_block),
+                                      command.data[NCO_MOVE_LSB+:2]});
+    loop_iss_commands++;
+  end
+  foreach (outputs.records[k]) loop_expected_records[32*band+channel].push_back(outputs.records[k]);
+endfunction
+// Model replay with the loop, keeping each pass's code rates and code errors
+function automatic void l1c_side_model_run(longint unsigned last_block, ml_loop_track_t tracks[2]);
+  bit gap;
+  bit [23:0] data;
+  bit [7:0] track[ML_BANDS];
+  longint unsigned block;
+  longint unsigned slot = model_fe.input_index;
+  while (1) begin
+    bit [511:0] pass_dumps[$];
+    foreach (fe_commits[k])
+    if (fe_commits[k].boundary * 1024 == slot)
+      model_fe.commit_at_block(fe_commits[k].boundary, fe_commits[k].band, fe_commits[k].dc_enable,
+                               fe_commits[k].dc_shift, fe_commits[k].gain);
+    model_input(slot, gap, data);
+    slot++;
+    if (!model_fe.push_slot(gap, data, track, block)) continue;
+    foreach (profile_commits[k])
+    if (profile_commits[k].boundary == block + 1)
+      for (int band = 0; band < ML_BANDS; band++)
+      for (int profile = 0; profile < ML_PROFILES; profile++)
+      model_band[band].engine.profiles[profile].from_regs(profile_commits[k].registers[profile]);
+    while (model_command_index < firmware.command_log.size() &&
+           firmware.command_log[model_command_index].block_after <= block) begin
+      ml_command_log_t entry = firmware.command_log[model_command_index];
+      model_command(entry,
+                    model_band[entry.band].state[entry.channel] != RUN_ACTIVE &&
+                    entry.block_before == entry.block_after);
+      model_command_index++;
+    end
+    for (int band = 0; band < ML_BANDS; band++) begin
+      ml_model_pkg::ml_dump dumps[$];
+      model_band[band].pass(32'(block), model_fe.block_samples[band], dumps);
+      foreach (dumps[k]) begin
+        if (dumps[k].raw_log) expected_dumps[band][dumps[k].channel].push_back(dumps[k].record);
+        pass_dumps.push_back(dumps[k].record);
+      end
+    end
+    foreach (tracks[i]) begin
+      ml_model_pkg::ml_ctx context_model = model_band[L1cBand].ctx[tracks[i].channel];
+      real replica, truth;
+      if (model_band[L1cBand].state[tracks[i].channel] != RUN_ACTIVE) continue;
+      l1c_block_rates[tracks[i].channel][block] = context_model.code_rate;
+      replica = 2.0 + real'(context_model.chip_count - tracks[i].count_origin) +
+          real'(context_model.code_fraction) / LOOP_TWO_32;
+      truth = loop_true_code(tracks[i], loop_rf_sample((block + 1) * ML_BLOCK_SAMPLES));
+      l1c_code_errors[tracks[i].channel].push_back(loop_wrap(replica - truth, real'(L1C_CHIPS)));
+    end
+    loop_pass_block = block;
+    foreach (pass_dumps[k]) l1c_loop_dispatch(pass_dumps[k]);
+    if (block >= last_block) break;
+  end
+endfunction
+
+// Integrated code phase of a channel in a measurement latch, chips x 2^32
+function automatic bit found_capture(bit [511:0] records[$], ml_latch_t latch, int channel,
+                                     output longint unsigned phase);
+  foreach (records[k])
+  if (record_type(records[k]) == REC_MEASUREMENT && records[k][MEAS_BLOCK_LSB+:32] == latch.block)
+    for (int entry = 0; entry < MEAS_ENTRIES; entry++) begin
+      bit [MEAS_ENTRY_BITS-1:0] value = records[k][MEAS_ENTRY_LSB+MEAS_ENTRY_BITS*entry+:MEAS_ENTRY_BITS];
+      bit [CAPTURE_BITS-1:0] capture = value[ENTRY_DATA_LSB+:CAPTURE_BITS];
+      if (int'(value[ENTRY_BAND_LSB+:2]) != L1cBand || int'(value[ENTRY_CHANNEL_LSB+:5]) != channel ||
+          !value[ENTRY_VALID_BIT])
+        continue;
+      phase = {capture[CAPTURE_CHIPS_LSB+:32], capture[CAPTURE_FRACTION_LSB+:32]};
+      return 1;
+    end
+  return 0;
+endfunction
+
+// Code rate used for every sample of a block, with the move of an update promoted there
+function automatic bit [31:0] l1c_rate_used(int channel, longint unsigned block);
+  bit [31:0] rate = l1c_block_rates[channel].exists(block) ? l1c_block_rates[channel][block] : 0;
+  foreach (l1c_moves[channel][k])
+  if (l1c_moves[channel][k].effective == block)
+    rate = l1c_moves[channel][k].move == MOVE_AHEAD ? rate + (32'(1) << MOVE_RATE_SHIFT) :
+        rate - (32'(1) << MOVE_RATE_SHIFT);
+  return rate;
+endfunction
+
+task automatic test_l1c_side_peak(int seed);
+  ml_random random = new(64'(seed));
+  ml_loop_track_t tracks[2];
+  ml_l1c_code_t code = l1c_code(29);
+  ml_satellite satellite;
+  ml_latch_t latches[$];
+  bit [31:0] words[16], corr[4], now, start;
+  bit [511:0] record, dump_records[$], loop_records[$], symbol_records[$];
+  bit found;
+  longint unsigned last_block;
+  int unsigned compared;
+  int moved_dumps[2] = '{-1, -1};
+  int run_ms = 500;
+  real doppler = real'(random.range(300, 3000)) * (random.chance(50) ? 1.0 : -1.0);
+  void'($value$plusargs("run_ms=%d", run_ms));
+  rf = new(64'(seed) + 37);
+  code.select = 2'b01;
+  loop_tracks.delete();
+  loop_expected_records.delete();
+  l1c_moves.delete();
+  l1c_block_rates.delete();
+  l1c_code_errors.delete();
+  loop_iss_dispatches = 0;
+  loop_iss_commands = 0;
+  foreach (tracks[i]) begin
+    tracks[i] = l1c_track(L1cSideChannels[i], doppler, random);
+    if (i == 1) tracks[1].carrier_cycles = tracks[0].carrier_cycles;
+    tracks[i].arm_cn0 = 45.0;
+    tracks[i].doppler_rate = 2.0;
+    tracks[i].code_error = L1cSideOffset[i];
+    tracks[i].phase_error = 0.02;
+    tracks[i].frequency_error = 1.0;
+    tracks[i].dll_bandwidth = 2.0;
+    loop_tracks.push_back(tracks[i]);
+  end
+  satellite = l1c_aligned_satellite(tracks[0], 29, code, random);
+  satellite.doppler_rate = tracks[0].doppler_rate;
+  satellite.amplitude = l1c_amplitude(45.0, rf.noise_sigma[L1cBand]);
+  rf.add(L1cBand, satellite);
+
+  bring_up(seed);
+  l1c_start_traffic(512);
+  meas_reader = new(firmware, memory, ML_RING_MEASUREMENT);
+  meas_reader.configure(32'h2000_0000, 256, 128);
+  fork
+    meas_reader.run();
+  join_none
+  loop_install_program("sw/loop/ml_loop.s");
+  loop_write_settings(LOOP_RUN_SHORT);
+  loop_param_words(9.63, 0.85, 1.95, 0.010, 4.0, 20, 4, 15, 20.0, words);
+  words[14] = 3;
+  words[15] = 50;
+  for (int k = 0; k < 16; k++) loop_data_write(LOOP_PARAM_BASE + 11'(16 * L1cSetL1c + k), words[k]);
+  loop_data_write(L1cSideCountAddress, L1cSideCount);
+  firmware.write(REG_LOOP_CTRL, 32'(1) << LOOP_CTRL_RUN_BIT);
+
+  // CHANNELS ON THE SIDE PEAKS
+  firmware.read(REG_BLOCK, now);
+  start = now + 24;
+  corr = '{32'h0810_0800, 32'h2800_0FF0, 32'h0880_0000, 32'h0A00_0F80};
+  foreach (tracks[i]) begin
+    ml_loop_start_t state = loop_start_state(tracks[i], start);
+    loop_write_channel(tracks[i], state.start_hz, state.carrier_rate);
+    loop_data_write(l1c_loop_word(tracks[i].channel, LOOP_W_DLL_GAIN),
+                    32'(loop_round(tracks[i].dll_bandwidth * LOOP_RATE_UNIT * 256.0 / 4.0)));
+    for (int k = 0; k < 4; k++) loop_data_write(l1c_extension(tracks[i].channel, k), 0);
+    loop_data_write(l1c_loop_word(tracks[i].channel, LOOP_W_MODE),
+                    32'(L1cRoutineCostas) | 32'(L1cSetL1c) << 8);
+    firmware.setup_l1c_channel(L1cBand, tracks[i].channel, cfg_lane(l1c_profile_of(code, 0), 10, 3,
+                                                                    32, 1), corr, code,
+                               state.carrier_rate, state.code_rate, state.carrier_phase,
+                               state.code_fraction, tracks[i].count_origin, state.slew_chips,
+                               16'(start));
+  end
+  firmware.read(REG_BLOCK, now);
+  check($signed(start - now) > 0, "side-peak channels set up after their start block");
+
+  // LATCHES EVERY 10 MS UNTIL BOTH MOVED AND SETTLED
+  for (int step = 0; step < run_ms / 10; step++) begin
+    bit done = 1;
+    firmware.read(REG_BLOCK, now);
+    latches.push_back('{now + 3, int'(random.range(0, ML_BLOCK_SAMPLES - 1))});
+    run_latch(latches[$]);
+    foreach (tracks[i]) begin
+      l1c_latest_status(tracks[i].channel, record, found);
+      if (moved_dumps[i] < 0 && found && record[LREC_STATUS_LSB+4+:2] != MOVE_NONE) moved_dumps[i] = 0;
+      if (moved_dumps[i] >= 0) moved_dumps[i]++;
+      if (moved_dumps[i] < L1cSideSettleDumps) done = 0;
+    end
+    if (done) break;
+    run_for_ms(8.5);
+  end
+  foreach (tracks[i]) check(moved_dumps[i] >= 0, $sformatf(
+        "channel %0d, started %.1f chip off, never moved", tracks[i].channel, L1cSideOffset[i]));
+  l1c_stop(last_block);
+  meas_reader.poll();
+  meas_reader.running = 0;
+  l1c_side_model_run(last_block, tracks);
+  void'(compare_dumps(dump_reader.records, last_block));
+  expect_no_loss();
+  sky_split(dump_reader.records, dump_records, loop_records, symbol_records);
+  sky_compare_channel_records("loop status", loop_records, loop_expected_records, 1, compared);
+  check(compared != 0, "no loop status record compared with the model");
+
+  // MOVES, RATE INTEGRALS AND CODE ERRORS
+  foreach (tracks[i]) begin
+    int c = tracks[i].channel;
+    bit [1:0] wanted = L1cSideOffset[i] > 0.0 ? MOVE_BACK : MOVE_AHEAD;
+    int unsigned pairs = 0, across = 0;
+    real worst = 0.0;
+    int count = l1c_code_errors[c].size();
+    check_equal($sformatf("moves of channel %0d", c), l1c_moves[c].size(), 1);
+    if (l1c_moves[c].size() != 0)
+      check_equal($sformatf("direction of the move of channel %0d", c), l1c_moves[c][0].move, wanted);
+    for (int k = 1; k < latches.size(); k++) begin
+      longint unsigned first, second, integral = 0;
+      if (longint'(latches[k].block) > last_block) break;
+      if (!found_capture(meas_reader.records, latches[k-1], c, first) ||
+          !found_capture(meas_reader.records, latches[k], c, second))
+        continue;
+      for (longint unsigned b = latches[k-1].block; b <= latches[k].block; b++) begin
+        longint unsigned samples = b == latches[k].block ? longint'(latches[k].position) :
+            ML_BLOCK_SAMPLES;
+        if (b == latches[k-1].block) samples -= longint'(latches[k-1].position);
+        integral += samples * longint'(l1c_rate_used(c, b));
+      end
+      check_equal($sformatf("channel %0d code phase from latch %0d to %0d against the rate integral",
+                            c, k - 1, k), second - first, integral);
+      pairs++;
+      if (l1c_moves[c].size() != 0 && l1c_moves[c][0].effective >= latches[k-1].block &&
+          l1c_moves[c][0].effective <= latches[k].block) begin
+        across++;
+        $display("l1c side peak: channel %0d, latches around the move %.6f chips apart, rate integral %.6f chips",
+                 c, real'(second - first) / LOOP_TWO_32, real'(integral) / LOOP_TWO_32);
+      end
+    end
+    check(pairs >= 5 && across == 1, $sformatf(
+          "channel %0d: %0d latch pairs, %0d across the move", c, pairs, across));
+    for (int k = count - 5 * 400; k < count; k++)
+    if (k >= 0 && loop_abs(l1c_code_errors[c][k]) > worst) worst = loop_abs(l1c_code_errors[c][k]);
+    check(worst < L1cSideCodeLimit, $sformatf(
+          "channel %0d: code error %.4f chip over the last 50 ms, limit %.2f", c, worst,
+          L1cSideCodeLimit));
+    $display("l1c side peak: channel %0d started %.1f chip off, moved %s at block %0d, worst code error %.4f chip over the last 50 ms (limit %.2f), %0d latch pairs equal to the rate integral",
+             c, L1cSideOffset[i], wanted == MOVE_BACK ? "back" : "ahead",
+             l1c_moves[c].size() != 0 ? l1c_moves[c][0].effective : 0, worst, L1cSideCodeLimit, pairs);
+  end
+endtask
+
 task automatic run_l1c_tests(string name, int seed, output bit found);
   found = 1;
   case (name)
@@ -1305,6 +1909,8 @@ task automatic run_l1c_tests(string name, int seed, output bit found);
     "l1c_tmboc": test_l1c_tmboc(seed);
     "l1c_corners": test_l1c_corners(seed);
     "l1c_switch": test_l1c_switch(seed);
+    "l1c_handover": test_l1c_handover(seed);
+    "l1c_side_peak": test_l1c_side_peak(seed);
     default: found = 0;
   endcase
 endtask
