@@ -542,7 +542,8 @@ checked before it is written.
 - Correlator lanes: reserved bits zero and each offset in -512 to 512.
 - INIT lanes and lane 40: bits 31:27 zero, and in Weil mode the w and p ranges of
   *Channel settings in Weil mode*.
-- CFG: a change of the profile field only in the disabled state (see *Signal changes*).
+- CFG: a change of the profile field only in the disabled state, or in parked before the
+  channel's first activation since ENABLE (see *Signal changes*).
 - Correlator lanes: the subcarrier rules of *Subcarriers*.
 - Lanes 1, 9, 10 and 11 are written only by START and NCO, and a WRITE to them is
   BAD_VALUE.
@@ -1217,11 +1218,14 @@ before promotion removes it (the replaced flag is set), unless it carries a move
 Signal changes
 ~~~~~~~~~~~~~~
 
-A channel changes its signal only while it is disabled. A WRITE of CFG whose profile field
-differs from the channel's present one is accepted only in the disabled state and gives
-BAD_STATE in parked. ENABLE then increments the generation, so a dump, mailbox entry,
-command or soft value of the old signal is dropped as stale, and firmware writes the
-channel's loop mode while the channel is disabled. A profile page commit that changes a
+A channel changes its signal only under a new generation. A WRITE of CFG whose profile
+field differs from the channel's present one is accepted in the disabled state, and in the
+parked state only while the channel has not been active since its last ENABLE. Otherwise
+it gives BAD_STATE. A channel that has tracked under its generation therefore goes
+through DISABLE and ENABLE, which increments the generation, before its profile changes,
+so a dump, mailbox entry, command or soft value of the old signal is dropped as stale.
+Firmware writes the channel's loop mode before the channel's first START under the new
+generation. A profile page commit that changes a
 profile in use by a channel that is not disabled changes that channel's code at the next
 pass, and firmware avoids it.
 
