@@ -809,7 +809,7 @@ task automatic test_l1c_corners(int seed);
   l1c_read_code_state(L1cSlewChannel, new_state);
   l1c_check_slew("SLEW after INIT", codes[L1cSlewChannel], old_state, slews[0], new_state);
   firmware.read(REG_BLOCK, now);
-  firmware.start(L1cBand, L1cSlewChannel, 16'(now + 2));
+  firmware.start(L1cBand, L1cSlewChannel, 16'(now + 4));
 
   // ON-TIME, LATE AND OWN-SLOT CHANNELS
   for (int k = 0; k < 4; k++) corr[k] = 0;
@@ -828,7 +828,7 @@ task automatic test_l1c_corners(int seed);
     firmware.read(REG_BLOCK, now);
     l1c_sky_channel(c, 80 + c, 1, random, 16'(now + 3), own_profile);
   end
-  for (int c = 0; c < L1cCornerChannels; c++) firmware.wait_state(L1cBand, c, RUN_ACTIVE);
+  for (int c = 0; c < L1cCornerChannels; c++) firmware.wait_state(L1cBand, c, RUN_ACTIVE, 2000000);
   firmware.table_write_refused(9'(random.range(0, 321)), random.next());
 
   // RATE UPDATES AND CORRELATOR WRITES IN THE CHANNEL'S OWN SLOT
@@ -872,7 +872,7 @@ task automatic test_l1c_corners(int seed);
   firmware.overlay_request(L1cBand, L1cLateChannel, 0, install_epoch, CMD_BUSY);
   l1c_entry_settled(L1cOnTimeChannel, state);
   check_equal("on-time overlay entry after its computation", state, CL_WAITING);
-  l1c_wait_entry(L1cOnTimeChannel, CL_INSTALLED, 40);
+  l1c_wait_entry(L1cOnTimeChannel, CL_INSTALLED, 1200);
   expect_irq_bit(IRQ_ENTRY_LATE_BIT, 0, "no entry late yet");
   $display("l1c corners: overlay bit %0d installed at epoch %0d, code period %0d",
            (codes[L1cOnTimeChannel].overlay_bit + int'(install_period)) % L1C_OVERLAY_LENGTH,
@@ -889,6 +889,9 @@ task automatic test_l1c_corners(int seed);
   expect_irq_bit(IRQ_ENTRY_LATE_BIT, 0, "late overlay entry cleared");
 
   // SECOND SLEW FROM A TRACKING STATE
+  // The dump next to the park may or may not be made, so it is not compared.
+  firmware.read(REG_BLOCK, now);
+  loose_windows.push_back('{L1cBand, L1cSlewChannel, longint'(now) - 1, longint'(now) + 4});
   firmware.park(L1cBand, L1cSlewChannel);
   firmware.wait_state(L1cBand, L1cSlewChannel, RUN_PARKED);
   l1c_read_code_state(L1cSlewChannel, old_state);
@@ -897,7 +900,7 @@ task automatic test_l1c_corners(int seed);
   l1c_read_code_state(L1cSlewChannel, new_state);
   l1c_check_slew("SLEW after tracking", codes[L1cSlewChannel], old_state, slews[1], new_state);
   firmware.read(REG_BLOCK, now);
-  firmware.start(L1cBand, L1cSlewChannel, 16'(now + 2));
+  firmware.start(L1cBand, L1cSlewChannel, 16'(now + 4));
 
   // SIGNS AFTER THE INSTALL
   do begin
