@@ -910,6 +910,8 @@ task automatic test_l1c_corners(int seed);
   l1c_stop_and_compare(last_block, compared);
   expect_no_loss();
   check_first_dumps(dump_reader.records, positions);
+  foreach (positions[position])
+    $display("l1c corners: %0d first dumps at position %0d", positions[position], position);
   check(positions.exists(ML_BLOCK_SAMPLES - 1), "no L1C epoch on the last sample of a block");
   check(positions.exists(0), "no L1C epoch made by the advance of the last sample");
   l1c_check_overlay_signs(track, codes[L1cOnTimeChannel], origin_period, install_epoch,
