@@ -4,6 +4,8 @@ rtl/lib/ml_reset_sync.v
 rtl/lib/ml_ram_sp.v
 rtl/lib/ml_ram_1r1w.v
 rtl/cgen/ml_cgen_step.v
+rtl/cgen/ml_cgen_weil_stream.v
+rtl/cgen/ml_cgen_weil.v
 rtl/cgen/ml_cgen.v
 rtl/cgen/ml_cgen_slew_lfsr.v
 rtl/cgen/ml_cgen_slew_step.v
@@ -13,6 +15,7 @@ rtl/corr/ml_corr_lane.v
 rtl/corr/ml_corr_dump.v
 rtl/corr/ml_corr_wipe.v
 rtl/corr/ml_corr_record.v
+rtl/corr/ml_corr_table.v
 rtl/corr/ml_corr.v
 rtl/fe/ml_fe_fifo.v
 rtl/fe/ml_fe_input.v

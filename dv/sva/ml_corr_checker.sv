@@ -16,8 +16,10 @@ module ml_corr_checker (
     input logic         eng_store_request,
     input logic         eng_drained,
     input logic         corr_valid_s1,
-    input logic         corr_valid_s5,
-    input logic [  8:0] corr_index_s5,
+    input logic         corr_valid_s2,
+    input logic         corr_valid_s6,
+    input logic [  8:0] corr_index_s6,
+    input logic         cgen_weil_ready,
     input logic         dump_now,
     input logic [ 31:0] nco_fraction,
     input logic [ 31:0] nco_chip_count,
@@ -91,12 +93,12 @@ module ml_corr_checker (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) done_count <= '0;
     else if (eng_slot_start) done_count <= '0;
-    else if (corr_valid_s5) done_count <= done_count + 1'b1;
+    else if (corr_valid_s6) done_count <= done_count + 1'b1;
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      corr_valid_s5 |-> corr_index_s5 == done_count[8:0] && done_count < BlockSamples)
-  else $error("sample %0d accumulated out of order, %0d due", corr_index_s5, done_count);
+      corr_valid_s6 |-> corr_index_s6 == done_count[8:0] && done_count < BlockSamples)
+  else $error("sample %0d accumulated out of order, %0d due", corr_index_s6, done_count);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_store_request |-> done_count == port_count)
@@ -131,6 +133,12 @@ module ml_corr_checker (
         nco_fraction,
         code_phase
     );
+
+  // WEIL PRIME
+  // A Weil-mode channel primes its table streams and window after word 5,
+  // and no sample may reach the generator before that is done.
+  assert property (@(posedge clk) disable iff (!rst_n) corr_valid_s2 |-> cgen_weil_ready)
+  else $error("sample reached the code generator before the Weil prime ended");
 
   // ONE DUMP PER CHANNEL PER SLOT
   logic [1:0] slot_dumps;
@@ -193,7 +201,7 @@ module ml_corr_checker (
   endfunction
 
   always_ff @(posedge clk) begin
-    if (rst_n && corr_valid_s5) begin
+    if (rst_n && corr_valid_s6) begin
       for (int k = 0; k < Correlators; k++) begin
         longint old_i, old_q, product_i, product_q, new_i, new_q;
         old_i = as_signed(acc_i[k*AccBits+:AccBits]);
@@ -224,7 +232,7 @@ module ml_corr_checker (
     if (eng_load_valid && eng_load_index == FirstAccWord && eng_activate) begin
       integration[slot_channel] <= 0;
       integration_known[slot_channel] <= 1'b1;
-    end else if (rst_n && corr_valid_s5) begin
+    end else if (rst_n && corr_valid_s6) begin
       if (dump_now) begin
         integration[slot_channel] <= 0;
         integration_known[slot_channel] <= 1'b1;
@@ -289,11 +297,14 @@ module ml_corr_checker (
 
   cover_corr_epoch_first_sample :
   cover property (@(posedge clk) disable iff (!rst_n)
-      corr_valid_s5 && dump_now && corr_index_s5 == 9'd0);
+      corr_valid_s6 && dump_now && corr_index_s6 == 9'd0);
 
   cover_corr_epoch_last_sample :
   cover property (@(posedge clk) disable iff (!rst_n)
-      corr_valid_s5 && dump_now && corr_index_s5 == 9'd511);
+      corr_valid_s6 && dump_now && corr_index_s6 == 9'd511);
+
+  cover_corr_weil_prime :
+  cover property (@(posedge clk) disable iff (!rst_n) !cgen_weil_ready ##1 cgen_weil_ready);
 
   cover_corr_second_holder :
   cover property (@(posedge clk) disable iff (!rst_n) dump_now && holder_write_select);
@@ -317,12 +328,14 @@ bind ml_corr ml_corr_checker u_corr_checker (
     .eng_store_request  (eng_store_request),
     .eng_drained        (eng_drained),
     .corr_valid_s1      (corr_valid_s1),
-    .corr_valid_s5      (corr_valid_s5),
-    .corr_index_s5      (corr_index_s5),
+    .corr_valid_s2      (corr_valid_s2),
+    .corr_valid_s6      (corr_valid_s6),
+    .corr_index_s6      (corr_index_s6),
+    .cgen_weil_ready    (cgen_weil_ready),
     .dump_now           (dump_now),
     .nco_fraction       (nco_fraction),
     .nco_chip_count     (nco_chip_count),
-    .nco_code_rate      (nco_code_rate),
+    .nco_code_rate      (nco_step_rate),
     .acc_i              (acc_i),
     .acc_q              (acc_q),
     .sum_i              (sum_i),
@@ -339,4 +352,103 @@ bind ml_corr ml_corr_checker u_corr_checker (
     .capture_channel    (capture_channel),
     .capture_data       (capture_data),
     .corr_index_s1      (corr_index_s1)
+);
+
+// Table streams of the Weil generator: a word is never used before it arrives.
+module ml_cgen_weil_stream_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic stream_load,
+    input logic stream_step,
+    input logic crossing,
+    input logic wrap,
+    input logic stream_need_current_q,
+    input logic stream_need_next_q,
+    input logic stream_fill_current,
+    input logic stream_fill_next
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_step |-> !stream_need_current_q && !stream_fill_current)
+  else $error("table stream stepped before its current word arrived");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stream_step && crossing |-> !stream_need_next_q && !stream_fill_next)
+  else $error("table stream crossed into a next word not yet fetched");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(stream_load && stream_step))
+  else $error("table stream loaded and stepped in one cycle");
+
+  cover_stream_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) stream_step && wrap);
+
+endmodule
+
+bind ml_cgen_weil_stream ml_cgen_weil_stream_checker u_stream_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .stream_load          (stream_load),
+    .stream_step          (stream_step),
+    .crossing                (crossing),
+    .wrap                 (wrap),
+    .stream_need_current_q(stream_need_current_q),
+    .stream_need_next_q   (stream_need_next_q),
+    .stream_fill_current  (stream_fill_current),
+    .stream_fill_next     (stream_fill_next)
+);
+
+// Table page: one access at a time, each answered within the unit bus limit.
+module ml_corr_table_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       table_reg_request,
+    input logic       table_reg_done,
+    input logic [2:0] table_state,
+    input logic       page_write,
+    input logic       table_busy,
+    input logic       table_engine_read
+);
+
+  localparam int TimeoutCycles = 64;
+
+  int waited;
+  logic open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= 1'b0;
+      waited <= 0;
+    end else if (table_reg_request) begin
+      open <= 1'b1;
+      waited <= 0;
+    end else if (table_reg_done) begin
+      open <= 1'b0;
+    end else if (open) begin
+      waited <= waited + 1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) table_reg_request |-> table_state == 3'd0)
+  else $error("table page request while an access is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(open && waited >= TimeoutCycles))
+  else $error("table page access not answered within %0d cycles", TimeoutCycles);
+
+  cover_table_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) table_state == 3'd1 && table_engine_read);
+
+  cover_table_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) table_reg_request && table_busy);
+
+endmodule
+
+bind ml_corr_table ml_corr_table_checker u_table_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .table_reg_request(table_reg_request),
+    .table_reg_done   (table_reg_done),
+    .table_state      (table_state),
+    .page_write       (page_write),
+    .table_busy       (table_busy),
+    .table_engine_read(table_engine_read)
 );

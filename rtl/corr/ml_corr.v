@@ -1,6 +1,7 @@
 // Block-serial correlation engine of one band.
 module ml_corr #(
-    parameter integer BAND = 0
+    parameter integer BAND  = 0,
+    parameter integer TABLE = 0
 ) (
     clk,
     rst_n,
@@ -35,7 +36,15 @@ module ml_corr #(
     capture_valid,
     capture_channel,
     capture_generation,
-    capture_data
+    capture_data,
+    table_reg_request,
+    ureg_write,
+    ureg_address,
+    ureg_write_data,
+    table_reg_done,
+    table_reg_error,
+    table_reg_read_data,
+    table_busy
 );
 
   `include "ml_sizes.vh"
@@ -89,6 +98,19 @@ module ml_corr #(
   output wire [ML_CHANNEL_BITS-1:0] capture_channel;
   output wire [ML_GENERATION_BITS-1:0] capture_generation;
   output wire [CAPTURE_BITS-1:0] capture_data;
+
+  // TABLE PAGE
+  input wire table_reg_request;
+  input wire ureg_write;
+  input wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
+  input wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
+  output wire table_reg_done;
+  output wire table_reg_error;
+  output wire [ML_AXIL_DATA_BITS-1:0] table_reg_read_data;
+  input wire table_busy;
+
+  localparam integer TABLE_ROW_BITS = 8;
+  localparam integer TABLE_ROW_WIDTH = 64;
 
   genvar lane;
 
@@ -188,6 +210,7 @@ module ml_corr #(
   wire [ML_NCO_BITS-1:0] nco_chip_count;
   wire [ML_NCO_BITS-1:0] nco_carrier_rate;
   wire [ML_NCO_BITS-1:0] nco_code_rate;
+  wire [ML_NCO_BITS-1:0] nco_step_rate;
   wire [ML_NCO_BITS-1:0] nco_dither_state;
 
   ml_corr_nco u_nco (
@@ -208,6 +231,7 @@ module ml_corr #(
       .nco_chip_count  (nco_chip_count),
       .nco_carrier_rate(nco_carrier_rate),
       .nco_code_rate   (nco_code_rate),
+      .nco_step_rate   (nco_step_rate),
       .nco_dither_state(nco_dither_state)
   );
 
@@ -241,18 +265,25 @@ module ml_corr #(
 
   // STAGE 2: CODE GENERATOR
   wire [ML_WINDOW_BITS-1:0] cgen_window;
-  wire [ML_LFSRS*ML_LFSR_BITS-1:0] cgen_lfsr;
-  wire [CTX_COUNT0_BITS-1:0] cgen_count0;
-  wire [CTX_COUNT1_BITS-1:0] cgen_count1;
-  wire [CTX_COUNT2_BITS-1:0] cgen_count2;
   wire [ML_MS_CHIP_BITS-1:0] cgen_ms_chip;
   wire cgen_parity;
   wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index0;
   wire [ML_SEC_INDEX_BITS-1:0] cgen_sec_index1;
   wire cgen_cl_install;
   wire corr_cl_armed;
+  wire [ML_CTX_WORD_BITS-1:0] cgen_code_word;
+  wire [ML_WINDOW_BITS-1:0] cgen_window_store;
+  wire [ML_WINDOW_CHIPS-1:0] cgen_tmboc;
+  wire [2*MODULATION_BITS-1:0] cgen_modulation;
+  wire cgen_weil_ready;
+  wire cgen_table_read;
+  wire [TABLE_ROW_BITS-1:0] cgen_table_row;
+  wire [TABLE_ROW_WIDTH-1:0] table_read_data;
+  wire [TABLE_ROW_WIDTH-1:0] table_head;
 
-  ml_cgen u_cgen (
+  ml_cgen #(
+      .TABLE(TABLE)
+  ) u_cgen (
       .clk            (clk),
       .rst_n          (rst_n),
       .profile_bus    (profile_bus),
@@ -261,17 +292,66 @@ module ml_corr #(
       .cgen_load_data (eng_load_data),
       .cgen_advance   (nco_advance_s2),
       .cgen_window    (cgen_window),
-      .cgen_lfsr      (cgen_lfsr),
-      .cgen_count0    (cgen_count0),
-      .cgen_count1    (cgen_count1),
-      .cgen_count2    (cgen_count2),
       .cgen_ms_chip   (cgen_ms_chip),
       .cgen_parity    (cgen_parity),
       .cgen_sec_index0(cgen_sec_index0),
       .cgen_sec_index1(cgen_sec_index1),
       .cgen_cl_armed  (corr_cl_armed),
-      .cgen_cl_install(cgen_cl_install)
+      .cgen_cl_install(cgen_cl_install),
+      .cgen_code_word (cgen_code_word),
+      .cgen_window_store(cgen_window_store),
+      .cgen_tmboc     (cgen_tmboc),
+      .cgen_modulation(cgen_modulation),
+      .cgen_weil_ready(cgen_weil_ready),
+      .cgen_table_read(cgen_table_read),
+      .cgen_table_row (cgen_table_row),
+      .cgen_table_data(table_read_data),
+      .cgen_table_head(table_head)
   );
+
+  // CODE TABLE
+  // Only the L1 engine holds the table. The other engines answer the page
+  // with an error in the next cycle.
+  generate
+    if (TABLE != 0) begin : g_table
+      ml_corr_table u_table (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .table_reg_request  (table_reg_request),
+          .ureg_write         (ureg_write),
+          .ureg_address       (ureg_address),
+          .ureg_write_data    (ureg_write_data),
+          .table_reg_done     (table_reg_done),
+          .table_reg_error    (table_reg_error),
+          .table_reg_read_data(table_reg_read_data),
+          .table_busy         (table_busy),
+          .table_engine_read  (cgen_table_read),
+          .table_engine_row   (cgen_table_row),
+          .table_read_data    (table_read_data),
+          .table_head         (table_head)
+      );
+    end else begin : g_no_table
+      reg corr_table_done;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          corr_table_done <= 1'b0;
+        end else begin
+          corr_table_done <= table_reg_request;
+        end
+      end
+
+      assign table_reg_done = corr_table_done;
+      assign table_reg_error = corr_table_done;
+      assign table_reg_read_data = {ML_AXIL_DATA_BITS{1'b0}};
+      assign table_read_data = {TABLE_ROW_WIDTH{1'b0}};
+      assign table_head = {TABLE_ROW_WIDTH{1'b0}};
+
+      wire unused_table_page = &{
+        1'b0, ureg_write, ureg_address, ureg_write_data, table_busy, cgen_table_read, cgen_table_row
+      };
+    end
+  endgenerate
 
   // STAGE 2: CARRIER WIPE-OFF AND DITHER
   wire [WIPE_BITS-1:0] wiped_i_s2;
@@ -312,6 +392,7 @@ module ml_corr #(
   reg [WIPE_BITS-1:0] corr_wiped_q_s3;
   reg [BASE_BITS-1:0] corr_base_s3;
   reg [ML_WINDOW_BITS-1:0] corr_window_s3;
+  reg [ML_WINDOW_CHIPS-1:0] corr_tmboc_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,6 +413,7 @@ module ml_corr #(
     corr_wiped_q_s3 <= wiped_q_s2;
     corr_base_s3    <= base_s2;
     corr_window_s3  <= cgen_window;
+    corr_tmboc_s3   <= cgen_tmboc;
   end
 
   // STAGE 3: SHARED PIPELINE
@@ -345,6 +427,7 @@ module ml_corr #(
   reg [WIPE_BITS-1:0] corr_wiped_i_s4;
   reg [WIPE_BITS-1:0] corr_wiped_q_s4;
   reg [ML_WINDOW_BITS-1:0] corr_window_s4;
+  reg [ML_WINDOW_CHIPS-1:0] corr_tmboc_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,31 +449,64 @@ module ml_corr #(
     corr_wiped_i_s4 <= corr_wiped_i_s3;
     corr_wiped_q_s4 <= corr_wiped_q_s3;
     corr_window_s4  <= corr_window_s3;
+    corr_tmboc_s4   <= corr_tmboc_s3;
   end
 
   // STAGE 4: SHARED PIPELINE
   reg corr_valid_s5;
+  reg corr_accumulate_s5;
   reg corr_gap_s5;
   reg corr_blank_s5;
   reg corr_dump_s5;
   reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s5;
   reg corr_last_s5;
+  reg [WIPE_BITS-1:0] corr_wiped_i_s5;
+  reg [WIPE_BITS-1:0] corr_wiped_q_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corr_valid_s5 <= 1'b0;
-      corr_dump_s5  <= 1'b0;
+      corr_valid_s5      <= 1'b0;
+      corr_accumulate_s5 <= 1'b0;
+      corr_dump_s5       <= 1'b0;
     end else begin
-      corr_valid_s5 <= corr_valid_s4;
-      corr_dump_s5  <= corr_dump_s4;
+      corr_valid_s5      <= corr_valid_s4;
+      corr_accumulate_s5 <= corr_accumulate_s4;
+      corr_dump_s5       <= corr_dump_s4;
     end
   end
 
   always @(posedge clk) begin
-    corr_gap_s5   <= corr_valid_s4 && corr_gap_s4;
-    corr_blank_s5 <= corr_valid_s4 && corr_blank_s4;
-    corr_index_s5 <= corr_index_s4;
-    corr_last_s5  <= corr_last_s4;
+    corr_gap_s5     <= corr_gap_s4;
+    corr_blank_s5   <= corr_blank_s4;
+    corr_index_s5   <= corr_index_s4;
+    corr_last_s5    <= corr_last_s4;
+    corr_wiped_i_s5 <= corr_wiped_i_s4;
+    corr_wiped_q_s5 <= corr_wiped_q_s4;
+  end
+
+  // STAGE 5: SHARED PIPELINE
+  reg corr_valid_s6;
+  reg corr_gap_s6;
+  reg corr_blank_s6;
+  reg corr_dump_s6;
+  reg [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s6;
+  reg corr_last_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corr_valid_s6 <= 1'b0;
+      corr_dump_s6  <= 1'b0;
+    end else begin
+      corr_valid_s6 <= corr_valid_s5;
+      corr_dump_s6  <= corr_dump_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    corr_gap_s6   <= corr_valid_s5 && corr_gap_s5;
+    corr_blank_s6 <= corr_valid_s5 && corr_blank_s5;
+    corr_index_s6 <= corr_index_s5;
+    corr_last_s6  <= corr_last_s5;
   end
 
   // CORRELATORS
@@ -402,7 +518,8 @@ module ml_corr #(
   generate
     for (lane = 0; lane < ML_CORRELATORS; lane = lane + 1) begin : g_lane
       ml_corr_lane #(
-          .LANE(lane)
+          .LANE      (lane),
+          .SUBCARRIER(TABLE)
       ) u_lane (
           .clk               (clk),
           .lane_load_valid   (eng_load_valid),
@@ -410,13 +527,15 @@ module ml_corr #(
           .lane_load_data    (eng_load_data),
           .lane_clear        (eng_activate),
           .lane_gate         (corr_gate),
+          .lane_modulation   (cgen_modulation),
           .lane_base_s3      (corr_base_s3),
           .lane_window_s4    (corr_window_s4),
-          .lane_in_phase_s4  (corr_wiped_i_s4),
-          .lane_quadrature_s4(corr_wiped_q_s4),
-          .lane_accumulate_s4(corr_accumulate_s4),
-          .lane_valid_s5     (corr_valid_s5),
-          .lane_dump_s5      (corr_dump_s5),
+          .lane_tmboc_s4     (corr_tmboc_s4),
+          .lane_in_phase_s5  (corr_wiped_i_s5),
+          .lane_quadrature_s5(corr_wiped_q_s5),
+          .lane_accumulate_s5(corr_accumulate_s5),
+          .lane_valid_s6     (corr_valid_s6),
+          .lane_dump_s6      (corr_dump_s6),
           .lane_acc_i        (acc_i[lane*ML_ACC_BITS+:ML_ACC_BITS]),
           .lane_acc_q        (acc_q[lane*ML_ACC_BITS+:ML_ACC_BITS]),
           .lane_sum_i        (sum_i[lane*ML_ACC_BITS+:ML_ACC_BITS]),
@@ -426,7 +545,7 @@ module ml_corr #(
   endgenerate
 
   // DUMP RECORD
-  wire dump_now = corr_valid_s5 && corr_dump_s5;
+  wire dump_now = corr_valid_s6 && corr_dump_s6;
   wire [ML_RECORD_BITS-1:0] dump_record;
 
   ml_corr_record #(
@@ -451,11 +570,11 @@ module ml_corr #(
       .nco_advance_s2   (nco_advance_s2),
       .cgen_window      (cgen_window),
       .cgen_cl_install  (cgen_cl_install),
-      .corr_valid_s5    (corr_valid_s5),
-      .corr_gap_s5      (corr_gap_s5),
-      .corr_blank_s5    (corr_blank_s5),
-      .corr_index_s5    (corr_index_s5),
-      .corr_last_s5     (corr_last_s5),
+      .corr_valid_s6    (corr_valid_s6),
+      .corr_gap_s6      (corr_gap_s6),
+      .corr_blank_s6    (corr_blank_s6),
+      .corr_index_s6    (corr_index_s6),
+      .corr_last_s6     (corr_last_s6),
       .dump_now         (dump_now),
       .sum_i            (sum_i),
       .sum_q            (sum_q),
@@ -503,12 +622,12 @@ module ml_corr #(
     corr_late,
     corr_started,
     corr_dump_ms,
-    cgen_window,
+    cgen_window_store,
     nco_dither_state,
     nco_code_rate,
     nco_carrier_rate
   };
-  wire [ML_CTX_WORD_BITS-1:0] store_code = {cgen_count2, cgen_count1, cgen_count0, cgen_lfsr};
+  wire [ML_CTX_WORD_BITS-1:0] store_code = cgen_code_word;
   wire [ML_CTX_WORD_BITS-1:0] store_acc0 = {
     cgen_parity, cgen_sec_index0, cgen_ms_chip, accumulator_pair(0)
   };
@@ -586,8 +705,12 @@ module ml_corr #(
   assign capture_data[CAPTURE_WHOLE_LSB+:ML_NCO_BITS] = nco_cycles;
   assign capture_data[CAPTURE_PHASE_LSB+:ML_NCO_BITS] = corr_capture_phase_s2;
 
+  // The rate added per sample and the prime state are watched by the bound
+  // checker only.
+  wire unused_checker = &{1'b0, nco_step_rate, cgen_weil_ready};
+
   // DRAIN
   assign eng_drained = !(eng_sample_valid || corr_valid_s1 || corr_valid_s2 || corr_valid_s3 ||
-                         corr_valid_s4 || corr_valid_s5);
+                         corr_valid_s4 || corr_valid_s5 || corr_valid_s6);
 
 endmodule

@@ -1,6 +1,7 @@
 // One complex correlator: replica select, product and 27-bit accumulators.
 module ml_corr_lane #(
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
+    parameter integer SUBCARRIER = 0
 ) (
     clk,
     lane_load_valid,
@@ -8,13 +9,15 @@ module ml_corr_lane #(
     lane_load_data,
     lane_clear,
     lane_gate,
+    lane_modulation,
     lane_base_s3,
     lane_window_s4,
-    lane_in_phase_s4,
-    lane_quadrature_s4,
-    lane_accumulate_s4,
-    lane_valid_s5,
-    lane_dump_s5,
+    lane_tmboc_s4,
+    lane_in_phase_s5,
+    lane_quadrature_s5,
+    lane_accumulate_s5,
+    lane_valid_s6,
+    lane_dump_s6,
     lane_acc_i,
     lane_acc_q,
     lane_sum_i,
@@ -24,6 +27,7 @@ module ml_corr_lane #(
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_engine.vh"
+  `include "ml_profile.vh"
 
   input wire clk;
   input wire lane_load_valid;
@@ -31,13 +35,15 @@ module ml_corr_lane #(
   input wire [ML_CTX_WORD_BITS-1:0] lane_load_data;
   input wire lane_clear;
   input wire [CFG_GATE_BITS-1:0] lane_gate;
+  input wire [2*MODULATION_BITS-1:0] lane_modulation;  // data arm, then pilot arm
   input wire [BASE_BITS-1:0] lane_base_s3;
   input wire [ML_WINDOW_BITS-1:0] lane_window_s4;
-  input wire [WIPE_BITS-1:0] lane_in_phase_s4;
-  input wire [WIPE_BITS-1:0] lane_quadrature_s4;
-  input wire lane_accumulate_s4;
-  input wire lane_valid_s5;
-  input wire lane_dump_s5;
+  input wire [ML_WINDOW_CHIPS-1:0] lane_tmboc_s4;
+  input wire [WIPE_BITS-1:0] lane_in_phase_s5;
+  input wire [WIPE_BITS-1:0] lane_quadrature_s5;
+  input wire lane_accumulate_s5;
+  input wire lane_valid_s6;
+  input wire lane_dump_s6;
   output wire [ML_ACC_BITS-1:0] lane_acc_i;
   output wire [ML_ACC_BITS-1:0] lane_acc_q;
   output wire [ML_ACC_BITS-1:0] lane_sum_i;
@@ -59,12 +65,14 @@ module ml_corr_lane #(
   reg signed [ML_OFFSET_BITS-1:0] lane_offset;
   reg                             lane_arm;
   reg                             lane_gated;
+  reg                             lane_boc11_only;
 
   always @(posedge clk) begin
     if (lane_load_valid && lane_load_index == WORD_CORR) begin
-      lane_offset <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_OFFSET_LSB+:ML_OFFSET_BITS];
-      lane_arm    <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_ARM_BIT];
-      lane_gated  <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_KIND_BIT];
+      lane_offset     <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_OFFSET_LSB+:ML_OFFSET_BITS];
+      lane_arm        <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_ARM_BIT];
+      lane_gated      <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_KIND_BIT];
+      lane_boc11_only <= lane_load_data[LANE*CORR_FIELD_BITS+CORR_BOC11_BIT];
     end
   end
 
@@ -119,7 +127,7 @@ module ml_corr_lane #(
   wire unused_entries = &{1'b0, point_entry[CHIP_BITS-1:ENTRY_BITS],
                           edge_entry[CHIP_BITS:ENTRY_BITS]};
 
-  // STAGE 4: REFERENCE AND PRODUCTS
+  // STAGE 4: REFERENCE AND SUBCARRIER
   function signed [REF_BITS-1:0] reference;
     input [ML_WINDOW_BITS-1:0] window;
     input [ENTRY_BITS-1:0] entry;
@@ -135,6 +143,56 @@ module ml_corr_lane #(
     end
   endfunction
 
+  wire signed [REF_BITS-1:0] point_ref = reference(lane_window_s4, lane_point_entry_s4, lane_arm);
+  wire signed [REF_BITS-1:0] after_ref = reference(
+      lane_window_s4, lane_edge_entry_s4 + 1'b1, lane_arm
+  );
+  wire signed [REF_BITS-1:0] before_ref = reference(lane_window_s4, lane_edge_entry_s4, lane_arm);
+  wire signed [REF_BITS-1:0] edge_ref = lane_in_gate_s4 ? after_ref - before_ref : 3'sd0;
+  wire signed [REF_BITS-1:0] replica = lane_gated ? edge_ref : point_ref;
+  wire subcarrier_minus;
+
+  reg signed [REF_BITS-1:0] lane_replica_s5;
+  reg lane_minus_s5;
+
+  always @(posedge clk) begin
+    lane_replica_s5 <= replica;
+    lane_minus_s5   <= subcarrier_minus;
+  end
+
+  // The BOC(6,1) sign is the parity of floor(3q / 64), the twelfth of the
+  // chip that q falls in. The 3q sum has this stage to itself, and the sign
+  // is applied to the reference in the next one.
+  generate
+    if (SUBCARRIER != 0) begin : g_subcarrier
+      localparam integer TRIPLE_BITS = FRACTION_BITS + 2;
+      localparam integer TWELFTH_BIT = 6;
+      reg [FRACTION_BITS-1:0] lane_fraction_s4;
+
+      always @(posedge clk) begin
+        lane_fraction_s4 <= fraction;
+      end
+
+      wire [MODULATION_BITS-1:0] modulation =
+          lane_modulation[lane_arm*MODULATION_BITS+:MODULATION_BITS];
+      wire [TRIPLE_BITS-1:0] triple = {2'b00, lane_fraction_s4} + {1'b0, lane_fraction_s4, 1'b0};
+      wire boc11_minus = lane_fraction_s4[FRACTION_BITS-1];
+      wire boc61_minus = triple[TWELFTH_BIT];
+      wire tmboc_slot = lane_tmboc_s4[lane_point_entry_s4] && !lane_boc11_only;
+
+      assign subcarrier_minus = !lane_gated && (
+          (modulation == MOD_BOC11 && boc11_minus) ||
+          (modulation == MOD_TMBOC && (tmboc_slot ? boc61_minus : boc11_minus)));
+
+      wire unused_triple = &{1'b0, triple[TRIPLE_BITS-1:TWELFTH_BIT+1], triple[TWELFTH_BIT-1:0]};
+    end else begin : g_no_subcarrier
+      assign subcarrier_minus = 1'b0;
+
+      wire unused_subcarrier = &{1'b0, lane_modulation, lane_tmboc_s4, lane_boc11_only};
+    end
+  endgenerate
+
+  // STAGE 5: PRODUCTS
   function signed [PRODUCT_BITS-1:0] scale;
     input signed [LEVEL_BITS-1:0] level;
     input signed [REF_BITS-1:0] factor;
@@ -151,36 +209,30 @@ module ml_corr_lane #(
     end
   endfunction
 
-  wire signed [REF_BITS-1:0] point_ref = reference(lane_window_s4, lane_point_entry_s4, lane_arm);
-  wire signed [REF_BITS-1:0] after_ref = reference(
-      lane_window_s4, lane_edge_entry_s4 + 1'b1, lane_arm
-  );
-  wire signed [REF_BITS-1:0] before_ref = reference(lane_window_s4, lane_edge_entry_s4, lane_arm);
-  wire signed [REF_BITS-1:0] edge_ref = lane_in_gate_s4 ? after_ref - before_ref : 3'sd0;
-  wire signed [REF_BITS-1:0] replica = lane_gated ? edge_ref : point_ref;
+  wire signed [REF_BITS-1:0] factor = lane_minus_s5 ? -lane_replica_s5 : lane_replica_s5;
 
-  reg signed [PRODUCT_BITS-1:0] lane_product_i_s5;
-  reg signed [PRODUCT_BITS-1:0] lane_product_q_s5;
+  reg signed [PRODUCT_BITS-1:0] lane_product_i_s6;
+  reg signed [PRODUCT_BITS-1:0] lane_product_q_s6;
 
   // Marked and idle samples carry a zero product.
   always @(posedge clk) begin
-    if (lane_accumulate_s4) begin
-      lane_product_i_s5 <= scale(lane_in_phase_s4, replica);
-      lane_product_q_s5 <= scale(lane_quadrature_s4, replica);
+    if (lane_accumulate_s5) begin
+      lane_product_i_s6 <= scale(lane_in_phase_s5, factor);
+      lane_product_q_s6 <= scale(lane_quadrature_s5, factor);
     end else begin
-      lane_product_i_s5 <= {PRODUCT_BITS{1'b0}};
-      lane_product_q_s5 <= {PRODUCT_BITS{1'b0}};
+      lane_product_i_s6 <= {PRODUCT_BITS{1'b0}};
+      lane_product_q_s6 <= {PRODUCT_BITS{1'b0}};
     end
   end
 
-  // STAGE 5: ACCUMULATE
+  // STAGE 6: ACCUMULATE
   reg [ML_ACC_BITS-1:0] lane_acc_i_q;
   reg [ML_ACC_BITS-1:0] lane_acc_q_q;
 
   wire [ML_ACC_BITS-1:0] sum_i = lane_acc_i_q +
-      {{(ML_ACC_BITS - PRODUCT_BITS) {lane_product_i_s5[PRODUCT_BITS-1]}}, lane_product_i_s5};
+      {{(ML_ACC_BITS - PRODUCT_BITS) {lane_product_i_s6[PRODUCT_BITS-1]}}, lane_product_i_s6};
   wire [ML_ACC_BITS-1:0] sum_q = lane_acc_q_q +
-      {{(ML_ACC_BITS - PRODUCT_BITS) {lane_product_q_s5[PRODUCT_BITS-1]}}, lane_product_q_s5};
+      {{(ML_ACC_BITS - PRODUCT_BITS) {lane_product_q_s6[PRODUCT_BITS-1]}}, lane_product_q_s6};
 
   always @(posedge clk) begin
     if (lane_load_valid && lane_load_index == CORR_WORD) begin
@@ -191,8 +243,8 @@ module ml_corr_lane #(
         lane_acc_i_q <= lane_load_data[CORR_LSB+:ML_ACC_BITS];
         lane_acc_q_q <= lane_load_data[CORR_LSB+ML_ACC_BITS+:ML_ACC_BITS];
       end
-    end else if (lane_valid_s5) begin
-      if (lane_dump_s5) begin
+    end else if (lane_valid_s6) begin
+      if (lane_dump_s6) begin
         lane_acc_i_q <= {ML_ACC_BITS{1'b0}};
         lane_acc_q_q <= {ML_ACC_BITS{1'b0}};
       end else begin

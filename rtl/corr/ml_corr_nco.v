@@ -17,12 +17,14 @@ module ml_corr_nco (
     nco_chip_count,
     nco_carrier_rate,
     nco_code_rate,
+    nco_step_rate,
     nco_dither_state
 );
 
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_engine.vh"
+  `include "ml_cmd.vh"
 
   input wire clk;
   input wire rst_n;
@@ -40,7 +42,8 @@ module ml_corr_nco (
   output wire [ML_NCO_BITS-1:0] nco_fraction;
   output wire [ML_NCO_BITS-1:0] nco_chip_count;
   output wire [ML_NCO_BITS-1:0] nco_carrier_rate;
-  output wire [ML_NCO_BITS-1:0] nco_code_rate;
+  output wire [ML_NCO_BITS-1:0] nco_code_rate;  // active rate as stored
+  output wire [ML_NCO_BITS-1:0] nco_step_rate;  // rate added to the code fraction
   output wire [ML_NCO_BITS-1:0] nco_dither_state;
 
   reg  [ML_NCO_BITS-1:0] nco_phase_q;
@@ -86,6 +89,35 @@ module ml_corr_nco (
     end
   end
 
+  // CODE MOVE
+  // A promoted update with a move adds +/- 2^22 to the code rate for the
+  // whole block. It is added at word 4, so the sample adder stays a single
+  // add, and taken off again for the store.
+  localparam integer MOVE_BITS = 2;
+  reg [MOVE_BITS-1:0] nco_move_loaded;
+  reg [MOVE_BITS-1:0] nco_move_q;
+
+  function [ML_NCO_BITS-1:0] move_delta;
+    input [MOVE_BITS-1:0] move;
+    begin
+      case (move)
+        MOVE_AHEAD: move_delta = {{(ML_NCO_BITS - 1) {1'b0}}, 1'b1} << MOVE_RATE_SHIFT;
+        MOVE_BACK: move_delta = {ML_NCO_BITS{1'b1}} << MOVE_RATE_SHIFT;
+        default: move_delta = {ML_NCO_BITS{1'b0}};
+      endcase
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (load_pending) begin
+      nco_move_loaded <=
+          nco_load_data[(CTX_LANE_PEND_BLOCK%ML_CTX_LANES)*ML_CTX_LANE_BITS+NCO_MOVE_LSB+:MOVE_BITS];
+    end
+    if (load_rate) begin
+      nco_move_q <= nco_promote ? nco_move_loaded : MOVE_NONE;
+    end
+  end
+
   // The pending rates are taken at word 2 and kept at word 4 when promoted,
   // so the effective block never has to wait for word 4.
   always @(posedge clk) begin
@@ -97,6 +129,8 @@ module ml_corr_nco (
     end else if (load_rate && !nco_promote) begin
       nco_carrier_rate_q <= nco_load_data[CTX_CARRIER_RATE_LSB+:ML_NCO_BITS];
       nco_code_rate_q    <= nco_load_data[CTX_CODE_RATE_LSB+:ML_NCO_BITS];
+    end else if (load_rate) begin
+      nco_code_rate_q <= nco_code_rate_q + move_delta(nco_move_loaded);
     end
   end
 
@@ -140,7 +174,8 @@ module ml_corr_nco (
   assign nco_fraction = nco_fraction_q;
   assign nco_chip_count = nco_chip_count_q;
   assign nco_carrier_rate = nco_carrier_rate_q;
-  assign nco_code_rate = nco_code_rate_q;
+  assign nco_code_rate = nco_code_rate_q - move_delta(nco_move_q);
+  assign nco_step_rate = nco_code_rate_q;
   assign nco_dither_state = nco_dither_q;
 
 endmodule

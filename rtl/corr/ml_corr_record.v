@@ -21,11 +21,11 @@ module ml_corr_record #(
     nco_advance_s2,
     cgen_window,
     cgen_cl_install,
-    corr_valid_s5,
-    corr_gap_s5,
-    corr_blank_s5,
-    corr_index_s5,
-    corr_last_s5,
+    corr_valid_s6,
+    corr_gap_s6,
+    corr_blank_s6,
+    corr_index_s6,
+    corr_last_s6,
     dump_now,
     sum_i,
     sum_q,
@@ -71,11 +71,11 @@ module ml_corr_record #(
   input wire nco_advance_s2;
   input wire [ML_WINDOW_BITS-1:0] cgen_window;
   input wire cgen_cl_install;
-  input wire corr_valid_s5;
-  input wire corr_gap_s5;
-  input wire corr_blank_s5;
-  input wire [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s5;
-  input wire corr_last_s5;
+  input wire corr_valid_s6;
+  input wire corr_gap_s6;
+  input wire corr_blank_s6;
+  input wire [ML_BLOCK_SAMPLE_BITS-1:0] corr_index_s6;
+  input wire corr_last_s6;
   input wire dump_now;
   input wire [ML_CORRELATORS*ML_ACC_BITS-1:0] sum_i;
   input wire [ML_CORRELATORS*ML_ACC_BITS-1:0] sum_q;
@@ -117,9 +117,9 @@ module ml_corr_record #(
 
   // STAGE 5: GAP AND BLANK COUNTS
   wire [ML_COUNT_SAT_BITS-1:0] gap_total = corr_gap_count +
-      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_gap_s5 && !(&corr_gap_count)};
+      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_gap_s6 && !(&corr_gap_count)};
   wire [ML_COUNT_SAT_BITS-1:0] blank_total = corr_blank_count +
-      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_blank_s5 && !(&corr_blank_count)};
+      {{(ML_COUNT_SAT_BITS - 1) {1'b0}}, corr_blank_s6 && !(&corr_blank_count)};
 
   always @(posedge clk) begin
     if (load_counts) begin
@@ -130,7 +130,7 @@ module ml_corr_record #(
     end else if (dump_now) begin
       corr_gap_count   <= {ML_COUNT_SAT_BITS{1'b0}};
       corr_blank_count <= {ML_COUNT_SAT_BITS{1'b0}};
-    end else if (corr_valid_s5) begin
+    end else if (corr_valid_s6) begin
       corr_gap_count   <= gap_total;
       corr_blank_count <= blank_total;
     end
@@ -199,8 +199,8 @@ module ml_corr_record #(
   // DUMP RECORD
   // An epoch made by the block's last sample falls on position 0 of the next block.
   wire [ML_BLOCK_TAG_BITS-1:0] dump_block =
-      corr_block + {{(ML_BLOCK_TAG_BITS - 1) {1'b0}}, corr_last_s5};
-  wire [ML_BLOCK_SAMPLE_BITS-1:0] dump_position = corr_index_s5 + 1'b1;
+      corr_block + {{(ML_BLOCK_TAG_BITS - 1) {1'b0}}, corr_last_s6};
+  wire [ML_BLOCK_SAMPLE_BITS-1:0] dump_position = corr_index_s6 + 1'b1;
 
   integer k;
 

@@ -99,10 +99,15 @@ module ml_sched_seq (
   output wire eng_store_request;
   output wire [ML_CTX_INDEX_BITS-1:0] eng_store_index;
 
+  // The load reads the Weil lane and then words 0 to 9, and lasts long enough
+  // for the engine to prime its table streams after word 5.
   localparam integer HALF_WORD_BITS = ML_BUFFER_ADDR_BITS - 1;
-  localparam [SEQ_COUNT_BITS-1:0] LOAD_LAST = SEQ_LOAD_CYCLES[SEQ_COUNT_BITS-1:0] - 1'b1;
-  localparam [SEQ_COUNT_BITS-1:0] LOAD_READS = ML_CTX_WORDS[SEQ_COUNT_BITS-1:0];
-  localparam [SEQ_COUNT_BITS-1:0] BUFFER_FIRST_READ = SEQ_BUFFER_FIRST_READ[SEQ_COUNT_BITS-1:0];
+  localparam integer SLOT_LOAD_CYCLES = 22;
+  localparam [SEQ_COUNT_BITS-1:0] LOAD_LAST = SLOT_LOAD_CYCLES[SEQ_COUNT_BITS-1:0] - 1'b1;
+  localparam [SEQ_COUNT_BITS-1:0] LOAD_READS = ML_CTX_WORDS[SEQ_COUNT_BITS-1:0] + 1'b1;
+  localparam [SEQ_COUNT_BITS-1:0] BUFFER_FIRST_READ = LOAD_LAST - 1'b1;
+  localparam [ML_CTX_INDEX_BITS-1:0] WEIL_INDEX = CTX_W_WEIL[ML_CTX_INDEX_BITS-1:0];
+  localparam [ML_CTX_ADDR_BITS-1:0] WEIL_BASE = CTX_WEIL_BASE[ML_CTX_ADDR_BITS-1:0];
   localparam [SEQ_COUNT_BITS-1:0] STREAM_LAST = ML_BLOCK_SAMPLES[SEQ_COUNT_BITS-1:0] - 1'b1;
   localparam [SEQ_COUNT_BITS-1:0] STREAM_LAST_READ = STREAM_LAST - 10'd4;
   localparam [SEQ_COUNT_BITS-1:0] WINDOW_LAST = SEQ_WINDOW_LAST[SEQ_COUNT_BITS-1:0];
@@ -165,6 +170,7 @@ module ml_sched_seq (
   };
   wire [ML_CTX_ADDR_BITS-1:0] sched_seq_next_base = (sched_seq_next_channel_wide << 3) +
       (sched_seq_next_channel_wide << 1);
+  wire [ML_CTX_ADDR_BITS-1:0] sched_seq_next_weil = WEIL_BASE + (sched_seq_next_channel_wide >> 2);
 
   // STATE
   always @(posedge clk or negedge rst_n) begin
@@ -255,11 +261,14 @@ module ml_sched_seq (
       sched_seq_overrun_r <= sched_chan_select_overrun;
     end
     if (sched_seq_select_now) begin
-      sched_seq_load_address <= sched_seq_next_base;
+      sched_seq_load_address <= sched_seq_next_weil;
+    end else if (sched_seq_is_load && sched_seq_count == {SEQ_COUNT_BITS{1'b0}}) begin
+      sched_seq_load_address <= sched_seq_base;
     end else if (sched_seq_is_load) begin
       sched_seq_load_address <= sched_seq_load_address + 1'b1;
     end
-    sched_seq_load_index_s1 <= sched_seq_count[ML_CTX_INDEX_BITS-1:0];
+    sched_seq_load_index_s1 <= sched_seq_count == {SEQ_COUNT_BITS{1'b0}} ? WEIL_INDEX :
+        sched_seq_count[ML_CTX_INDEX_BITS-1:0] - 1'b1;
     sched_seq_load_index_s2 <= sched_seq_load_index_s1;
     sched_seq_store_address_s1 <= sched_seq_base + {4'd0, FIRST_DYNAMIC} +
         sched_seq_count[ML_CTX_ADDR_BITS-1:0];

@@ -22,6 +22,10 @@ module ml_band #(
     fe_reg_error,
     fe_reg_read_data,
     fe_irq_event,
+    table_reg_request,
+    table_reg_done,
+    table_reg_error,
+    table_reg_read_data,
     track_valid,
     track_sample,
     track_index,
@@ -47,6 +51,7 @@ module ml_band #(
     sched_reject_event,
     sched_overrun_event,
     sched_pass_start,
+    sched_entry_late_event,
     chan_event_valid,
     chan_event_channel,
     chan_event_generation,
@@ -96,6 +101,12 @@ module ml_band #(
   output wire [ML_AXIL_DATA_BITS-1:0] fe_reg_read_data;
   output wire fe_irq_event;
 
+  // TABLE PAGE, SERVED BY THE L1 BAND
+  input wire table_reg_request;
+  output wire table_reg_done;
+  output wire table_reg_error;
+  output wire [ML_AXIL_DATA_BITS-1:0] table_reg_read_data;
+
   // ACQUISITION STREAMS
   output wire track_valid;
   output wire [ML_SAMPLE_BITS-1:0] track_sample;
@@ -128,6 +139,7 @@ module ml_band #(
   output wire sched_reject_event;
   output wire sched_overrun_event;
   output wire sched_pass_start;
+  output wire sched_entry_late_event;
   output wire chan_event_valid;
   output wire [ML_CHANNEL_BITS-1:0] chan_event_channel;
   output wire [ML_GENERATION_BITS-1:0] chan_event_generation;
@@ -147,7 +159,10 @@ module ml_band #(
   output wire [ML_GENERATION_BITS-1:0] capture_generation;
   output wire [CAPTURE_BITS-1:0] capture_data;
 
+  localparam integer TABLE = BAND == ML_BAND_L1;
+
   // ENGINE PORT
+  wire                            sched_weil_busy;
   wire                            eng_slot_start;
   wire [     ML_CHANNEL_BITS-1:0] eng_channel;
   wire [       ML_INDEX_BITS-1:0] eng_block;
@@ -242,6 +257,8 @@ module ml_band #(
       .sched_reject_event   (sched_reject_event),
       .sched_overrun_event  (sched_overrun_event),
       .sched_pass_start     (sched_pass_start),
+      .sched_weil_busy      (sched_weil_busy),
+      .sched_entry_late_event(sched_entry_late_event),
       .sched_hold           (1'b0),
       .eng_slot_start       (eng_slot_start),
       .eng_channel          (eng_channel),
@@ -283,7 +300,8 @@ module ml_band #(
 
   // ENGINE
   ml_corr #(
-      .BAND(BAND)
+      .BAND (BAND),
+      .TABLE(TABLE)
   ) u_corr (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -318,7 +336,15 @@ module ml_band #(
       .capture_valid     (capture_valid),
       .capture_channel   (capture_channel),
       .capture_generation(capture_generation),
-      .capture_data      (capture_data)
+      .capture_data      (capture_data),
+      .table_reg_request (table_reg_request),
+      .ureg_write        (ureg_write),
+      .ureg_address      (ureg_address),
+      .ureg_write_data   (ureg_write_data),
+      .table_reg_done    (table_reg_done),
+      .table_reg_error   (table_reg_error),
+      .table_reg_read_data(table_reg_read_data),
+      .table_busy        (sched_weil_busy)
   );
 
   // SLEW ENGINE

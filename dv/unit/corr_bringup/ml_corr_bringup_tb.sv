@@ -72,7 +72,15 @@ module ml_corr_bringup_tb;
       .capture_valid    (),
       .capture_channel  (),
       .capture_generation(),
-      .capture_data     ()
+      .capture_data     (),
+      .table_reg_request  (1'b0),
+      .ureg_write         (1'b0),
+      .ureg_address       ('0),
+      .ureg_write_data    ('0),
+      .table_reg_done     (),
+      .table_reg_error    (),
+      .table_reg_read_data(),
+      .table_busy         (1'b0)
   );
 
   // DUMP MONITOR

@@ -49,7 +49,15 @@ module ml_corr_tb;
       .capture_valid     (eng_if.capture_valid),
       .capture_channel   (eng_if.capture_channel),
       .capture_generation(eng_if.capture_generation),
-      .capture_data      (eng_if.capture_data)
+      .capture_data      (eng_if.capture_data),
+      .table_reg_request  (1'b0),
+      .ureg_write         (1'b0),
+      .ureg_address       ('0),
+      .ureg_write_data    ('0),
+      .table_reg_done     (),
+      .table_reg_error    (),
+      .table_reg_read_data(),
+      .table_busy         (1'b0)
   );
 
   initial begin
