@@ -89,7 +89,7 @@ module ml_cgen_weil (
 
   always @(posedge clk) begin
     weil_last <= weil_length - 1'b1;
-    weil_code_last <= weil_length + PAD_TAIL - 1'b1;
+    weil_code_last <= weil_length + PAD_TAIL;
   end
 
   // ARM PARAMETERS
