@@ -8,7 +8,11 @@ module ml_corr_bringup_tb;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
-  logic [863:0] profile_bus = '0;
+  // The stimulus packs the LFSR-mode fields of four profiles at 216 bits
+  // each. The engine's profile bus carries 289 bits a profile.
+  localparam int StimulusProfileBits = 216;
+  localparam int ProfileBits = 289;
+  logic [4*ProfileBits-1:0] profile_bus = '0;
   logic         eng_slot_start = 1'b0;
   logic [  4:0] eng_channel = '0;
   logic [ 31:0] eng_block = '0;
@@ -261,7 +265,9 @@ module ml_corr_bringup_tb;
       case (line[0])
         "B": begin
           void'($sscanf(line, "B %h", bus));
-          profile_bus = bus;
+          for (int k = 0; k < 4; k++)
+            profile_bus[k*ProfileBits+:ProfileBits] =
+                ProfileBits'(bus[k*StimulusProfileBits+:StimulusProfileBits]);
           @(negedge clk);
         end
         "S": begin
