@@ -63,6 +63,7 @@ module ml_cgen #(
   localparam integer CM_SLOTS_LSB = 2;  // clock slots of LFSR 1
   localparam integer BASE_PROFILE_BITS = PBUS_WEIL_ARMS_LSB;
   localparam integer WEIL_PROFILE_BITS = PBUS_BITS - PBUS_WEIL_ARMS_LSB;
+  localparam integer WEIL_KEPT_BITS = PBUS_OVERLAY_LENGTH_LSB - PBUS_WEIL_ARMS_LSB;
   localparam integer OVERLAY_SETUP_BITS = 2 * OVERLAY_BITS;
   localparam integer ENTRY_CODE_BITS = 2;
 
@@ -322,8 +323,9 @@ module ml_cgen #(
   // the profile are ignored and every channel runs in LFSR mode.
   generate
     if (TABLE != 0) begin : g_weil
-      reg [WEIL_PROFILE_BITS-1:0] cgen_weil_profile;
+      reg [WEIL_KEPT_BITS-1:0] cgen_weil_profile;
       reg [OVERLAY_COUNT_BITS-1:0] cgen_overlay_last;
+      reg cgen_overlay_cut;
       reg [OVERLAY_BITS-1:0] cgen_cl_state1;
       reg [2*ML_WINDOW_CHIPS-1:0] cgen_chips_q;
       reg [ML_WINDOW_CHIPS-1:0] cgen_tmboc_q;
@@ -333,23 +335,24 @@ module ml_cgen #(
 
       always @(posedge clk) begin
         if (cgen_profile_fetch) begin
-          cgen_weil_profile <= selected_profile[PBUS_BITS-1:BASE_PROFILE_BITS];
+          cgen_weil_profile <= selected_profile[PBUS_OVERLAY_LENGTH_LSB-1:BASE_PROFILE_BITS];
           cgen_overlay_last <= selected_profile[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS] - 1'b1;
+          cgen_overlay_cut <= selected_profile[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS] != 0;
         end
         if (cgen_load_valid && cgen_load_index == WORD_CL) begin
           cgen_cl_state1 <= cgen_load_data[CL_WORD_STATE1_LSB+:OVERLAY_BITS];
         end
       end
 
-      wire [PBUS_BITS-1:0] weil_profile = {cgen_weil_profile, {BASE_PROFILE_BITS{1'b0}}};
-      wire [OVERLAY_COUNT_BITS-1:0] overlay_length =
-          weil_profile[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS];
+      wire [PBUS_BITS-1:0] weil_profile = {
+        {OVERLAY_COUNT_BITS{1'b0}}, cgen_weil_profile, {BASE_PROFILE_BITS{1'b0}}
+      };
 
       assign weil_arms = weil_profile[PBUS_WEIL_ARMS_LSB+:2];
       assign weil_mode = |weil_arms;
       assign weil_overlay_select = weil_profile[PBUS_OVERLAY_LSB+:2];
       assign weil_overlay_last = cgen_overlay_last;
-      assign weil_overlay_cut = overlay_length != {OVERLAY_COUNT_BITS{1'b0}};
+      assign weil_overlay_cut = cgen_overlay_cut;
       assign weil_entry_state = {cgen_cl_state1, cgen_cl_state[OVERLAY_BITS-1:0]};
       assign cgen_modulation = weil_profile[PBUS_MOD0_LSB+:2*MODULATION_BITS];
 
@@ -398,6 +401,7 @@ module ml_cgen #(
       assign cgen_weil_ready = !weil_mode || weil_primed;
 
       wire unused_weil_profile = &{1'b0, weil_profile[BASE_PROFILE_BITS-1:0],
+                                  weil_profile[PBUS_BITS-1:PBUS_OVERLAY_LENGTH_LSB],
                                   cgen_cl_state[ML_LFSR_BITS-1:OVERLAY_BITS]};
     end else begin : g_no_weil
       assign weil_arms = 2'b00;

@@ -82,7 +82,7 @@ module ml_cgen_weil (
   integer select;
 
   // CODE CONSTANTS
-  // Both are registered from the profile, which is stable long pad_ahead the
+  // Both are registered from the profile, which is stable long before the
   // context load reaches word 5.
   reg [WEIL_LENGTH_BITS-1:0] weil_last;  // N - 1
   reg [WEIL_LENGTH_BITS-1:0] weil_code_last;  // N + 6
@@ -94,11 +94,9 @@ module ml_cgen_weil (
 
   // ARM PARAMETERS
   // INIT2 holds the data arm and the Weil lane the pilot arm. The insertion
-  // index is kept as p - 1, the first pad chip, and the cursor value that
-  // comes pad_ahead the pad is derived from it for the step.
+  // index is kept as p - 1, the first pad chip.
   reg [ARMS*WEIL_INDEX_BITS-1:0] weil_w;
   reg [ARMS*WEIL_LENGTH_BITS-1:0] weil_pad_first;
-  reg [ARMS*WEIL_LENGTH_BITS-1:0] weil_pad_before;
 
   wire [ML_CTX_LANE_BITS-1:0] data_lane =
       weil_load_data[(CTX_LANE_INIT2%ML_CTX_LANES)*ML_CTX_LANE_BITS+:ML_CTX_LANE_BITS];
@@ -115,14 +113,6 @@ module ml_cgen_weil (
       weil_w[WEIL_INDEX_BITS+:WEIL_INDEX_BITS] <= pilot_lane[WEIL_W_LSB+:WEIL_INDEX_BITS];
       weil_pad_first[WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS] <=
           pilot_lane[WEIL_P_LSB+:WEIL_INSERT_BITS] - 1'b1;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (select = 0; select < ARMS; select = select + 1) begin
-      weil_pad_before[select*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS] <=
-          weil_pad_first[select*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS] == {WEIL_LENGTH_BITS{1'b0}} ?
-          weil_code_last : weil_pad_first[select*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS] - 1'b1;
     end
   end
 
@@ -188,7 +178,7 @@ module ml_cgen_weil (
   end
 
   // STAGE 1: PAD TEST AND u
-  // d = T - (p - 1) places entry 0 pad_ahead, pad_here or after the pad. Inside
+  // d = T - (p - 1) places entry 0 before, inside or after the pad. Inside
   // it, both streams wait at u = p - 1, the u of the first chip after it.
   wire [WEIL_LENGTH_BITS-1:0] entry_after_pad =
       weil_load_entry - WEIL_PAD_CHIPS[WEIL_LENGTH_BITS-1:0];
@@ -200,20 +190,20 @@ module ml_cgen_weil (
     for (arm = 0; arm < ARMS; arm = arm + 1) begin : g_address
       wire [WEIL_LENGTH_BITS-1:0] pad_first = weil_pad_first[arm*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS];
       wire [SUM_BITS-1:0] distance = {1'b0, weil_load_entry} - {1'b0, pad_first};
-      wire pad_ahead = distance[SUM_BITS-1];
-      wire pad_here = !pad_ahead && distance[WEIL_LENGTH_BITS-1:PAD_POSITION_BITS] == 0 &&
+      wire before_pad = distance[SUM_BITS-1];
+      wire inside_pad = !before_pad && distance[WEIL_LENGTH_BITS-1:PAD_POSITION_BITS] == 0 &&
           distance[PAD_POSITION_BITS-1:0] != {PAD_POSITION_BITS{1'b1}};
 
-      assign prime_in_pad[arm] = pad_here;
+      assign prime_in_pad[arm] = inside_pad;
       assign prime_pad_position[arm*PAD_POSITION_BITS+:PAD_POSITION_BITS] =
           distance[PAD_POSITION_BITS-1:0];
-      assign prime_u[arm*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS] = pad_ahead ? weil_load_entry :
-          (pad_here ? pad_first : entry_after_pad);
+      assign prime_u[arm*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS] = before_pad ? weil_load_entry :
+          (inside_pad ? pad_first : entry_after_pad);
     end
   endgenerate
 
   // STAGE 2: u + w
-  // The u streams hold u here, because nothing steps them pad_ahead the prime
+  // The u streams hold u here, because nothing steps them before the prime
   // steps.
   wire [STREAMS*WEIL_LENGTH_BITS-1:0] stream_pointer;
   reg [ARMS*SUM_BITS-1:0] weil_sum;
@@ -292,7 +282,7 @@ module ml_cgen_weil (
           if (weil_in_pad) begin
             weil_in_pad <= weil_pad_position != LAST_PAD_CHIP;
             weil_pad_position <= weil_pad_position + 1'b1;
-          end else if (weil_cursor == weil_pad_before[arm*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS]) begin
+          end else if (cursor_up == weil_pad_first[arm*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS]) begin
             weil_in_pad <= 1'b1;
             weil_pad_position <= {PAD_POSITION_BITS{1'b0}};
           end
@@ -346,7 +336,7 @@ module ml_cgen_weil (
   endgenerate
 
   // TABLE FETCH
-  // One word a cycle, current words pad_ahead next words. The engine always
+  // One word a cycle, current words before next words. The engine always
   // owns the table, so a grant is read in the same cycle and lands in the
   // stream in the next one.
   reg [1:0] grant_stream;

@@ -201,7 +201,7 @@ module ml_corr_weil_tb;
       return 1;
     endfunction
 
-    // The overlay steps at each chip 0 original its sign is formed.
+    // The overlay steps at each chip 0 before its sign is formed.
     function void overlay_clock(ref channel_t ch);
       if (ch.overlay_length != 0 && ch.overlay_count + 1 == ch.overlay_length) begin
         ch.overlay = ch.overlay_init;
@@ -637,7 +637,7 @@ module ml_corr_weil_tb;
       int p_data = $urandom_range(reference.length - 20, 20);
       ch = reference.new_channel(p_data - 1 + d, $urandom_range(32), reference.arm_at(p_data),
                        reference.arm_at($urandom_range(reference.length, 1)), 32'h0200_0000);
-      run_slot(ch, $sformatf("N %0d entry 0 at reference.pad %0d", reference.length, d));
+      run_slot(ch, $sformatf("N %0d entry 0 at pad %0d", reference.length, d));
     end
 
     // Slow code: every position inside the chip, random offsets
