@@ -2,10 +2,11 @@ Tracking engine
 ===============
 
 Each band has one ``ml_corr`` with one ``ml_cgen`` inside it. The engine holds the
-working set of exactly one channel in flops. The scheduler loads context words 0 to 9
-at the start of the channel's slot, streams the 512 samples of the block and reads
-words 3 to 9 back when ``eng_drained`` is high. Nothing of a channel stays in the engine
-after its store, and the engine holds no RAM.
+working set of exactly one channel in flops. The scheduler loads the Weil lane and
+context words 0 to 9 at the start of the channel's slot, streams the 512 samples of the
+block and reads words 3 to 9 back when ``eng_drained`` is high. Nothing of a channel
+stays in the engine after its store. The L1 engine (parameter ``TABLE`` = 1) also holds
+the Legendre table in one SRAM, which is the only RAM of an engine.
 
 The RTL is split as follows.
 
@@ -30,10 +31,19 @@ The RTL is split as follows.
        accumulators
    * - ``ml_corr_dump``
      - two record holding registers and the beat drain
+   * - ``ml_corr_table``
+     - Legendre table SRAM (``fakeram_256x64``), table page, copy of table words 0 and 1,
+       L1 engine only
    * - ``ml_cgen``
-     - generator state, the channel's profile and initial states, one ``ml_cgen_step``
+     - generator state, the channel's profile and initial states, one ``ml_cgen_step``,
+       window chips and TMBOC flags
    * - ``ml_cgen_step``
-     - one composite chip, combinational
+     - one composite chip, combinational, with the overlay step of Weil mode
+   * - ``ml_cgen_weil``
+     - Weil chips of both arms: prime pipeline, code index and slot, pad, table fetch,
+       L1 engine only
+   * - ``ml_cgen_weil_stream``
+     - one stream of table bits with its current and next word
 
 Pipeline
 --------
@@ -60,19 +70,23 @@ only for a valid sample.
      - per correlator: p = f + d + o, point entry, gate edge and gate test
    * - 4
      - ``corr_*_s4``, ``lane_*_s4``
-     - per correlator: reference from the window snapshot, products with yI and yQ
+     - per correlator: reference from the window snapshot, 3q and the subcarrier sign
    * - 5
      - ``corr_*_s5``, ``lane_*_s5``
+     - per correlator: subcarrier applied to the reference, products with yI and yQ
+   * - 6
+     - ``corr_*_s6``, ``lane_*_s6``
      - 27-bit accumulation, gap and blank counts, dump capture and clear
 
-``eng_drained`` is high when no valid bit is set in stages 1 to 5 and no sample is
-offered on the port. It rises six cycles after the last sample is accepted. The dump of
-an epoch made by sample 511 is captured in stage 5 of that sample, so it is already in
-a holding register when ``eng_drained`` rises.
+``eng_drained`` is high when no valid bit is set in stages 1 to 6 and no sample is
+offered on the port. It rises seven cycles after the last sample is accepted. The dump
+of an epoch made by sample 511 is captured in stage 6 of that sample, so it is already
+in a holding register when ``eng_drained`` rises.
 
 Context words are written straight into the working registers from ``eng_load_data``
 through a two-way select, and a sample is registered once before it enters stage 1.
-The first sample may therefore follow the load of word 9 in the next cycle.
+In LFSR mode the first sample may therefore follow the load of word 9 in the next
+cycle. In Weil mode the loads and samples must follow the rule of *Weil prime*.
 ``eng_store_data`` is registered from ``eng_store_index`` in the request cycle.
 
 Loop-carried paths
@@ -97,6 +111,11 @@ pipeline is feed-forward.
 - Dither: three XOR levels of xorshift32.
 - Accumulators: one 27-bit add of an 8-bit product, followed by the clear select of a
   dump.
+- Weil step: the code index and slot increments with their wrap compares, the pad test
+  of each arm (an equality of the next code index with p - 1), the stream pointers with
+  their wrap and word-crossing compares, and a 32-to-1 bit select per stream. The
+  overlay step is a select between the Galois shift, the initial states and the
+  entry, in front of the pilot sign.
 
 We placed the engine on ASAP7 RVT at the slow corner with a 1.88 ns clock (yosys and
 abc mapping with the platform's don't-use cells, global placement, ``repair_design`` and
@@ -104,7 +123,8 @@ abc mapping with the platform's don't-use cells, global placement, ``repair_desi
 slack. The worst path is the profile fetch, from the registered profile index through
 the bus select and the ``ms_chips - 1`` decrement. The profile is fetched in the cycle
 after word 0 from a registered index, because selecting it straight from
-``eng_load_data`` left no slack.
+``eng_load_data`` left no slack. These figures are for the engine before the Weil generator,
+the table and the subcarriers were added, and have not been measured again.
 
 Chip window and replicas
 ------------------------
@@ -128,6 +148,121 @@ The window snapshot travels with the sample from stage 2 to stage 4, because the
 generator may step again before the sample reaches the reference select. References
 are +1, -1, 0, +2 or -2, so each product is a select of yI, 2 yI, their negations or 0.
 Marked samples carry a zero product.
+
+Each window entry also has a TMBOC flag, which travels with the snapshot. In Weil mode
+it is bit s of the profile's slot mask for the slot s of the entry's chip. In LFSR mode
+every flag is clear, so a TMBOC arm on an LFSR profile acts as BOC(1,1).
+
+Subcarriers
+-----------
+
+A point correlator takes q = p mod 256 from its own position in stage 3, before the
+entry clamp, and registers it. Stage 4 forms 3q as q + 2q in a stage of its own and
+picks the sign from the modulation of the correlator's arm:
+
+- BPSK (and the reserved value 3): +1.
+- BOC(1,1): -1 when q bit 7 is set.
+- TMBOC: when the entry's TMBOC flag is set and the correlator's BOC(1,1)-only bit is
+  clear, -1 when bit 6 of 3q is set, which is the parity of floor(3q / 64).
+  Otherwise the BOC(1,1) sign.
+
+Stage 5 negates the 3-bit reference when the sign is -1, ahead of the product select.
+Gated correlators take no subcarrier. Only the L1 engine forms subcarriers, because
+only L1 carries BOC signals. The L2 and L5 engines are built without the q register
+and treat every modulation as BPSK.
+
+Weil generator
+--------------
+
+The L1 engine generates Weil chips for a channel whose profile has a Weil arm. The LFSRs
+are not clocked then, and ``ml_cgen_weil`` supplies the chip of each arm for the code
+index t of the next chip. Each arm has two streams of table bits, one at u and one at
+(u + w) mod N, and the chip is the XOR of their current bits, or pad chip t - (p - 1)
+inside the pad. A stream keeps its pointer, the table word that holds it and the next
+word. When a step moves the pointer into the next word, the next word becomes current
+and a fetch of the one after it is queued. The four streams share the table port, one
+word a cycle with current words first, and a fetched word lands in its stream one cycle
+after the read. Fetches of one stream are at least 32 steps apart, so a queued word
+always arrives before it is needed, at any code rate.
+
+The wrap from N - 1 to 0 takes table words 0 and 1 from a copy that ``ml_corr_table``
+keeps of every write to them, and no word is fetched after the move into the last
+word. Without the copy, a stream whose last word ends a few bits after N - 1 would need
+two fetches a few steps apart. The stream therefore never reads the 64 bits past N,
+which firmware still loads.
+
+In Weil mode the window lane of word 4 holds the sign of each entry. The generator
+keeps the code chips of the five entries beside the window, so the reference of an
+entry is its sign times its chip, and the store gives the sign back as the reference
+times the chip. The generator also keeps the code index T and slot of entry 0 for word
+5. Every bit of word 5 that Weil mode does not name is stored as 0.
+
+Weil prime
+~~~~~~~~~~
+
+After word 5 loads, the engine rebuilds the streams and the window from T, the slot, w
+and p of both arms and N. The stages are those below, with L the cycle in which word 5
+is on the load port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - L
+     - T and the slot of entry 0 registered
+   * - L + 1
+     - d = T - (p - 1) for each arm (pad test), u, pad position, u streams loaded
+   * - L + 2
+     - u + w for each arm, first table read
+   * - L + 3
+     - (u + w) mod N, shifted streams loaded
+   * - L + 2 to L + 9
+     - eight table reads, the current words of the four streams and then their next
+       words
+   * - L + 11 to L + 15
+     - five prime steps make the chips and TMBOC flags of entries 0 to 4, and the last
+       one writes the references into the window
+   * - L + 16
+     - the first sample may reach the generator (stage 2)
+
+The Weil lane (load index 11), word 0 and word 2 must load before word 5, and word 4
+before L + 15. The first sample may come on the port at L + 14 at the earliest. The
+scheduler loads word 5 in slot cycle 8 and the first sample in cycle 22, so it meets
+this exactly (see *Passes and slots* in the scheduler notes). The bound checker fails
+a test in which a sample reaches stage 2 before the prime ends. A prime that finds a
+stream in the last table word reads one word fewer and ends earlier, which the rule
+allows.
+
+Legendre table
+~~~~~~~~~~~~~~
+
+``ml_corr_table`` holds the 16,384 table bits in one ``fakeram_256x64`` macro, table
+word j in half j mod 2 of row j >> 1. The engine reads whenever a stream asks, and the
+table page uses the cycles it leaves free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Sequence
+     - Answer
+   * - TABLE_INDEX, TABLE_STATUS, undefined offset
+     - none
+     - next cycle, SLVERR for an undefined offset
+   * - TABLE_DATA read
+     - row read in a free cycle, half selected in the next
+     - two cycles after the read, index + 1
+   * - TABLE_DATA write, not busy
+     - row read in a free cycle, other half kept, merged row written in a free cycle
+     - in the cycle after the write, index + 1
+   * - TABLE_DATA write while ``table_busy``
+     - none
+     - next cycle with SLVERR, index unchanged
+
+Streams ask for at most eight rows in a row, during a prime, so an access waits at most
+eight cycles for a free cycle and is answered well inside ``ML_UREG_TIMEOUT``. The L2
+and L5 engines answer every page access with SLVERR in the next cycle.
 
 Dumps
 -----
@@ -172,6 +307,12 @@ scheduler still holds them.
 
 Word 9 stores the low 15 bits of the slot's block as the last block.
 
+An update promoted with a code move (lane 11 bits 17:16) adds +2^22 or -2^22 to the
+code rate when word 4 loads, so every sample of the block of the promotion uses the
+moved rate and the sample loop stays a single add. The rate stored in word 4 has the
+move taken off again, so it is the new rate of the update. The bound checker follows
+the rate that is actually added.
+
 CL install
 ----------
 
@@ -181,8 +322,14 @@ It carries the band's CL entry (LFSR 0 in bits 26:0, counter 0 in 50:32, epoch E
 8 loads, the entry is armed if the epoch count after activation equals E. The slot start
 clears the entry, the arm and the install mark, so an entry lives for one slot only.
 
-While armed, the generator step that clocks LFSR 1 with counter 1 at 0 writes the entry
-into LFSR 0 and counter 0 instead of their stepped values. On L2C that is the first CM
+In Weil mode the same entry is an overlay entry (state 0 in bits 10:0, the count in
+42:32, state 1 in 106:96). It is installed by the step that produces chip 0. That step
+takes the entry in place of the overlay clock inside ``ml_cgen_step``, because the
+pilot sign of chip 0 already uses the new overlay bit. The arm, the install mark and
+the one-slot life are the same as for CL.
+
+While armed in LFSR mode, the generator step that clocks LFSR 1 with counter 1 at 0
+writes the entry into LFSR 0 and counter 0 instead of their stepped values. On L2C that is the first CM
 chip of a CM period, a slot on which CL is not clocked. The step also clears the arm and
 sets the install mark, which is stored in word 8 bit 126 for the scheduler. The added
 select sits after the step, at the input of the two registers, so the step loop grows
@@ -221,7 +368,8 @@ Code generator step
 -------------------
 
 ``ml_cgen_step`` makes one composite chip from a generator state and a profile, steps 1
-to 5 of the code generator in the interface specification. It is purely combinational.
+to 5 of the code generator in the interface specification, and in Weil mode the chip
+rule of the Weil section with the overlay in LFSR 0 and 1 and counter 0. It is purely combinational.
 ``ml_cgen`` uses one instance per prompt advance. The four last-count inputs must be
 derived from ``step_profile``, and ``ml_cgen`` registers them with it. LFSR k sits at bits 27k and up of ``step_lfsr_in``, ``step_lfsr_out`` and
 ``step_init``, in the order of context word 5.
@@ -235,8 +383,8 @@ derived from ``step_profile``, and ``ml_cgen`` registers them with it. LFSR k si
      - Description
    * - ``step_profile``
      - in
-     - 216
-     - one profile of ``profile_bus`` (``ml_profile.vh``)
+     - 289
+     - one profile of ``profile_bus`` (``ml_profile.vh``), Weil fields unused
    * - ``step_init``
      - in
      - 81
@@ -285,6 +433,26 @@ derived from ``step_profile``, and ``ml_cgen`` registers them with it. LFSR k si
      - in, out
      - 25
      - chip window, entry k at bits 5k and up, new chip enters at entry 4
+   * - ``step_weil``, ``step_weil_arms``
+     - in
+     - 1, 2
+     - Weil mode and the Weil arms of the profile
+   * - ``step_weil_chip``, ``step_weil_zero``
+     - in
+     - 2, 1
+     - Weil chip of each arm for the new chip, new chip is chip 0
+   * - ``step_overlay_select``, ``step_overlay_setup``
+     - in
+     - 2, 44
+     - overlay select, bits 21:0 of INIT0 and INIT1 (initial state and taps)
+   * - ``step_overlay_last``, ``step_overlay_cut``
+     - in
+     - 11, 1
+     - overlay length minus 1, overlay length not 0
+   * - ``step_entry_take``, ``step_entry_state``, ``step_entry_count``
+     - in
+     - 1, 22, 11
+     - overlay entry installed at this step, its states and count
 
 Port additions
 --------------
@@ -320,38 +488,62 @@ Port additions
      - 128
      - chip count 31:0, code fraction 63:32, whole cycles 95:64, carrier phase 127:96,
        all from before the advance of the latch sample
+   * - ``table_reg_request``, ``ureg_write``, ``ureg_address``, ``ureg_write_data``
+     - in
+     - 1, 1, 16, 32
+     - table page access on the unit register bus, page offset in address bits 7:0
+   * - ``table_reg_done``, ``table_reg_error``, ``table_reg_read_data``
+     - out
+     - 1, 1, 32
+     - answer of the table page
+   * - ``table_busy``
+     - in
+     - 1
+     - ``sched_weil_busy`` of the band, refuses table writes
 
 Flop count
 ----------
 
-Counted with yosys after ``proc``, ``flatten`` and ``opt_dff``, per band. The elaboration
-check counts 3,200 for ``ml_corr`` because it keeps constant and duplicate bits, such as
-the record type and band in both holding registers.
+Counted with yosys after ``proc``, per module, as the elaboration check of ``make elab``
+counts them. The same count gives 3,273 for the engine before the Weil generator, the
+table and the subcarriers were added, so the L1 engine grew by 941 flops and the L2 and
+L5 engines by 81 each.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Flops
-   * - ``ml_cgen`` (profile 216, initial states 81, last counts 61, generator state 178,
-       fetch 3)
-     - 539
-   * - ``ml_corr_dump`` (two records of 506 variable bits, raw-log bits, control)
+     - L1 engine
+     - L2 and L5 engines
+   * - ``ml_cgen`` (profile, initial states, last counts, generator state, window chips
+       and TMBOC flags, overlay entry state 1)
+     - 756
+     - 656
+   * - ``ml_cgen_weil`` (arm parameters, prime pipeline, code index and slot, pad,
+       fetch tags, prime chips)
+     - 235
+     - none
+   * - ``ml_cgen_weil_stream``, 4 of 80 (pointer, current and next word, two requests)
+     - 320
+     - none
+   * - ``ml_corr_table`` (page state, index, answer, other half, copy of words 0 and 1)
+     - 142
+     - none
+   * - ``ml_corr_lane``, 8 (the L1 lanes keep q and the subcarrier sign)
+     - 960
+     - 896
+   * - ``ml_corr_dump``
      - 1,032
-   * - ``ml_corr_lane``, 8 of 90 (accumulators 54, products 16, settings 13, gate 7)
-     - 720
+     - 1,032
    * - ``ml_corr_nco``
-     - 246
-   * - ``ml_corr`` and ``ml_corr_record`` own logic (settings, flags, counts, pipeline,
-       store register)
-     - 386
-   * - measurement capture (slot flag, position, phase and fraction, pulse)
-     - 75
-   * - CL install (LFSR 0 27, counter 0 20 in ``ml_cgen``, epoch 16, ready, arm and
-       mark in ``ml_corr_record``)
-     - 66
+     - 252
+     - 252
+   * - ``ml_corr`` and ``ml_corr_record`` own logic
+     - 517
+     - 518
    * - ``ml_corr`` with ``ml_cgen``
-     - 3,064
+     - 4,214
+     - 3,354
 
 Verification
 ------------
@@ -380,6 +572,34 @@ stored CM counter wrapped, when the entry names the slot's count, and none other
 After the epoch the CL counter must equal 10,230 j (or 10,230 without an install) plus
 the CM counter less the parity, and LFSR 0 must equal that many Galois steps from its
 initial state. Cases 0 and 1 use phases 0 and 74.
+
+``ml_corr_checker.sv`` also holds two checkers of the Weil logic. One is bound into
+every ``ml_cgen_weil_stream`` and fails when a stream steps before its current word has
+arrived or crosses into a next word that has not. The other is bound into
+``ml_corr_table`` and fails on a page request while an access is open or an access not
+answered within 64 cycles. The engine checker fails when a sample reaches the
+generator before the Weil prime ends.
+
+The Weil test (``engine_weil1`` and ``engine_weil2``, ``dv/unit/engine/ml_corr_weil_tb.sv``)
+runs the L1 engine with the scheduler's slot timeline and compares every stored phase,
+rate, window sign, word 5 and accumulator with a model written in the testbench from
+the interface specification. The model computes the Legendre sequence of N itself,
+forms Weil chips, pads, subcarrier signs, overlay steps and entries, and accumulates
+random samples. The table is loaded and read back through the table page, and a write
+while busy must be refused with the index and the word unchanged. The cases are:
+
+- N = 10,223 and N = 1,031 with insertion indices 1 and N on both arms, across the code
+  end at 0.9 and 0.94 chip a sample,
+- entry 0 at every place from seven chips before the pad to eight after it when the
+  context loads,
+- a slow code that puts every correlator at every position q in the chip, with every q
+  required for BOC(1,1), BOC(6,1) and BOC(1,1)-only references,
+- code moves ahead and back on promoted updates,
+- N = 251 with the overlay cut at 3, the overlay without a cut and an overlay entry
+  installed at chip 0.
+
+Moving the first sample one cycle earlier makes the engine checker fail, so the prime
+rule of *Weil prime* is exact.
 
 The bring-up testbench in ``dv/unit/corr_bringup`` plays generated slots into the
 engine with random idle cycles and compares every dump record, every stored word and

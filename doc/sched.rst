@@ -66,32 +66,54 @@ lowest active channel above the current one.
    * - Cycles
      - Phase
      - Activity
-   * - 0 to 9
+   * - 0
+     - load
+     - context read of the Weil lane, word 240 + c / 4
+   * - 1
+     - load
+     - CL or overlay entry on the load port (index 10), if one waits for the channel
+   * - 1 to 10
      - load
      - context reads of words 0 to 9, one a cycle
-   * - 2 to 11
+   * - 2 to 12
      - load
-     - ``eng_load_valid`` for words 0 to 9 (read, SRAM output, register)
-   * - 10
+     - ``eng_load_valid`` for index 11 (lane c mod 4 in bits 31:0), then words 0 to 9
+       (read, SRAM output, register)
+   * - 8 to 21
+     - load
+     - Weil prime of the engine, from word 5 in cycle 8 to the window in cycle 23
+   * - 20
      - load
      - buffer read of sample word 0
-   * - 12 to 523
+   * - 22 to 533
      - stream
      - samples 0 to 511, one a cycle
-   * - 524 to 523 + D
+   * - 534 to 533 + D
      - drain
-     - wait until ``eng_drained`` rises D cycles after the last sample (D = 6 with
+     - wait until ``eng_drained`` rises D cycles after the last sample (D = 7 with
        ``ml_corr``)
-   * - 524 + D to 530 + D
+   * - 534 + D to 540 + D
      - store
      - ``eng_store_request`` for words 3 to 9, each written one cycle later
-   * - 531 + D
+   * - 541 + D
      - last
      - write of word 9, end of store, selection of the next channel
 
-The next slot starts at cycle 532 + D, so the slot overhead is 20 + D cycles. With the
-engine's D of 6 it is 26 cycles, and 24 channels take 24 x 538 + 1 = 12,913 cycles of
-the 13,312 of a block. The budget of 40 cycles a slot allows D up to 20.
+The Weil prime is the longest chain of the load. From word 5 the engine needs 16
+cycles before the first sample reaches its generator: the pad test and u, u + w, the
+modulo step, eight table reads, one cycle for the last word to land and five prime
+steps (see *Weil prime* in the engine notes). Word 5 is on the load port in cycle 8,
+so the first sample can enter in cycle 22. The table reads use the engine's own SRAM
+and never wait. Every slot uses this timeline, whether its channel is in Weil mode or
+not, so the slot overhead does not depend on the signal.
+
+The next slot starts at cycle 542 + D, so the slot overhead is 30 + D cycles. With the
+engine's D of 7 it is 37 cycles, and 24 channels take 24 x 549 + 1 = 13,177 cycles of
+the 13,312 of a block, within the 13,248 that the budget of 40 cycles a slot allows.
+
+We did not overlap the prime with the outgoing channel's drain and store. That would
+need the next channel before the selection in the last cycle of the slot, and the run
+states take the selection as the moment a channel enters the engine.
 
 ``sched_hold`` is a test input. While it is high the sequencer does not start the next
 slot and does not end the pass, so a test can hold a half for as long as it likes.
