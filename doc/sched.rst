@@ -79,9 +79,10 @@ lowest active channel above the current one.
      - load
      - ``eng_load_valid`` for index 11 (lane c mod 4 in bits 31:0), then words 0 to 9
        (read, SRAM output, register)
-   * - 8 to 21
-     - load
-     - Weil prime of the engine, from word 5 in cycle 8 to the window in cycle 23
+   * - 8 to 23
+     - load, stream
+     - Weil prime of the engine, from word 5 in cycle 8 to the last prime step in cycle
+       23, so sample 0 reaches the generator in cycle 24
    * - 20
      - load
      - buffer read of sample word 0
