@@ -4,6 +4,7 @@ rtl/lib/ml_reset_sync.v
 rtl/lib/ml_ram_sp.v
 rtl/lib/ml_ram_1r1w.v
 rtl/cgen/ml_cgen_step.v
+rtl/cgen/ml_cgen_weil_step.v
 rtl/cgen/ml_cgen_weil_stream.v
 rtl/cgen/ml_cgen_weil.v
 rtl/cgen/ml_cgen.v

@@ -102,17 +102,12 @@ module ml_cgen #(
 
   // WEIL MODE SIGNALS
   wire weil_mode;
-  wire [1:0] weil_arms;
   wire [1:0] weil_chip;
   wire weil_zero;
-  wire [1:0] weil_overlay_select;
-  wire [OVERLAY_COUNT_BITS-1:0] weil_overlay_last;
-  wire weil_overlay_cut;
   wire weil_take;
-  wire [2*OVERLAY_BITS-1:0] weil_entry_state;
-  wire [OVERLAY_COUNT_BITS-1:0] weil_entry_count;
-  wire [OVERLAY_SETUP_BITS-1:0] overlay_setup0 = cgen_init[0*ML_LFSR_BITS+:OVERLAY_SETUP_BITS];
-  wire [OVERLAY_SETUP_BITS-1:0] overlay_setup1 = cgen_init[1*ML_LFSR_BITS+:OVERLAY_SETUP_BITS];
+  wire [ML_WINDOW_ENTRY_BITS-1:0] weil_entry;
+  wire [2*OVERLAY_BITS-1:0] weil_overlay;
+  wire [OVERLAY_COUNT_BITS-1:0] weil_overlay_count;
 
   ml_cgen_step u_step (
       .step_profile       ({{WEIL_PROFILE_BITS{1'b0}}, cgen_profile}),
@@ -130,17 +125,6 @@ module ml_cgen #(
       .step_sec_index0_in (cgen_sec_index0_q),
       .step_sec_index1_in (cgen_sec_index1_q),
       .step_window_in     (cgen_window_q),
-      .step_weil          (weil_mode),
-      .step_weil_arms     (weil_arms),
-      .step_weil_chip     (weil_chip),
-      .step_weil_zero     (weil_zero),
-      .step_overlay_select(weil_overlay_select),
-      .step_overlay_setup ({overlay_setup1, overlay_setup0}),
-      .step_overlay_last  (weil_overlay_last),
-      .step_overlay_cut   (weil_overlay_cut),
-      .step_entry_take    (weil_take),
-      .step_entry_state   (weil_entry_state),
-      .step_entry_count   (weil_entry_count),
       .step_lfsr_out      (step_lfsr),
       .step_count0_out    (step_count0),
       .step_count1_out    (step_count1),
@@ -225,6 +209,8 @@ module ml_cgen #(
       cgen_window_q <= cgen_load_data[CTX_WINDOW_LSB+:ML_WINDOW_BITS];
     end else if (weil_regen) begin
       cgen_window_q <= window_flip(cgen_window_q, weil_regen_chips);
+    end else if (cgen_advance && weil_mode) begin
+      cgen_window_q <= {weil_entry, cgen_window_q[ML_WINDOW_BITS-1:ML_WINDOW_ENTRY_BITS]};
     end else if (cgen_advance) begin
       cgen_window_q <= step_window;
     end
@@ -251,7 +237,6 @@ module ml_cgen #(
   // An overlay entry takes the place of the overlay clock at the step that
   // produces chip 0, inside the step, because that chip already uses it.
   assign weil_take = cgen_advance && cgen_cl_armed && weil_mode && weil_zero;
-  assign weil_entry_count = cgen_cl_count[OVERLAY_COUNT_BITS-1:0];
 
   // LFSRS AND SHORT-CYCLE COUNTERS
   always @(posedge clk) begin
@@ -260,6 +245,10 @@ module ml_cgen #(
       cgen_count0_q <= cgen_load_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
       cgen_count1_q <= cgen_load_data[CTX_COUNT1_LSB+:CTX_COUNT1_BITS];
       cgen_count2_q <= cgen_load_data[CTX_COUNT2_LSB+:CTX_COUNT2_BITS];
+    end else if (cgen_advance && weil_mode) begin
+      cgen_lfsr_q[0*ML_LFSR_BITS+:OVERLAY_BITS] <= weil_overlay[0+:OVERLAY_BITS];
+      cgen_lfsr_q[1*ML_LFSR_BITS+:OVERLAY_BITS] <= weil_overlay[OVERLAY_BITS+:OVERLAY_BITS];
+      cgen_count0_q[OVERLAY_COUNT_BITS-1:0] <= weil_overlay_count;
     end else if (cgen_advance) begin
       cgen_lfsr_q <= cgen_cl_take ? {step_lfsr[INIT_BITS-1:ML_LFSR_BITS], cgen_cl_state} :
           step_lfsr;
@@ -348,13 +337,38 @@ module ml_cgen #(
         {OVERLAY_COUNT_BITS{1'b0}}, cgen_weil_profile, {BASE_PROFILE_BITS{1'b0}}
       };
 
-      assign weil_arms = weil_profile[PBUS_WEIL_ARMS_LSB+:2];
+      wire [1:0] weil_arms = weil_profile[PBUS_WEIL_ARMS_LSB+:2];
+
       assign weil_mode = |weil_arms;
-      assign weil_overlay_select = weil_profile[PBUS_OVERLAY_LSB+:2];
-      assign weil_overlay_last = cgen_overlay_last;
-      assign weil_overlay_cut = cgen_overlay_cut;
-      assign weil_entry_state = {cgen_cl_state1, cgen_cl_state[OVERLAY_BITS-1:0]};
       assign cgen_modulation = weil_profile[PBUS_MOD0_LSB+:2*MODULATION_BITS];
+
+      ml_cgen_weil_step u_weil_step (
+          .step_profile          (cgen_profile),
+          .step_weil_arms        (weil_arms),
+          .step_overlay_select   (weil_profile[PBUS_OVERLAY_LSB+:2]),
+          .step_overlay_setup    ({
+            cgen_init[1*ML_LFSR_BITS+:OVERLAY_SETUP_BITS],
+            cgen_init[0*ML_LFSR_BITS+:OVERLAY_SETUP_BITS]
+          }),
+          .step_overlay_last     (cgen_overlay_last),
+          .step_overlay_cut      (cgen_overlay_cut),
+          .step_ms_chip_in       (cgen_ms_chip_q),
+          .step_parity_in        (cgen_parity_q),
+          .step_sec_index0_in    (cgen_sec_index0_q),
+          .step_sec_index1_in    (cgen_sec_index1_q),
+          .step_weil_chip        (weil_chip),
+          .step_weil_zero        (weil_zero),
+          .step_overlay_in       ({
+            cgen_lfsr_q[1*ML_LFSR_BITS+:OVERLAY_BITS], cgen_lfsr_q[0*ML_LFSR_BITS+:OVERLAY_BITS]
+          }),
+          .step_overlay_count_in (cgen_count0_q[OVERLAY_COUNT_BITS-1:0]),
+          .step_entry_take       (weil_take),
+          .step_entry_state      ({cgen_cl_state1, cgen_cl_state[OVERLAY_BITS-1:0]}),
+          .step_entry_count      (cgen_cl_count[OVERLAY_COUNT_BITS-1:0]),
+          .step_entry            (weil_entry),
+          .step_overlay_out      (weil_overlay),
+          .step_overlay_count_out(weil_overlay_count)
+      );
 
       ml_cgen_weil u_weil (
           .clk             (clk),
@@ -404,14 +418,12 @@ module ml_cgen #(
                                   weil_profile[PBUS_BITS-1:PBUS_OVERLAY_LENGTH_LSB],
                                   cgen_cl_state[ML_LFSR_BITS-1:OVERLAY_BITS]};
     end else begin : g_no_weil
-      assign weil_arms = 2'b00;
       assign weil_mode = 1'b0;
       assign weil_chip = 2'b00;
       assign weil_zero = 1'b0;
-      assign weil_overlay_select = 2'b00;
-      assign weil_overlay_last = {OVERLAY_COUNT_BITS{1'b0}};
-      assign weil_overlay_cut = 1'b0;
-      assign weil_entry_state = {2 * OVERLAY_BITS{1'b0}};
+      assign weil_entry = {ML_WINDOW_ENTRY_BITS{1'b0}};
+      assign weil_overlay = {2 * OVERLAY_BITS{1'b0}};
+      assign weil_overlay_count = {OVERLAY_COUNT_BITS{1'b0}};
       assign weil_regen = 1'b0;
       assign weil_regen_chips = {2 * ML_WINDOW_CHIPS{1'b0}};
       assign weil_index = {WEIL_LENGTH_BITS{1'b0}};
@@ -424,7 +436,11 @@ module ml_cgen #(
       assign cgen_table_row = {TABLE_ROW_BITS{1'b0}};
 
       wire unused_table = &{
-        1'b0, cgen_table_data, cgen_table_head, selected_profile[PBUS_BITS-1:BASE_PROFILE_BITS]
+        1'b0,
+        cgen_table_data,
+        cgen_table_head,
+        selected_profile[PBUS_BITS-1:BASE_PROFILE_BITS],
+        weil_chip
       };
     end
   endgenerate

@@ -15,17 +15,6 @@ module ml_cgen_step (
     step_sec_index0_in,
     step_sec_index1_in,
     step_window_in,
-    step_weil,
-    step_weil_arms,
-    step_weil_chip,
-    step_weil_zero,
-    step_overlay_select,
-    step_overlay_setup,
-    step_overlay_last,
-    step_overlay_cut,
-    step_entry_take,
-    step_entry_state,
-    step_entry_count,
     step_lfsr_out,
     step_count0_out,
     step_count1_out,
@@ -40,8 +29,6 @@ module ml_cgen_step (
   `include "ml_sizes.vh"
   `include "ml_ctx.vh"
   `include "ml_profile.vh"
-
-  localparam integer OVERLAY_SETUP_BITS = 2 * OVERLAY_BITS;
 
   input wire [PBUS_BITS-1:0] step_profile;
   input wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_init;
@@ -58,17 +45,6 @@ module ml_cgen_step (
   input wire [ML_SEC_INDEX_BITS-1:0] step_sec_index0_in;
   input wire [ML_SEC_INDEX_BITS-1:0] step_sec_index1_in;
   input wire [ML_WINDOW_BITS-1:0] step_window_in;
-  input wire step_weil;
-  input wire [1:0] step_weil_arms;
-  input wire [1:0] step_weil_chip;
-  input wire step_weil_zero;
-  input wire [1:0] step_overlay_select;
-  input wire [2*OVERLAY_SETUP_BITS-1:0] step_overlay_setup;  // INIT0 and INIT1 bits 21:0
-  input wire [OVERLAY_COUNT_BITS-1:0] step_overlay_last;
-  input wire step_overlay_cut;
-  input wire step_entry_take;
-  input wire [2*OVERLAY_BITS-1:0] step_entry_state;
-  input wire [OVERLAY_COUNT_BITS-1:0] step_entry_count;
   output wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_lfsr_out;
   output wire [CTX_COUNT0_BITS-1:0] step_count0_out;
   output wire [CTX_COUNT1_BITS-1:0] step_count1_out;
@@ -111,15 +87,10 @@ module ml_cgen_step (
   wire [ML_LFSRS-1:0] outputs = {lfsr2[0], lfsr1[0], lfsr0[0]};
 
   // ARM REFERENCES
-  // In Weil mode the chips come from the table streams, an arm that is not a
-  // Weil arm is off, and the overlay bit of the new state flips the pilot.
-  wire arm_on0 = arm_slots0[step_parity_in] && (!step_weil || step_weil_arms[0]);
-  wire arm_on1 = arm_slots1[step_parity_in] && (!step_weil || step_weil_arms[1]);
-  wire overlay_bit0;
-  wire overlay_bit1;
-  wire overlay_minus = step_weil && ^({overlay_bit1, overlay_bit0} & step_overlay_select);
-  wire chip0 = step_weil ? step_weil_chip[0] : ^(outputs & select0);
-  wire chip1 = step_weil ? step_weil_chip[1] ^ overlay_minus : ^(outputs & select1);
+  wire arm_on0 = arm_slots0[step_parity_in];
+  wire arm_on1 = arm_slots1[step_parity_in];
+  wire chip0 = ^(outputs & select0);
+  wire chip1 = ^(outputs & select1);
   // An index past the code reads as 0, which only a corrupt context can reach.
   wire [SEC_SPAN-1:0] sec_word0 = {{(SEC_SPAN - ML_SEC_BITS) {1'b0}}, sec_code0};
   wire [SEC_SPAN-1:0] sec_word1 = {{(SEC_SPAN - ML_SEC_BITS) {1'b0}}, sec_code1};
@@ -214,56 +185,10 @@ module ml_cgen_step (
     end
   end
 
-  // OVERLAY
-  // In Weil mode LFSR 0 and 1 are the overlay generators, clocked only by
-  // the step that produces chip 0, and LFSR 2 and counters 1 and 2 rest.
-  wire [OVERLAY_BITS-1:0] overlay0 = lfsr0[OVERLAY_BITS-1:0];
-  wire [OVERLAY_BITS-1:0] overlay1 = lfsr1[OVERLAY_BITS-1:0];
-  wire [OVERLAY_COUNT_BITS-1:0] overlay_count = step_count0_in[OVERLAY_COUNT_BITS-1:0];
-  wire [OVERLAY_BITS-1:0] overlay_init0 = step_overlay_setup[OVL_INIT_LSB+:OVERLAY_BITS];
-  wire [OVERLAY_BITS-1:0] overlay_taps0 = step_overlay_setup[OVL_TAPS_LSB+:OVERLAY_BITS];
-  wire [OVERLAY_BITS-1:0] overlay_init1 =
-      step_overlay_setup[OVERLAY_SETUP_BITS+OVL_INIT_LSB+:OVERLAY_BITS];
-  wire [OVERLAY_BITS-1:0] overlay_taps1 =
-      step_overlay_setup[OVERLAY_SETUP_BITS+OVL_TAPS_LSB+:OVERLAY_BITS];
-  wire overlay_end = step_overlay_cut && overlay_count == step_overlay_last;
-  wire overlay_clock = step_weil_zero && !step_entry_take;
-  reg [OVERLAY_BITS-1:0] overlay0_step;
-  reg [OVERLAY_BITS-1:0] overlay1_step;
-  reg [OVERLAY_COUNT_BITS-1:0] overlay_count_step;
-
-  always @(*) begin
-    overlay0_step = overlay0;
-    overlay1_step = overlay1;
-    overlay_count_step = overlay_count;
-    if (step_entry_take) begin
-      overlay0_step = step_entry_state[0+:OVERLAY_BITS];
-      overlay1_step = step_entry_state[OVERLAY_BITS+:OVERLAY_BITS];
-      overlay_count_step = step_entry_count;
-    end else if (overlay_clock && overlay_end) begin
-      overlay0_step = overlay_init0;
-      overlay1_step = overlay_init1;
-      overlay_count_step = {OVERLAY_COUNT_BITS{1'b0}};
-    end else if (overlay_clock) begin
-      overlay0_step = (overlay0 >> 1) ^ (overlay0[0] ? overlay_taps0 : {OVERLAY_BITS{1'b0}});
-      overlay1_step = (overlay1 >> 1) ^ (overlay1[0] ? overlay_taps1 : {OVERLAY_BITS{1'b0}});
-      overlay_count_step = overlay_count + 1'b1;
-    end
-  end
-
-  assign overlay_bit0 = overlay0_step[0];
-  assign overlay_bit1 = overlay1_step[0];
-
-  wire [ML_LFSR_BITS-OVERLAY_BITS-1:0] lfsr0_top = lfsr0[ML_LFSR_BITS-1:OVERLAY_BITS];
-  wire [ML_LFSR_BITS-OVERLAY_BITS-1:0] lfsr1_top = lfsr1[ML_LFSR_BITS-1:OVERLAY_BITS];
-  wire [CTX_COUNT0_BITS-OVERLAY_COUNT_BITS-1:0] count0_top =
-      step_count0_in[CTX_COUNT0_BITS-1:OVERLAY_COUNT_BITS];
-
-  assign step_lfsr_out = step_weil ? {lfsr2, lfsr1_top, overlay1_step, lfsr0_top, overlay0_step} :
-      {next_lfsr2, next_lfsr1, next_lfsr0};
-  assign step_count0_out = step_weil ? {count0_top, overlay_count_step} : next_count0;
-  assign step_count1_out = step_weil ? step_count1_in : next_count1;
-  assign step_count2_out = step_weil ? step_count2_in : next_count2;
+  assign step_lfsr_out   = {next_lfsr2, next_lfsr1, next_lfsr0};
+  assign step_count0_out = next_count0;
+  assign step_count1_out = next_count1;
+  assign step_count2_out = next_count2;
 
   // SECONDARY INDICES
   wire sec_end0 = (step_sec_index0_in == sec_length0 - 1'b1);

@@ -159,7 +159,7 @@ module ml_band #(
   output wire [ML_GENERATION_BITS-1:0] capture_generation;
   output wire [CAPTURE_BITS-1:0] capture_data;
 
-  localparam integer TABLE = BAND == ML_BAND_L1;
+  localparam integer TABLE = BAND == ML_BAND_L1 ? 1 : 0;
 
   // ENGINE PORT
   wire                            sched_weil_busy;

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/cgen/ml_cgen_step.v
+rtl/cgen/ml_cgen_weil_step.v
 rtl/cgen/ml_cgen_weil_stream.v
 rtl/cgen/ml_cgen_weil.v
 rtl/cgen/ml_cgen.v
