@@ -179,7 +179,7 @@ module ml_cgen #(
   wire [2*ML_WINDOW_CHIPS-1:0] weil_regen_chips;
   wire [2*ML_WINDOW_CHIPS-1:0] cgen_chips;
 
-  function [ENTRY_CODE_BITS-1:0] chip_flip;
+  function automatic [ENTRY_CODE_BITS-1:0] chip_flip;
     input [ENTRY_CODE_BITS-1:0] code;
     input chip;
     begin
@@ -187,7 +187,7 @@ module ml_cgen #(
     end
   endfunction
 
-  function [ML_WINDOW_BITS-1:0] window_flip;
+  function automatic [ML_WINDOW_BITS-1:0] window_flip;
     input [ML_WINDOW_BITS-1:0] window;
     input [2*ML_WINDOW_CHIPS-1:0] chips;
     integer entry;

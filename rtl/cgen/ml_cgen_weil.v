@@ -208,15 +208,17 @@ module ml_cgen_weil (
   wire [STREAMS*WEIL_LENGTH_BITS-1:0] stream_pointer;
   reg [ARMS*SUM_BITS-1:0] weil_sum;
 
-  always @(posedge clk) begin
-    if (prime_sum) begin
-      for (select = 0; select < ARMS; select = select + 1) begin
-        weil_sum[select*SUM_BITS+:SUM_BITS] <=
-            {1'b0, stream_pointer[select*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS]} +
-            {{(SUM_BITS - WEIL_INDEX_BITS) {1'b0}}, weil_w[select*WEIL_INDEX_BITS+:WEIL_INDEX_BITS]};
+  generate
+    for (arm = 0; arm < ARMS; arm = arm + 1) begin : g_sum
+      always @(posedge clk) begin
+        if (prime_sum) begin
+          weil_sum[arm*SUM_BITS+:SUM_BITS] <=
+              {1'b0, stream_pointer[arm*WEIL_LENGTH_BITS+:WEIL_LENGTH_BITS]} +
+              {{(SUM_BITS - WEIL_INDEX_BITS) {1'b0}}, weil_w[arm*WEIL_INDEX_BITS+:WEIL_INDEX_BITS]};
+        end
       end
     end
-  end
+  endgenerate
 
   // STAGE 3: MODULO N
   wire [ARMS*WEIL_LENGTH_BITS-1:0] shifted_pointer;

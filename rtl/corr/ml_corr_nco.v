@@ -97,7 +97,7 @@ module ml_corr_nco (
   reg [MOVE_BITS-1:0] nco_move_loaded;
   reg [MOVE_BITS-1:0] nco_move_q;
 
-  function [ML_NCO_BITS-1:0] move_delta;
+  function automatic [ML_NCO_BITS-1:0] move_delta;
     input [MOVE_BITS-1:0] move;
     begin
       case (move)
