@@ -504,10 +504,9 @@ Port additions
 Flop count
 ----------
 
-Counted with yosys after ``proc``, per module, as the elaboration check of ``make elab``
-counts them. The same count gives 3,273 for the engine before the Weil generator, the
-table and the subcarriers were added, so the L1 engine grew by 941 flops and the L2 and
-L5 engines by 81 each.
+Counted by ``make elab`` (yosys after ``proc``, per module). Before the Weil generator,
+the table and the subcarriers each engine counted 3,200, so the L1 engine grew by 910
+flops and the L2 and L5 engines by 82 each, 1,074 for the three.
 
 .. list-table::
    :header-rows: 1
@@ -515,13 +514,13 @@ L5 engines by 81 each.
    * - Block
      - L1 engine
      - L2 and L5 engines
-   * - ``ml_cgen`` (profile, initial states, last counts, generator state, window chips
-       and TMBOC flags, overlay entry state 1)
-     - 756
-     - 656
+   * - ``ml_cgen`` (profile, initial states, last counts, generator state, CL entry,
+       window chips and TMBOC flags, Weil profile fields, overlay entry state 1)
+     - 686
+     - 586
    * - ``ml_cgen_weil`` (arm parameters, prime pipeline, code index and slot, pad,
        fetch tags, prime chips)
-     - 235
+     - 203
      - none
    * - ``ml_cgen_weil_stream``, 4 of 80 (pointer, current and next word, two requests)
      - 320
@@ -535,15 +534,15 @@ L5 engines by 81 each.
    * - ``ml_corr_dump``
      - 1,032
      - 1,032
-   * - ``ml_corr_nco``
-     - 252
-     - 252
-   * - ``ml_corr`` and ``ml_corr_record`` own logic
+   * - ``ml_corr_nco`` (with the code move)
+     - 250
+     - 250
+   * - ``ml_corr`` and ``ml_corr_record`` own logic (with stage 6)
      - 517
      - 518
    * - ``ml_corr`` with ``ml_cgen``
-     - 4,214
-     - 3,354
+     - 4,110
+     - 3,282
 
 Verification
 ------------
