@@ -188,7 +188,7 @@ always arrives before it is needed, at any code rate.
 The wrap from N - 1 to 0 takes table words 0 and 1 from a copy that ``ml_corr_table``
 keeps of every write to them, and no word is fetched after the move into the last
 word. Without the copy, a stream whose last word ends a few bits after N - 1 would need
-two fetches a few steps apart. The stream therefore never reads the 64 bits past N,
+two fetches a few steps apart. The streams therefore never use the bits past N - 1,
 which firmware still loads.
 
 In Weil mode the window lane of word 4 holds the sign of each entry. The generator
