@@ -28,6 +28,8 @@ module ml_sched #(
     sched_overrun_event,
     sched_pass_start,
     sched_hold,
+    sched_weil_busy,
+    sched_entry_late_event,
     eng_slot_start,
     eng_channel,
     eng_block,
@@ -97,6 +99,8 @@ module ml_sched #(
   output wire sched_overrun_event;
   output wire sched_pass_start;
   input wire sched_hold;
+  output wire sched_weil_busy;
+  output wire sched_entry_late_event;
   output wire eng_slot_start;
   output wire [ML_CHANNEL_BITS-1:0] eng_channel;
   output wire [ML_INDEX_BITS-1:0] eng_block;
@@ -135,6 +139,7 @@ module ml_sched #(
   output wire [ML_GENERATION_BITS-1:0] chan_event_generation;
 
   localparam [3:0] WORD_CL = CTX_W_CL[3:0];
+  localparam [3:0] WORD_WEIL = CTX_W_WEIL[3:0];
 
   // SAMPLE BUFFER
   wire [31:0] sched_buf_word;
@@ -168,6 +173,7 @@ module ml_sched #(
 
   // SEQUENCER
   wire [23:0] sched_chan_active;
+  wire [23:0] sched_chan_enabled;
   wire        sched_chan_select_pending;
   wire        sched_chan_select_replaced;
   wire        sched_chan_select_overrun;
@@ -267,6 +273,7 @@ module ml_sched #(
       .sched_slew_channel          (sched_slew_channel),
       .status_channel              (status_channel),
       .sched_chan_active           (sched_chan_active),
+      .sched_chan_enabled          (sched_chan_enabled),
       .sched_chan_select_pending   (sched_chan_select_pending),
       .sched_chan_select_replaced  (sched_chan_select_replaced),
       .sched_chan_select_overrun   (sched_chan_select_overrun),
@@ -303,6 +310,7 @@ module ml_sched #(
   wire [  1:0] sched_slew_state;
   wire         sched_cmd_slew_begin;
   wire         sched_cmd_cl;
+  wire         sched_cmd_overlay;
   wire         sched_slew_cl_busy;
   wire         sched_cmd_inflight;
   wire         sched_cmd_ctx_read;
@@ -320,6 +328,7 @@ module ml_sched #(
       .profile_bus             (profile_bus),
       .sched_chan_state        (sched_chan_state),
       .sched_chan_generation   (sched_chan_generation),
+      .sched_chan_enabled      (sched_chan_enabled),
       .sched_cmd_commit        (sched_cmd_commit),
       .sched_cmd_channel       (sched_cmd_channel),
       .sched_cmd_op            (sched_cmd_op),
@@ -330,6 +339,7 @@ module ml_sched #(
       .sched_slew_cl_busy      (sched_slew_cl_busy),
       .sched_cmd_slew_begin    (sched_cmd_slew_begin),
       .sched_cmd_cl            (sched_cmd_cl),
+      .sched_cmd_overlay       (sched_cmd_overlay),
       .sched_cmd_inflight      (sched_cmd_inflight),
       .sched_cmd_ctx_read      (sched_cmd_ctx_read),
       .sched_cmd_ctx_write     (sched_cmd_ctx_write),
@@ -350,7 +360,8 @@ module ml_sched #(
       .sched_cmd_status        (sched_cmd_status),
       .sched_reject_count      (sched_reject_count),
       .sched_stale_count       (sched_stale_count),
-      .sched_reject_event      (sched_reject_event)
+      .sched_reject_event      (sched_reject_event),
+      .sched_weil_busy         (sched_weil_busy)
   );
 
   // SLEW ENGINE CONTROL
@@ -366,6 +377,7 @@ module ml_sched #(
       .rst_n                 (rst_n),
       .sched_cmd_slew_begin  (sched_cmd_slew_begin),
       .sched_cmd_cl          (sched_cmd_cl),
+      .sched_cmd_overlay     (sched_cmd_overlay),
       .sched_cmd_channel     (sched_cmd_channel),
       .sched_cmd_generation  (sched_chan_generation),
       .sched_cmd_cl_epoch    (sched_queue_head[CMD_DATA_LSB+CL_EPOCH_LSB+:ML_BLOCK_TAG_BITS]),
@@ -393,7 +405,8 @@ module ml_sched #(
       .sched_slew_cl_busy    (sched_slew_cl_busy),
       .sched_cl_load_valid   (sched_cl_load_valid),
       .sched_cl_load_data    (sched_cl_load_data),
-      .sched_cl_status       (sched_cl_status)
+      .sched_cl_status       (sched_cl_status),
+      .sched_entry_late_event(sched_entry_late_event)
   );
 
   // The CL entry uses the free load cycle after the slot start.
@@ -458,7 +471,14 @@ module ml_sched #(
     end
   end
 
-  assign eng_load_data  = sched_cl_load_valid ? sched_cl_load_data : sched_ctx_data_s2;
+  // The Weil lane load carries lane c mod 4 of word 240 + c / 4 in bits 31:0.
+  wire sched_weil_load = sched_seq_load_index == WORD_WEIL;
+  wire [ML_CTX_LANE_BITS-1:0] sched_weil_lane =
+      sched_ctx_data_s2[ML_CTX_LANE_BITS*eng_channel[1:0]+:ML_CTX_LANE_BITS];
+
+  assign eng_load_data = sched_cl_load_valid ? sched_cl_load_data : sched_weil_load ? {
+    {(ML_CTX_WORD_BITS - ML_CTX_LANE_BITS) {1'b0}}, sched_weil_lane
+  } : sched_ctx_data_s2;
   assign slew_load_data = sched_ctx_data_s2;
 
 endmodule

@@ -19,6 +19,7 @@ module ml_sched_chan (
     sched_slew_channel,
     status_channel,
     sched_chan_active,
+    sched_chan_enabled,
     sched_chan_select_pending,
     sched_chan_select_replaced,
     sched_chan_select_overrun,
@@ -54,6 +55,7 @@ module ml_sched_chan (
   input wire [ML_CHANNEL_BITS-1:0] sched_slew_channel;
   input wire [ML_CHANNEL_BITS-1:0] status_channel;
   output wire [ML_CHANNELS-1:0] sched_chan_active;
+  output wire [ML_CHANNELS-1:0] sched_chan_enabled;
   output wire sched_chan_select_pending;
   output wire sched_chan_select_replaced;
   output wire sched_chan_select_overrun;
@@ -95,6 +97,7 @@ module ml_sched_chan (
   reg [ML_CHANNELS-1:0] sched_chan_disable_pending_next;
   reg [ML_CHANNELS-1:0] sched_chan_activated_next;
   reg [ML_CHANNELS-1:0] sched_chan_active_r;
+  reg [ML_CHANNELS-1:0] sched_chan_enabled_r;
 
   // NEXT STATE
   integer channel;
@@ -275,6 +278,8 @@ module ml_sched_chan (
     ) begin
       sched_chan_active_r[active_channel] =
           sched_chan_states[RUN_STATE_BITS*active_channel+:RUN_STATE_BITS] == RUN_ACTIVE;
+      sched_chan_enabled_r[active_channel] =
+          sched_chan_states[RUN_STATE_BITS*active_channel+:RUN_STATE_BITS] != RUN_DISABLED;
     end
   end
 
@@ -305,6 +310,7 @@ module ml_sched_chan (
   end
 
   assign sched_chan_active = sched_chan_active_r;
+  assign sched_chan_enabled = sched_chan_enabled_r;
   assign sched_chan_select_pending = sched_chan_pending[sched_seq_select_channel];
   assign sched_chan_select_replaced = sched_chan_replaced[sched_seq_select_channel];
   assign sched_chan_select_overrun = sched_chan_overrun[sched_seq_select_channel];

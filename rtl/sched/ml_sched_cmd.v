@@ -8,6 +8,7 @@ module ml_sched_cmd (
     profile_bus,
     sched_chan_state,
     sched_chan_generation,
+    sched_chan_enabled,
     sched_cmd_commit,
     sched_cmd_channel,
     sched_cmd_op,
@@ -18,6 +19,7 @@ module ml_sched_cmd (
     sched_slew_cl_busy,
     sched_cmd_slew_begin,
     sched_cmd_cl,
+    sched_cmd_overlay,
     sched_cmd_inflight,
     sched_cmd_ctx_read,
     sched_cmd_ctx_write,
@@ -38,7 +40,8 @@ module ml_sched_cmd (
     sched_cmd_status,
     sched_reject_count,
     sched_stale_count,
-    sched_reject_event
+    sched_reject_event,
+    sched_weil_busy
 );
 
   `include "ml_sizes.vh"
@@ -55,6 +58,7 @@ module ml_sched_cmd (
   input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
   input wire [RUN_STATE_BITS-1:0] sched_chan_state;
   input wire [ML_GENERATION_BITS-1:0] sched_chan_generation;
+  input wire [ML_CHANNELS-1:0] sched_chan_enabled;
   output wire sched_cmd_commit;
   output wire [ML_CHANNEL_BITS-1:0] sched_cmd_channel;
   output wire [CMD_OP_BITS-1:0] sched_cmd_op;
@@ -65,6 +69,7 @@ module ml_sched_cmd (
   input wire sched_slew_cl_busy;
   output wire sched_cmd_slew_begin;
   output wire sched_cmd_cl;
+  output wire sched_cmd_overlay;
   output wire sched_cmd_inflight;
   output wire sched_cmd_ctx_read;
   output wire sched_cmd_ctx_write;
@@ -86,6 +91,7 @@ module ml_sched_cmd (
   output wire [ML_AXIL_DATA_BITS-1:0] sched_reject_count;
   output wire [ML_AXIL_DATA_BITS-1:0] sched_stale_count;
   output wire sched_reject_event;
+  output wire sched_weil_busy;
 
   localparam integer LANE_BITS = ML_CTX_LANE_BITS;
   localparam integer PERIOD_BITS = PBUS_SEC0_LSB - PBUS_PERIOD_MS_LSB;
@@ -98,6 +104,7 @@ module ml_sched_cmd (
   localparam [CMD_LANE_BITS-1:0] LANE_INIT0 = CTX_LANE_INIT0[CMD_LANE_BITS-1:0];
   localparam [CMD_LANE_BITS-1:0] LANE_INIT1 = CTX_LANE_INIT1[CMD_LANE_BITS-1:0];
   localparam [CMD_LANE_BITS-1:0] LANE_INIT2 = CTX_LANE_INIT2[CMD_LANE_BITS-1:0];
+  localparam [CMD_LANE_BITS-1:0] LANE_WEIL = CTX_LANE_WEIL[CMD_LANE_BITS-1:0];
   localparam [CMD_LANE_BITS-1:0] LANE_COUNT = CTX_LANES[CMD_LANE_BITS-1:0];
   localparam [ML_CHANNEL_BITS-1:0] CHANNEL_LAST = ML_CHANNELS[ML_CHANNEL_BITS-1:0] - 1'b1;
   localparam [CFG_DITHER_BITS-1:0] DITHER_MAX = ML_DITHER_SHIFT_MAX[CFG_DITHER_BITS-1:0];
@@ -105,6 +112,11 @@ module ml_sched_cmd (
   localparam [ML_CTX_INDEX_BITS-1:0] WORD_CONFIG = CTX_W_CONFIG[ML_CTX_INDEX_BITS-1:0];
   localparam [ML_CTX_INDEX_BITS-1:0] WORD_NCO = CTX_W_NCO_PENDING[ML_CTX_INDEX_BITS-1:0];
   localparam [1:0] SLEW_WAIT_LAST = 2;
+  localparam [ML_CTX_ADDR_BITS-1:0] WEIL_BASE = CTX_WEIL_BASE[ML_CTX_ADDR_BITS-1:0];
+  localparam integer WEIL_ROW_BITS = ML_CHANNEL_BITS - 2;  // channel / 4
+  localparam integer OVERLAY_SLEW_FLAG_BIT = CL_SLEW_FLAG_BIT - 1;  // with bit 23: overlay bits
+  localparam integer PROFILE_VECTOR_BITS = ML_CHANNELS * ML_PROFILE_BITS;
+  localparam integer NCO_BLOCK_LANE_BITS = NCO_MOVE_LSB + 2;  // block and code move
 
   // CMD_STATUS FIELDS
   localparam integer STATUS_OP_LSB = 4;
@@ -132,6 +144,9 @@ module ml_sched_cmd (
   wire sched_cmd_is_nco = sched_cmd_head_op == CMD_NCO;
   wire sched_cmd_is_read = sched_cmd_head_op == CMD_READ;
   wire sched_cmd_is_cl = sched_cmd_head_op == CMD_CL_PHASE;
+  wire sched_cmd_is_overlay = sched_cmd_head_op == CMD_OVERLAY;
+  wire sched_cmd_is_entry = sched_cmd_is_cl || sched_cmd_is_overlay;
+  wire sched_cmd_lane_weil = sched_cmd_head_lane == LANE_WEIL;
   wire sched_cmd_lane_corr = sched_cmd_head_lane >= LANE_CORR_FIRST &&
       sched_cmd_head_lane <= LANE_CORR_LAST;
 
@@ -159,6 +174,22 @@ module ml_sched_cmd (
     end
   endfunction
 
+  // SUBCARRIER RULE
+  // A gated correlator needs a BPSK arm (modulation 0 or 3), and the
+  // BOC(1,1)-only bit a TMBOC arm.
+  function automatic subcarrier_legal;
+    input [CORR_FIELD_BITS-1:0] field;
+    input [MODULATION_BITS-1:0] modulation0;
+    input [MODULATION_BITS-1:0] modulation1;
+    reg [MODULATION_BITS-1:0] modulation;
+    begin
+      modulation = field[CORR_ARM_BIT] ? modulation1 : modulation0;
+      subcarrier_legal = !(field[CORR_KIND_BIT] && (modulation == MOD_BOC11 ||
+                                                    modulation == MOD_TMBOC)) &&
+          !(field[CORR_BOC11_BIT] && modulation != MOD_TMBOC);
+    end
+  endfunction
+
   // CORRELATOR FIELD RULE
   function automatic offset_legal;
     input signed [ML_OFFSET_BITS-1:0] offset;
@@ -166,6 +197,23 @@ module ml_sched_cmd (
       offset_legal = offset >= -OFFSET_MAX && offset <= OFFSET_MAX;
     end
   endfunction
+
+  // CHANNEL PROFILES
+  // Each channel's profile index follows its accepted CFG writes, for the
+  // checks below and for the table write lock.
+  reg [PROFILE_VECTOR_BITS-1:0] sched_cmd_profiles;
+
+  wire [ML_PROFILE_BITS-1:0] sched_cmd_chan_profile =
+      sched_cmd_profiles[ML_PROFILE_BITS*sched_cmd_head_channel+:ML_PROFILE_BITS];
+  wire sched_cmd_chan_weil = profile_bus[PBUS_BITS*sched_cmd_chan_profile+PBUS_WEIL_ARMS_LSB+:2] != 2'b00;
+  wire [MODULATION_BITS-1:0] sched_cmd_mod0 =
+      profile_bus[PBUS_BITS*sched_cmd_chan_profile+PBUS_MOD0_LSB+:MODULATION_BITS];
+  wire [MODULATION_BITS-1:0] sched_cmd_mod1 =
+      profile_bus[PBUS_BITS*sched_cmd_chan_profile+PBUS_MOD1_LSB+:MODULATION_BITS];
+  wire [WEIL_LENGTH_BITS-1:0] sched_cmd_weil_length =
+      profile_bus[PBUS_BITS*sched_cmd_chan_profile+PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS];
+  wire [OVERLAY_COUNT_BITS-1:0] sched_cmd_overlay_length =
+      profile_bus[PBUS_BITS*sched_cmd_chan_profile+PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS];
 
   // VALUE CHECKS
   wire [ML_PROFILE_BITS-1:0] sched_cmd_profile = sched_cmd_head_data[CFG_PROFILE_LSB+:ML_PROFILE_BITS];
@@ -186,8 +234,27 @@ module ml_sched_cmd (
   ) && offset_legal(
       sched_cmd_corr_high[CORR_OFFSET_LSB+:ML_OFFSET_BITS]
   );
-  wire sched_cmd_corr_unused = ^{sched_cmd_corr_low[CORR_KIND_BIT:CORR_ARM_BIT],
-                                 sched_cmd_corr_high[CORR_KIND_BIT:CORR_ARM_BIT]};
+  wire sched_cmd_corr_fits = subcarrier_legal(
+      sched_cmd_corr_low, sched_cmd_mod0, sched_cmd_mod1
+  ) && subcarrier_legal(
+      sched_cmd_corr_high, sched_cmd_mod0, sched_cmd_mod1
+  );
+
+  // Weil parameters of lane 8 or 40, checked in Weil mode only
+  wire [WEIL_INDEX_BITS-1:0] sched_cmd_weil_w = sched_cmd_head_data[WEIL_W_LSB+:WEIL_INDEX_BITS];
+  wire [WEIL_INSERT_BITS-1:0] sched_cmd_weil_p = sched_cmd_head_data[WEIL_P_LSB+:WEIL_INSERT_BITS];
+  wire sched_cmd_weil_fits = !sched_cmd_chan_weil || (sched_cmd_weil_w != 0 &&
+      {1'b0, sched_cmd_weil_w} < sched_cmd_weil_length && sched_cmd_weil_p != 0 &&
+      sched_cmd_weil_p <= sched_cmd_weil_length);
+
+  // Overlay request
+  wire [OVERLAY_COUNT_BITS-1:0] sched_cmd_overlay_bit = sched_cmd_head_data[OVL_BIT_LSB+:OVERLAY_COUNT_BITS];
+  wire sched_cmd_overlay_legal = sched_cmd_chan_weil &&
+      sched_cmd_head_data[OVL_FIELD_BITS-1:OVL_BIT_LSB+OVERLAY_COUNT_BITS] == 0 &&
+      (sched_cmd_overlay_length == 0 || sched_cmd_overlay_bit < sched_cmd_overlay_length);
+
+  // Code move of an NCO update
+  wire sched_cmd_nco_legal = sched_cmd_head_data[NCO_MOVE_LSB+:2] != 2'b10;
   wire sched_cmd_slew_legal = sched_cmd_head_data[LANE_BITS-1:ML_SLEW_BITS] == 0;
   wire [CL_PHASE_BITS-1:0] sched_cmd_cl_phase = sched_cmd_head_data[CL_PHASE_LSB+:CL_PHASE_BITS];
   wire sched_cmd_cl_legal = sched_cmd_head_data[CL_FIELD_BITS-1:CL_PHASE_BITS] == 0 &&
@@ -197,21 +264,25 @@ module ml_sched_cmd (
   always @(*) begin
     case (sched_cmd_head_lane)
       LANE_CFG: sched_cmd_write_value_legal = sched_cmd_cfg_legal;
-      LANE_INIT0, LANE_INIT1, LANE_INIT2: sched_cmd_write_value_legal = sched_cmd_init_legal;
-      default: sched_cmd_write_value_legal = sched_cmd_corr_legal;
+      LANE_INIT0, LANE_INIT1: sched_cmd_write_value_legal = sched_cmd_init_legal;
+      LANE_INIT2, LANE_WEIL:
+      sched_cmd_write_value_legal = sched_cmd_init_legal && sched_cmd_weil_fits;
+      default: sched_cmd_write_value_legal = sched_cmd_corr_legal && sched_cmd_corr_fits;
     endcase
   end
 
   wire sched_cmd_write_lane_open = sched_cmd_head_lane == LANE_CFG ||
       sched_cmd_head_lane == LANE_INIT0 || sched_cmd_head_lane == LANE_INIT1 ||
-      sched_cmd_head_lane == LANE_INIT2 || sched_cmd_lane_corr;
+      sched_cmd_head_lane == LANE_INIT2 || sched_cmd_lane_corr || sched_cmd_lane_weil;
 
   wire sched_cmd_channel_bad = sched_cmd_head_channel > CHANNEL_LAST;
   wire sched_cmd_lane_bad = (sched_cmd_is_write && !sched_cmd_write_lane_open) ||
       (sched_cmd_is_read && sched_cmd_head_lane >= LANE_COUNT);
   wire sched_cmd_value_bad = (sched_cmd_is_write && !sched_cmd_write_value_legal) ||
-      (sched_cmd_is_slew && !sched_cmd_slew_legal) || (sched_cmd_is_cl && !sched_cmd_cl_legal);
-  wire sched_cmd_unsupported = sched_cmd_head_op > CMD_READ;
+      (sched_cmd_is_slew && !sched_cmd_slew_legal) || (sched_cmd_is_cl && !sched_cmd_cl_legal) ||
+      (sched_cmd_is_overlay && !sched_cmd_overlay_legal) ||
+      (sched_cmd_is_nco && !sched_cmd_nco_legal);
+  wire sched_cmd_unsupported = sched_cmd_head_op > CMD_OVERLAY;
 
   // CONTEXT WORD OF THE COMMAND
   reg [ML_CTX_INDEX_BITS-1:0] sched_cmd_word;
@@ -226,8 +297,18 @@ module ml_sched_cmd (
   wire [ML_CTX_ADDR_BITS-1:0] sched_cmd_channel_wide = {
     {(ML_CTX_ADDR_BITS - ML_CHANNEL_BITS) {1'b0}}, sched_cmd_head_channel
   };
-  wire [ML_CTX_ADDR_BITS-1:0] sched_cmd_address = (sched_cmd_channel_wide << 3) +
+  wire [ML_CTX_ADDR_BITS-1:0] sched_cmd_context_address = (sched_cmd_channel_wide << 3) +
       (sched_cmd_channel_wide << 1) + {{(ML_CTX_ADDR_BITS - ML_CTX_INDEX_BITS) {1'b0}}, sched_cmd_word};
+
+  // Lane 40 of channel c is lane c mod 4 of word 240 + c / 4.
+  wire sched_cmd_weil_access = sched_cmd_lane_weil && (sched_cmd_is_write || sched_cmd_is_read);
+  wire [ML_CTX_ADDR_BITS-1:0] sched_cmd_weil_address = WEIL_BASE | {
+    {(ML_CTX_ADDR_BITS - WEIL_ROW_BITS) {1'b0}}, sched_cmd_head_channel[ML_CHANNEL_BITS-1:2]
+  };
+  wire [ML_CTX_ADDR_BITS-1:0] sched_cmd_address = sched_cmd_weil_access ?
+      sched_cmd_weil_address : sched_cmd_context_address;
+  wire [1:0] sched_cmd_lane_slot = sched_cmd_weil_access ? sched_cmd_head_channel[1:0] :
+      sched_cmd_head_lane[1:0];
 
   // STAGE 1 REGISTERS
   reg [CMDP_STATE_BITS-1:0] sched_cmd_state;
@@ -253,26 +334,30 @@ module ml_sched_cmd (
   // Run states change outside the window only, so a check made when the
   // command starts still holds when it writes.
   wire sched_cmd_disabled = sched_chan_state == RUN_DISABLED;
+  wire sched_cmd_profile_change = sched_cmd_head_lane == LANE_CFG &&
+      sched_cmd_profile != sched_cmd_chan_profile;
   wire sched_cmd_parked = sched_chan_state == RUN_PARKED;
   reg  sched_cmd_state_legal;
   always @(*) begin
     case (sched_cmd_head_op)
       CMD_WRITE:
-      sched_cmd_state_legal = sched_cmd_lane_corr || sched_cmd_disabled || sched_cmd_parked;
+      sched_cmd_state_legal = sched_cmd_lane_corr || sched_cmd_disabled ||
+          (sched_cmd_parked && !sched_cmd_profile_change);
       CMD_ENABLE: sched_cmd_state_legal = sched_cmd_disabled;
       CMD_DISABLE, CMD_NCO: sched_cmd_state_legal = !sched_cmd_disabled;
       CMD_PARK:
       sched_cmd_state_legal = sched_cmd_parked || sched_chan_state == RUN_READY ||
           sched_chan_state == RUN_ACTIVE;
       CMD_INIT, CMD_SLEW, CMD_START: sched_cmd_state_legal = sched_cmd_parked;
-      CMD_CL_PHASE: sched_cmd_state_legal = sched_cmd_parked || sched_chan_state == RUN_ACTIVE;
+      CMD_CL_PHASE, CMD_OVERLAY:
+      sched_cmd_state_legal = sched_cmd_parked || sched_chan_state == RUN_ACTIVE;
       default: sched_cmd_state_legal = 1'b1;
     endcase
   end
 
   wire sched_cmd_slew_engaged = sched_slew_state != SLEWC_IDLE || slew_busy;
   wire sched_cmd_busy = ((sched_cmd_is_init || sched_cmd_is_slew) && sched_cmd_slew_engaged) ||
-      (sched_cmd_is_cl && (sched_cmd_slew_engaged || sched_slew_cl_busy));
+      (sched_cmd_is_entry && (sched_cmd_slew_engaged || sched_slew_cl_busy));
   wire sched_cmd_stale = sched_cmd_head_loop && sched_cmd_head_generation != sched_chan_generation;
 
   reg [CMD_STATUS_BITS-1:0] sched_cmd_verdict;
@@ -321,7 +406,7 @@ module ml_sched_cmd (
   wire sched_cmd_accept = sched_cmd_go && sched_cmd_verdict == CMD_OK;
   wire sched_cmd_needs_read = sched_cmd_is_read || sched_cmd_is_write || sched_cmd_is_start ||
       sched_cmd_is_nco;
-  wire sched_cmd_to_slew = sched_cmd_is_init || sched_cmd_is_slew || sched_cmd_is_cl;
+  wire sched_cmd_to_slew = sched_cmd_is_init || sched_cmd_is_slew || sched_cmd_is_entry;
   wire sched_cmd_load_read = sched_cmd_state == CMDP_SLEW_LOAD && sched_seq_window;
 
   reg [ML_CTX_INDEX_BITS-1:0] sched_cmd_load_index;
@@ -433,16 +518,17 @@ module ml_sched_cmd (
         sched_cmd_merged[LANE_BITS*(CTX_LANE_PEND_CARRIER-NCO_LANE_BASE)+:LANE_BITS] = sched_cmd_head_arg0;
         sched_cmd_merged[LANE_BITS*(CTX_LANE_PEND_CODE-NCO_LANE_BASE)+:LANE_BITS] = sched_cmd_head_arg1;
         sched_cmd_merged[LANE_BITS*(CTX_LANE_PEND_BLOCK-NCO_LANE_BASE)+:LANE_BITS] = {
-          {(LANE_BITS - ML_BLOCK_TAG_BITS) {1'b0}}, sched_cmd_head_data[ML_BLOCK_TAG_BITS-1:0]
+          {(LANE_BITS - NCO_BLOCK_LANE_BITS) {1'b0}},
+          sched_cmd_head_data[NCO_BLOCK_LANE_BITS-1:0]
         };
       end
       default: begin
-        sched_cmd_merged[LANE_BITS*sched_cmd_head_lane[1:0]+:LANE_BITS] = sched_cmd_head_data;
+        sched_cmd_merged[LANE_BITS*sched_cmd_lane_slot+:LANE_BITS] = sched_cmd_head_data;
       end
     endcase
   end
 
-  wire [LANE_BITS-1:0] sched_cmd_read_lane = sched_ctx_data_s2[LANE_BITS*sched_cmd_head_lane[1:0]+:LANE_BITS];
+  wire [LANE_BITS-1:0] sched_cmd_read_lane = sched_ctx_data_s2[LANE_BITS*sched_cmd_lane_slot+:LANE_BITS];
 
   // RESULTS
   reg sched_cmd_host_valid_r;
@@ -505,6 +591,40 @@ module ml_sched_cmd (
     end
   end
 
+  // PROFILE FLOPS AND TABLE LOCK
+  wire sched_cmd_cfg_write = sched_cmd_write_now && sched_cmd_is_write &&
+      sched_cmd_head_lane == LANE_CFG;
+  reg [ML_PROFILES-1:0] sched_cmd_weil_profiles;
+  reg sched_cmd_weil_busy_r;
+  reg sched_cmd_weil_found;
+  integer profile_index;
+  integer weil_channel;
+
+  always @(*) begin
+    for (profile_index = 0; profile_index < ML_PROFILES; profile_index = profile_index + 1) begin
+      sched_cmd_weil_profiles[profile_index] =
+          profile_bus[PBUS_BITS*profile_index+PBUS_WEIL_ARMS_LSB+:2] != 2'b00;
+    end
+    sched_cmd_weil_found = 1'b0;
+    for (weil_channel = 0; weil_channel < ML_CHANNELS; weil_channel = weil_channel + 1) begin
+      sched_cmd_weil_found = sched_cmd_weil_found || (sched_chan_enabled[weil_channel] &&
+          sched_cmd_weil_profiles[sched_cmd_profiles[ML_PROFILE_BITS*weil_channel+:ML_PROFILE_BITS]]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_cmd_profiles <= {PROFILE_VECTOR_BITS{1'b0}};
+      sched_cmd_weil_busy_r <= 1'b0;
+    end else begin
+      sched_cmd_weil_busy_r <= sched_cmd_weil_found;
+      if (sched_cmd_cfg_write) begin
+        sched_cmd_profiles[ML_PROFILE_BITS*sched_cmd_head_channel+:ML_PROFILE_BITS] <=
+            sched_cmd_profile;
+      end
+    end
+  end
+
   // OUTPUTS
   assign sched_cmd_pop = sched_cmd_finish_now;
   assign sched_cmd_commit = sched_cmd_commit_now;
@@ -512,7 +632,8 @@ module ml_sched_cmd (
   assign sched_cmd_op = sched_cmd_head_op;
   assign sched_cmd_start_block = sched_cmd_head_data[ML_BLOCK_TAG_BITS-1:0];
   assign sched_cmd_slew_begin = sched_cmd_accept && sched_cmd_to_slew;
-  assign sched_cmd_cl = sched_cmd_is_cl;
+  assign sched_cmd_cl = sched_cmd_is_entry;
+  assign sched_cmd_overlay = sched_cmd_is_overlay;
   assign sched_cmd_inflight = sched_cmd_state == CMDP_WAIT || sched_cmd_state == CMDP_FINISH;
 
   assign sched_cmd_ctx_read = (sched_cmd_accept && sched_cmd_needs_read) || sched_cmd_load_read;
@@ -524,11 +645,13 @@ module ml_sched_cmd (
   assign slew_load_valid = sched_cmd_load_s2;
   assign slew_load_index = sched_cmd_load_index_s2;
   assign slew_start = sched_cmd_state == CMDP_SLEW_WAIT && sched_cmd_wait_count == SLEW_WAIT_LAST;
-  assign slew_init = sched_cmd_is_init || sched_cmd_is_cl;
+  assign slew_init = sched_cmd_is_init || sched_cmd_is_entry;
   assign slew_channel = sched_cmd_head_channel;
   assign slew_count = sched_cmd_is_slew ? sched_cmd_head_data[ML_SLEW_BITS-1:0] :
       sched_cmd_is_cl ? {1'b1, {(ML_SLEW_BITS - 1 - CL_CHIPS_BITS) {1'b0}}, sched_cmd_cl_chips} :
-      {ML_SLEW_BITS{1'b0}};
+      sched_cmd_is_overlay ? {
+    2'b11, {(OVERLAY_SLEW_FLAG_BIT - OVERLAY_COUNT_BITS) {1'b0}}, sched_cmd_overlay_bit
+  } : {ML_SLEW_BITS{1'b0}};
   assign slew_args = sched_queue_head[CMD_ARG0_LSB+:3*LANE_BITS];
 
   assign host_result_valid = sched_cmd_host_valid_r;
@@ -539,5 +662,6 @@ module ml_sched_cmd (
   assign sched_reject_count = sched_cmd_rejects;
   assign sched_stale_count = sched_cmd_stales;
   assign sched_reject_event = sched_cmd_reject_pulse;
+  assign sched_weil_busy = sched_cmd_weil_busy_r;
 
 endmodule

@@ -1,9 +1,10 @@
-// Slew engine control of one band: ownership, write-back and the CL phase entry.
+// Slew engine control of one band: ownership, write-back and the CL or overlay entry.
 module ml_sched_slew (
     clk,
     rst_n,
     sched_cmd_slew_begin,
     sched_cmd_cl,
+    sched_cmd_overlay,
     sched_cmd_channel,
     sched_cmd_generation,
     sched_cmd_cl_epoch,
@@ -31,7 +32,8 @@ module ml_sched_slew (
     sched_slew_cl_busy,
     sched_cl_load_valid,
     sched_cl_load_data,
-    sched_cl_status
+    sched_cl_status,
+    sched_entry_late_event
 );
 
   `include "ml_sizes.vh"
@@ -42,7 +44,8 @@ module ml_sched_slew (
   input wire clk;
   input wire rst_n;
   input wire sched_cmd_slew_begin;
-  input wire sched_cmd_cl;
+  input wire sched_cmd_cl;  // CL or overlay request
+  input wire sched_cmd_overlay;
   input wire [ML_CHANNEL_BITS-1:0] sched_cmd_channel;
   input wire [ML_GENERATION_BITS-1:0] sched_cmd_generation;
   input wire [ML_EPOCH_BITS-1:0] sched_cmd_cl_epoch;
@@ -71,12 +74,14 @@ module ml_sched_slew (
   output wire sched_cl_load_valid;
   output wire [ML_CTX_WORD_BITS-1:0] sched_cl_load_data;
   output wire [CL_STATE_BITS-1:0] sched_cl_status;
+  output wire sched_entry_late_event;
 
   localparam [ML_CTX_INDEX_BITS-1:0] FIRST_DYNAMIC = CTX_FIRST_DYNAMIC[ML_CTX_INDEX_BITS-1:0];
   localparam [ML_CTX_INDEX_BITS-1:0] STORE_LAST = SEQ_STORE_WORDS[ML_CTX_INDEX_BITS-1:0] - 1'b1;
   localparam [ML_CTX_INDEX_BITS-1:0] CODE_OFFSET = CTX_W_CODE[ML_CTX_INDEX_BITS-1:0] -
       FIRST_DYNAMIC;
   localparam [ML_CTX_INDEX_BITS-1:0] EPOCH_WORD = CTX_W_ACC2[ML_CTX_INDEX_BITS-1:0];
+  localparam integer STATE1_BITS = 11;  // overlay LFSR 1
 
   reg [SLEWC_STATE_BITS-1:0] sched_slew_state_r;
   reg [ML_CHANNEL_BITS-1:0] sched_slew_channel_r;
@@ -157,16 +162,20 @@ module ml_sched_slew (
         {{(ML_CTX_ADDR_BITS - ML_CTX_INDEX_BITS) {1'b0}}, sched_slew_count};
   end
 
-  // CL ENTRY
+  // CL OR OVERLAY ENTRY
   // One entry a band. It is tagged at the request, filled from word 5 of the
   // slew engine and sent to the engine at the slot start of its channel. The
-  // outcome is read from word 8 as the engine stores it.
+  // outcome is read from word 8 as the engine stores it. An overlay entry
+  // also carries overlay LFSR 1, which a CL entry leaves at 0.
   reg [CL_STATE_BITS-1:0] sched_cl_state;
   reg [ML_CHANNEL_BITS-1:0] sched_cl_channel;
   reg [ML_GENERATION_BITS-1:0] sched_cl_generation;
   reg [ML_BLOCK_TAG_BITS-1:0] sched_cl_epoch;
   reg [ML_LFSR_BITS-1:0] sched_cl_lfsr;
   reg [CTX_COUNT0_BITS-1:0] sched_cl_count;
+  reg [STATE1_BITS-1:0] sched_cl_state1;
+  reg sched_cl_overlay;
+  reg sched_cl_late_pulse;
   reg sched_cl_deliver_s1;
   reg sched_cl_snoop_s1;
   reg [CL_STATE_BITS-1:0] sched_cl_status_r;
@@ -181,6 +190,9 @@ module ml_sched_slew (
   wire sched_cl_installed = sched_cl_snoop_s1 && eng_store_data[CTX_FLAG_CL_BIT];
   wire sched_cl_missed = sched_cl_snoop_s1 && !eng_store_data[CTX_FLAG_CL_BIT] && sched_cl_past;
   wire sched_cl_discard = chan_event_valid && chan_event_channel == sched_cl_channel;
+  wire sched_cl_begin = sched_cmd_slew_begin && sched_cmd_cl;
+  wire sched_cl_to_late = !sched_cl_begin && !(sched_cl_open && sched_cl_discard) &&
+      !(sched_cl_installed && sched_cl_state == CL_WAITING) && sched_cl_missed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,19 +200,21 @@ module ml_sched_slew (
       sched_cl_deliver_s1 <= 1'b0;
       sched_cl_snoop_s1 <= 1'b0;
       sched_cl_status_r <= CL_NONE;
+      sched_cl_late_pulse <= 1'b0;
     end else begin
+      sched_cl_late_pulse <= sched_cl_to_late;
       sched_cl_deliver_s1 <= eng_slot_start && sched_cl_state == CL_WAITING && sched_cl_slot;
       sched_cl_snoop_s1 <= eng_store_request && eng_store_index == EPOCH_WORD && sched_cl_open &&
           sched_cl_slot;
       sched_cl_status_r <= status_channel == sched_cl_channel ? sched_cl_state : CL_NONE;
 
-      if (sched_cmd_slew_begin && sched_cmd_cl) begin
+      if (sched_cl_begin) begin
         sched_cl_state <= CL_COMPUTING;
       end else if (sched_cl_open && sched_cl_discard) begin
         sched_cl_state <= CL_DISCARDED;
       end else if (sched_cl_installed && sched_cl_state == CL_WAITING) begin
         sched_cl_state <= CL_INSTALLED;
-      end else if (sched_cl_missed) begin
+      end else if (sched_cl_to_late) begin
         sched_cl_state <= CL_LATE;
       end else if (sched_slew_capture && sched_cl_state == CL_COMPUTING) begin
         sched_cl_state <= CL_WAITING;
@@ -209,21 +223,24 @@ module ml_sched_slew (
   end
 
   always @(posedge clk) begin
-    if (sched_cmd_slew_begin && sched_cmd_cl) begin
+    if (sched_cl_begin) begin
       sched_cl_channel <= sched_cmd_channel;
       sched_cl_generation <= sched_cmd_generation;
       sched_cl_epoch <= sched_cmd_cl_epoch;
+      sched_cl_overlay <= sched_cmd_overlay;
     end
     if (sched_slew_capture) begin
-      sched_cl_lfsr  <= slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS];
+      sched_cl_lfsr <= slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS];
       sched_cl_count <= slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
+      sched_cl_state1 <= sched_cl_overlay ? slew_store_data[CTX_OVERLAY1_LSB+:STATE1_BITS] :
+          {STATE1_BITS{1'b0}};
     end
   end
 
   wire unused_code = &{
     1'b0,
     slew_store_data[ML_CTX_WORD_BITS-1:CTX_COUNT0_LSB+CTX_COUNT0_BITS],
-    slew_store_data[CTX_COUNT0_LSB-1:ML_LFSR_BITS]
+    slew_store_data[CTX_COUNT0_LSB-1:CTX_OVERLAY1_LSB+STATE1_BITS]
   };
 
   assign sched_slew_state = sched_slew_state_r;
@@ -237,7 +254,9 @@ module ml_sched_slew (
   assign sched_slew_cl_busy = sched_cl_open;
   assign sched_cl_load_valid = sched_cl_deliver_s1;
   assign sched_cl_load_data = {
-    {(ML_CTX_WORD_BITS - CL_WORD_EPOCH_LSB - ML_BLOCK_TAG_BITS) {1'b0}},
+    {(ML_CTX_WORD_BITS - CL_WORD_STATE1_LSB - STATE1_BITS) {1'b0}},
+    sched_cl_state1,
+    {(CL_WORD_STATE1_LSB - CL_WORD_EPOCH_LSB - ML_BLOCK_TAG_BITS) {1'b0}},
     sched_cl_epoch,
     {(CL_WORD_EPOCH_LSB - CL_WORD_COUNT_LSB - CTX_COUNT0_BITS) {1'b0}},
     sched_cl_count,
@@ -245,5 +264,6 @@ module ml_sched_slew (
     sched_cl_lfsr
   };
   assign sched_cl_status = sched_cl_status_r;
+  assign sched_entry_late_event = sched_cl_late_pulse;
 
 endmodule
