@@ -1,4 +1,4 @@
-// Slew engine of one band: INIT, SLEW and CL phase states.
+// Slew engine of one band: INIT, SLEW, CL phase states and overlay states.
 module ml_cgen_slew #(
     parameter integer BAND = 0
 ) (
@@ -79,6 +79,13 @@ module ml_cgen_slew #(
   localparam [ML_CTX_INDEX_BITS-1:0] FIRST_STORED = CTX_FIRST_DYNAMIC[ML_CTX_INDEX_BITS-1:0];
   localparam integer FAST_MIN_BITS = 3;  // at least eight chips
 
+  localparam integer OVERLAY_FLAG_BIT = CL_SLEW_FLAG_BIT - 1;  // with bit 23: overlay bit k
+  localparam integer WEIL_INDEX_WIDTH = WEIL_LENGTH_BITS;
+  localparam integer WEIL_FILL_SLOT = TMBOC_SLOTS - FILL_CHIPS;  // slot 0 after the fill
+  localparam integer PROFILE_COPY_BITS = PBUS_WEIL_ARMS_LSB;  // LFSR-mode fields
+  localparam integer OVERLAY_STATE_BITS = 2 * OVERLAY_BITS;
+  localparam integer CODE_SPARE_LSB = CTX_WEIL_SLOT_LSB + TMBOC_SLOT_BITS;
+
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_SETUP = 2'd1;
   localparam [1:0] STATE_STEP = 2'd2;
@@ -99,7 +106,10 @@ module ml_cgen_slew #(
 
   // CONFIGURATION FROM WORDS 0 AND 2
   reg [ML_PROFILE_BITS-1:0] slew_profile_select_s1;
-  reg [PBUS_BITS-1:0] slew_profile_s1;
+  reg [PROFILE_COPY_BITS-1:0] slew_profile_s1;
+  reg [1:0] slew_weil_arms_s1;
+  reg [1:0] slew_overlay_select_s1;
+  reg [OVERLAY_COUNT_BITS-1:0] slew_overlay_length_s1;
   reg [ML_DUMP_MS_BITS-1:0] slew_dump_period_s1;
   reg [INIT_BITS-1:0] slew_initial_s1;
   reg [ML_NCO_BITS-1:0] slew_pend_carrier_s1;
@@ -122,6 +132,13 @@ module ml_cgen_slew #(
 
   reg [DYNAMIC_WORDS-1:0] slew_store_select_s1;
 
+  // WEIL STATE
+  reg slew_weil_s1;  // the profile is in Weil mode
+  reg slew_overlay_run_s1;  // overlay state for a request
+  reg [WEIL_LENGTH_BITS:0] slew_weil_length_s1;  // N + 7
+  reg [WEIL_INDEX_WIDTH-1:0] slew_weil_index_s1;  // index of the next chip made
+  reg [WEIL_INDEX_WIDTH-1:0] slew_weil_distance_s1;  // chips before index N + 6
+
   wire [ML_CTX_WORDS-1:0] load_word = {{(ML_CTX_WORDS - 1) {1'b0}}, slew_load_valid}
       << slew_load_index;
 
@@ -134,11 +151,33 @@ module ml_cgen_slew #(
   // PROFILE
   // The profile is taken at the start, so a commit during a slew cannot mix two
   // profiles, and the profile bus stays out of the eight-chip path.
+  wire [PBUS_BITS-1:0] profile_selected = profile_bus[slew_profile_select_s1*PBUS_BITS+:PBUS_BITS];
+
   always @(posedge clk) begin
-    if (slew_accept) slew_profile_s1 <= profile_bus[slew_profile_select_s1*PBUS_BITS+:PBUS_BITS];
+    if (slew_accept) begin
+      slew_profile_s1 <= profile_selected[PROFILE_COPY_BITS-1:0];
+      slew_weil_arms_s1 <= profile_selected[PBUS_WEIL_ARMS_LSB+:2];
+      slew_overlay_select_s1 <= profile_selected[PBUS_OVERLAY_LSB+:2];
+      slew_overlay_length_s1 <= profile_selected[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS];
+    end
   end
 
-  wire [PBUS_BITS-1:0] profile = slew_profile_s1;
+  wire unused_selected = &{
+    1'b0,
+    profile_selected[PBUS_MOD0_LSB+:2*MODULATION_BITS],
+    profile_selected[PBUS_PAD_LSB+:WEIL_PAD_CHIPS],
+    profile_selected[PBUS_TMBOC_LSB+:TMBOC_SLOTS]
+  };
+
+  // The step sees a whole profile, with the fields it does not use at 0.
+  wire [PBUS_BITS-1:0] profile = {
+    slew_overlay_length_s1,
+    {(PBUS_OVERLAY_LENGTH_LSB - PBUS_OVERLAY_LSB - 2) {1'b0}},
+    slew_overlay_select_s1,
+    {(PBUS_OVERLAY_LSB - PBUS_WEIL_ARMS_LSB - 2) {1'b0}},
+    slew_weil_arms_s1,
+    slew_profile_s1
+  };
   wire [CTX_COUNT0_BITS-1:0] short0 = profile[PBUS_SHORT0_LSB+:CTX_COUNT0_BITS];
   wire [CTX_COUNT1_BITS-1:0] short1 = profile[PBUS_SHORT1_LSB+:CTX_COUNT1_BITS];
   wire [CTX_COUNT2_BITS-1:0] short2 = profile[PBUS_SHORT2_LSB+:CTX_COUNT2_BITS];
@@ -176,7 +215,11 @@ module ml_cgen_slew #(
     remaining_low[STEP_COUNT_BITS-1:0]
   };
   wire [ML_SLEW_BITS-1:0] remaining_base = slew_setup ? slew_remaining_s1 : remaining_next;
-  wire fast_base = slew_setup ? fast_ms && fast0 && fast1 && fast2 : slew_fast_s1;
+  // In Weil mode the LFSRs are idle, and a code of at least eight chips
+  // wraps at most once in a cycle. The overlay computation always runs fast.
+  wire fast_weil = slew_weil_length_s1[WEIL_LENGTH_BITS:FAST_MIN_BITS] != 0;
+  wire fast_profile = slew_weil_s1 ? fast_ms && fast_weil : fast_ms && fast0 && fast1 && fast2;
+  wire fast_base = !slew_setup ? slew_fast_s1 : slew_overlay_run_s1 || fast_profile;
   wire [STEP_COUNT_BITS-1:0] chips_next =
       (remaining_base == {ML_SLEW_BITS{1'b0}}) ? {STEP_COUNT_BITS{1'b0}} :
       !fast_base ? {{(STEP_COUNT_BITS - 1) {1'b0}}, 1'b1} :
@@ -200,6 +243,26 @@ module ml_cgen_slew #(
   wire [STEPS-1:0] plan_ms_end;
   wire [ML_LFSRS*STEPS-1:0] plan_clocked;
   wire [ML_LFSRS*STEPS-1:0] plan_reload;
+  wire [WEIL_INDEX_WIDTH-1:0] step_weil_index;
+  wire [WEIL_INDEX_WIDTH-1:0] step_weil_distance;
+  wire [TMBOC_SLOT_BITS-1:0] step_weil_slot;
+  wire [OVERLAY_STATE_BITS-1:0] step_overlay;
+  wire [OVERLAY_COUNT_BITS-1:0] step_overlay_count;
+
+  // Overlay taps and initial states from INIT0 and INIT1
+  wire [OVERLAY_STATE_BITS-1:0] overlay_init = {
+    slew_initial_s1[1*ML_LFSR_BITS+OVL_INIT_LSB+:OVERLAY_BITS],
+    slew_initial_s1[0*ML_LFSR_BITS+OVL_INIT_LSB+:OVERLAY_BITS]
+  };
+  wire [OVERLAY_STATE_BITS-1:0] overlay_taps = {
+    slew_initial_s1[1*ML_LFSR_BITS+OVL_TAPS_LSB+:OVERLAY_BITS],
+    slew_initial_s1[0*ML_LFSR_BITS+OVL_TAPS_LSB+:OVERLAY_BITS]
+  };
+  wire [OVERLAY_STATE_BITS-1:0] overlay_now = {
+    slew_code_s1[CTX_OVERLAY1_LSB+:OVERLAY_BITS], slew_code_s1[CTX_OVERLAY0_LSB+:OVERLAY_BITS]
+  };
+  wire [OVERLAY_COUNT_BITS-1:0] overlay_count_now =
+      slew_code_s1[CTX_OVERLAY_COUNT_LSB+:OVERLAY_COUNT_BITS];
 
   // Step state at the start of the next cycle
   wire [CTX_COUNT0_BITS-1:0] distance0_next = slew_setup ? short0 - count0 - 1'b1 : step_distance0;
@@ -237,6 +300,15 @@ module ml_cgen_slew #(
       .step_plan_distance1  (distance1_next),
       .step_plan_distance2  (distance2_next),
       .step_plan_ms_distance(ms_distance_next),
+      .step_weil            (slew_weil_s1),
+      .step_weil_length     (slew_weil_length_s1),
+      .step_weil_index_in   (slew_weil_index_s1),
+      .step_weil_distance_in(slew_weil_distance_s1),
+      .step_weil_slot_in    (slew_code_s1[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS]),
+      .step_overlay_init    (overlay_init),
+      .step_overlay_taps    (overlay_taps),
+      .step_overlay_in      (overlay_now),
+      .step_overlay_count_in(overlay_count_now),
       .step_lfsr_out        (step_lfsr),
       .step_distance0_out   (step_distance0),
       .step_distance1_out   (step_distance1),
@@ -251,8 +323,97 @@ module ml_cgen_slew #(
       .step_plan_chip_on    (plan_chip_on),
       .step_plan_ms_end     (plan_ms_end),
       .step_plan_clocked    (plan_clocked),
-      .step_plan_reload     (plan_reload)
+      .step_plan_reload     (plan_reload),
+      .step_weil_index_out  (step_weil_index),
+      .step_weil_distance_out(step_weil_distance),
+      .step_weil_slot_out   (step_weil_slot),
+      .step_overlay_out     (step_overlay),
+      .step_overlay_count_out(step_overlay_count)
   );
+
+  // WEIL INDEX SETUP
+  // At the start the index of the next chip, T + 5 modulo N + 7, is chosen
+  // from two sums formed side by side. The setup cycle then forms its
+  // distance to the wrap. INIT starts at chip 0, so the fill makes chips 0 to 4.
+  wire overlay_request = slew_init && slew_count[CL_SLEW_FLAG_BIT] && slew_count[OVERLAY_FLAG_BIT];
+  wire weil_selected = profile_selected[PBUS_WEIL_ARMS_LSB+:2] != 2'b00;
+  wire [WEIL_LENGTH_BITS-1:0] weil_n = profile_selected[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS];
+  wire [WEIL_LENGTH_BITS-1:0] weil_t = slew_code_s1[CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS];
+  wire [WEIL_LENGTH_BITS+1:0] weil_ahead = {2'b00, weil_t} +
+      FILL_CHIPS[WEIL_LENGTH_BITS+1:0];
+  wire [WEIL_LENGTH_BITS+1:0] weil_folded = {2'b00, weil_t} + {2'b11, ~weil_n} -
+      (WEIL_PAD_CHIPS[WEIL_LENGTH_BITS+1:0] - FILL_CHIPS[WEIL_LENGTH_BITS+1:0] - 1'b1);
+  wire [WEIL_INDEX_WIDTH-1:0] weil_index_start = slew_init ? {WEIL_INDEX_WIDTH{1'b0}} :
+      !weil_folded[WEIL_LENGTH_BITS+1] ? weil_folded[WEIL_INDEX_WIDTH-1:0] :
+      weil_ahead[WEIL_INDEX_WIDTH-1:0];
+  wire [WEIL_LENGTH_BITS:0] weil_distance_start = slew_weil_length_s1 +
+      {1'b1, ~slew_weil_index_s1};
+
+  always @(posedge clk) begin
+    if (slew_accept) begin
+      slew_weil_length_s1 <= {1'b0, weil_n} + WEIL_PAD_CHIPS[WEIL_LENGTH_BITS:0];
+      slew_weil_index_s1  <= weil_index_start;
+    end else if (slew_setup) begin
+      slew_weil_distance_s1 <= weil_distance_start[WEIL_INDEX_WIDTH-1:0];
+    end else if (slew_step) begin
+      slew_weil_index_s1 <= step_weil_index;
+      slew_weil_distance_s1 <= step_weil_distance;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slew_weil_s1 <= 1'b0;
+      slew_overlay_run_s1 <= 1'b0;
+    end else if (slew_accept) begin
+      slew_weil_s1 <= weil_selected && !overlay_request;
+      slew_overlay_run_s1 <= overlay_request;
+    end
+  end
+
+  // T from the index of the next chip, at the finish
+  wire [WEIL_LENGTH_BITS:0] weil_t_low = {1'b0, slew_weil_index_s1} -
+      FILL_CHIPS[WEIL_LENGTH_BITS:0];
+  wire [WEIL_LENGTH_BITS:0] weil_t_high = {1'b0, slew_weil_index_s1} + slew_weil_length_s1 -
+      FILL_CHIPS[WEIL_LENGTH_BITS:0];
+  wire [WEIL_LENGTH_BITS-1:0] weil_t_end = weil_t_low[WEIL_LENGTH_BITS] ?
+      weil_t_high[WEIL_LENGTH_BITS-1:0] : weil_t_low[WEIL_LENGTH_BITS-1:0];
+
+  wire unused_weil = &{
+    1'b0,
+    weil_ahead[WEIL_LENGTH_BITS+1:WEIL_INDEX_WIDTH],
+    weil_distance_start[WEIL_LENGTH_BITS],
+    weil_t_high[WEIL_LENGTH_BITS]
+  };
+
+  // OVERLAY COMPUTATION
+  // Up to eight Galois clocks a cycle from the initial states. The request
+  // checks keep k below the overlay length, so the cut never falls inside.
+  reg [OVERLAY_STATE_BITS-1:0] overlay_run_next;
+  integer overlay_step;
+
+  always @(*) begin
+    overlay_run_next = overlay_now;
+    for (overlay_step = 0; overlay_step < STEPS; overlay_step = overlay_step + 1) begin
+      if (slew_chip_on_s1[overlay_step]) begin
+        overlay_run_next = {
+          galois(overlay_run_next[OVERLAY_BITS+:OVERLAY_BITS], overlay_taps[OVERLAY_BITS+:OVERLAY_BITS]),
+          galois(overlay_run_next[0+:OVERLAY_BITS], overlay_taps[0+:OVERLAY_BITS])
+        };
+      end
+    end
+  end
+
+  function [OVERLAY_BITS-1:0] galois;
+    input [OVERLAY_BITS-1:0] state;
+    input [OVERLAY_BITS-1:0] taps;
+    begin
+      galois = (state >> 1) ^ (state[0] ? taps : {OVERLAY_BITS{1'b0}});
+    end
+  endfunction
+
+  wire [OVERLAY_COUNT_BITS-1:0] overlay_run_count = overlay_count_now +
+      {{(OVERLAY_COUNT_BITS - STEP_COUNT_BITS) {1'b0}}, slew_chips_s1};
 
   // SEQUENCE
   always @(posedge clk or negedge rst_n) begin
@@ -273,7 +434,9 @@ module ml_cgen_slew #(
             slew_state_s1 <= STATE_SETUP;
             slew_fill_s1 <= slew_init;
             slew_remaining_s1 <= !slew_init ? slew_count :
-                slew_count[CL_SLEW_FLAG_BIT] ? {1'b0, slew_count[CL_SLEW_FLAG_BIT-1:0]} :
+                overlay_request ? {
+              {(ML_SLEW_BITS - OVERLAY_COUNT_BITS) {1'b0}}, slew_count[OVERLAY_COUNT_BITS-1:0]
+            } : slew_count[CL_SLEW_FLAG_BIT] ? {1'b0, slew_count[CL_SLEW_FLAG_BIT-1:0]} :
                 FILL_CHIPS[ML_SLEW_BITS-1:0];
           end
         end
@@ -354,14 +517,53 @@ module ml_cgen_slew #(
   end
 
   // WORD 5: LFSRS AND SHORT-CYCLE COUNTERS
+  // In Weil mode and for the overlay computation word 5 holds the overlay
+  // states and count, T and the TMBOC slot, and every other bit is 0.
+  wire [WORD-1:0] weil_code_start = weil_code(
+      overlay_init, {OVERLAY_COUNT_BITS{1'b0}}, WEIL_FILL_SLOT[TMBOC_SLOT_BITS-1:0],
+      {WEIL_LENGTH_BITS{1'b0}}
+  );
+
+  function [WORD-1:0] weil_code;
+    input [OVERLAY_STATE_BITS-1:0] overlay;
+    input [OVERLAY_COUNT_BITS-1:0] count;
+    input [TMBOC_SLOT_BITS-1:0] slot;
+    input [WEIL_LENGTH_BITS-1:0] index;
+    begin
+      weil_code = {WORD{1'b0}};
+      weil_code[CTX_OVERLAY0_LSB+:OVERLAY_BITS] = overlay[0+:OVERLAY_BITS];
+      weil_code[CTX_OVERLAY1_LSB+:OVERLAY_BITS] = overlay[OVERLAY_BITS+:OVERLAY_BITS];
+      weil_code[CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS] = index;
+      weil_code[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS] = slot;
+      weil_code[CTX_OVERLAY_COUNT_LSB+:OVERLAY_COUNT_BITS] = count;
+    end
+  endfunction
+
+  wire weil_start = weil_selected || overlay_request;
+
   always @(posedge clk) begin
     if (load_word[CTX_W_CODE]) begin
       slew_code_s1 <= slew_load_data;
     end else if (slew_accept && slew_init) begin
-      slew_code_s1 <= {{(WORD - INIT_BITS) {1'b0}}, slew_initial_s1};
+      slew_code_s1 <= weil_start ? weil_code_start : {{(WORD - INIT_BITS) {1'b0}}, slew_initial_s1};
+    end else if (slew_state_s1 == STATE_STEP && slew_overlay_run_s1) begin
+      slew_code_s1 <= weil_code(
+          overlay_run_next, overlay_run_count, {TMBOC_SLOT_BITS{1'b0}}, {WEIL_LENGTH_BITS{1'b0}}
+      );
+    end else if (slew_state_s1 == STATE_STEP && slew_weil_s1) begin
+      slew_code_s1 <= weil_code(
+          step_overlay, step_overlay_count, step_weil_slot, {WEIL_LENGTH_BITS{1'b0}}
+      );
     end else if (slew_state_s1 == STATE_STEP) begin
       slew_code_s1[CTX_LFSR0_LSB+:INIT_BITS] <= step_lfsr;
-    end else if (slew_state_s1 == STATE_FINISH) begin
+    end else if (slew_state_s1 == STATE_FINISH && slew_weil_s1) begin
+      slew_code_s1 <= weil_code(
+          overlay_now,
+          overlay_count_now,
+          slew_code_s1[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS],
+          weil_t_end
+      );
+    end else if (slew_state_s1 == STATE_FINISH && !slew_overlay_run_s1) begin
       slew_code_s1[CTX_COUNT0_LSB+:CTX_COUNT0_BITS] <= short0 - slew_distance0_s1 - 1'b1;
       slew_code_s1[CTX_COUNT1_LSB+:CTX_COUNT1_BITS] <= short1 - slew_distance1_s1 - 1'b1;
       slew_code_s1[CTX_COUNT2_LSB+:CTX_COUNT2_BITS] <= short2 - slew_distance2_s1 - 1'b1;

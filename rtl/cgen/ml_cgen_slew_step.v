@@ -26,6 +26,15 @@ module ml_cgen_slew_step (
     step_plan_distance1,
     step_plan_distance2,
     step_plan_ms_distance,
+    step_weil,
+    step_weil_length,
+    step_weil_index_in,
+    step_weil_distance_in,
+    step_weil_slot_in,
+    step_overlay_init,
+    step_overlay_taps,
+    step_overlay_in,
+    step_overlay_count_in,
     step_lfsr_out,
     step_distance0_out,
     step_distance1_out,
@@ -40,7 +49,12 @@ module ml_cgen_slew_step (
     step_plan_chip_on,
     step_plan_ms_end,
     step_plan_clocked,
-    step_plan_reload
+    step_plan_reload,
+    step_weil_index_out,
+    step_weil_distance_out,
+    step_weil_slot_out,
+    step_overlay_out,
+    step_overlay_count_out
 );
 
   `include "ml_sizes.vh"
@@ -73,6 +87,15 @@ module ml_cgen_slew_step (
   input wire [CTX_COUNT1_BITS-1:0] step_plan_distance1;
   input wire [CTX_COUNT2_BITS-1:0] step_plan_distance2;
   input wire [ML_MS_CHIP_BITS-1:0] step_plan_ms_distance;
+  input wire step_weil;  // the profile is in Weil mode
+  input wire [WEIL_LENGTH_BITS:0] step_weil_length;  // code length N + 7
+  input wire [WEIL_LENGTH_BITS-1:0] step_weil_index_in;  // index of the next chip made
+  input wire [WEIL_LENGTH_BITS-1:0] step_weil_distance_in;  // chips before index N + 6
+  input wire [TMBOC_SLOT_BITS-1:0] step_weil_slot_in;  // TMBOC slot of window entry 0
+  input wire [2*OVERLAY_BITS-1:0] step_overlay_init;
+  input wire [2*OVERLAY_BITS-1:0] step_overlay_taps;
+  input wire [2*OVERLAY_BITS-1:0] step_overlay_in;
+  input wire [OVERLAY_COUNT_BITS-1:0] step_overlay_count_in;
   output wire [ML_LFSRS*ML_LFSR_BITS-1:0] step_lfsr_out;
   output wire [CTX_COUNT0_BITS-1:0] step_distance0_out;
   output wire [CTX_COUNT1_BITS-1:0] step_distance1_out;
@@ -88,6 +111,11 @@ module ml_cgen_slew_step (
   output reg [ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_ms_end;
   output wire [ML_LFSRS*ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_clocked;
   output wire [ML_LFSRS*ML_SLEW_CHIPS_PER_CYCLE-1:0] step_plan_reload;
+  output wire [WEIL_LENGTH_BITS-1:0] step_weil_index_out;
+  output wire [WEIL_LENGTH_BITS-1:0] step_weil_distance_out;
+  output wire [TMBOC_SLOT_BITS-1:0] step_weil_slot_out;
+  output wire [2*OVERLAY_BITS-1:0] step_overlay_out;
+  output wire [OVERLAY_COUNT_BITS-1:0] step_overlay_count_out;
 
   localparam integer STEPS = ML_SLEW_CHIPS_PER_CYCLE;
   localparam integer STEP_COUNT_BITS = 4;
@@ -121,7 +149,17 @@ module ml_cgen_slew_step (
   wire [ML_SEC_BITS-1:0] sec_code1 = step_profile[PBUS_SEC1_LSB+:ML_SEC_BITS];
   wire [ML_SEC_INDEX_BITS-1:0] sec_length1 = step_profile[PBUS_SEC1_LENGTH_LSB+:ML_SEC_INDEX_BITS];
 
-  wire unused_profile = &{1'b0, step_profile[PBUS_PERIOD_MS_LSB+:ML_DUMP_MS_BITS]};
+  wire [1:0] weil_arms = step_profile[PBUS_WEIL_ARMS_LSB+:2];
+  wire [1:0] overlay_select = step_profile[PBUS_OVERLAY_LSB+:2];
+  wire [OVERLAY_COUNT_BITS-1:0] overlay_length =
+      step_profile[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS];
+
+  wire unused_profile = &{
+    1'b0,
+    step_profile[PBUS_PERIOD_MS_LSB+:ML_DUMP_MS_BITS],
+    step_profile[PBUS_MOD0_LSB+:2*MODULATION_BITS],
+    step_profile[PBUS_PAD_LSB+:WEIL_PAD_CHIPS+WEIL_LENGTH_BITS+TMBOC_SLOTS]
+  };
 
   // NEXT CYCLE SCHEDULE
   // The sub-step enables and the millisecond end of the next cycle are decided
@@ -188,6 +226,13 @@ module ml_cgen_slew_step (
   endfunction
 
   // LFSRS
+  // In Weil mode the three LFSRs are not clocked, so their plans are held at 0.
+  wire [ML_LFSRS*STEPS-1:0] lfsr_plan_clocked;
+  wire [ML_LFSRS*STEPS-1:0] lfsr_plan_reload;
+
+  assign step_plan_clocked = step_weil ? {(ML_LFSRS * STEPS) {1'b0}} : lfsr_plan_clocked;
+  assign step_plan_reload  = step_weil ? {(ML_LFSRS * STEPS) {1'b0}} : lfsr_plan_reload;
+
   wire [ML_LFSR_BITS-1:0] lfsr_next0;
   wire [ML_LFSR_BITS-1:0] lfsr_next1;
   wire [ML_LFSR_BITS-1:0] lfsr_next2;
@@ -212,8 +257,8 @@ module ml_cgen_slew_step (
       .lfsr_plan_parity  (step_plan_parity),
       .lfsr_plan_chip_on (step_plan_chip_on),
       .lfsr_plan_ms_end  (step_plan_ms_end),
-      .lfsr_plan_clocked (step_plan_clocked[0*STEPS+:STEPS]),
-      .lfsr_plan_reload  (step_plan_reload[0*STEPS+:STEPS]),
+      .lfsr_plan_clocked (lfsr_plan_clocked[0*STEPS+:STEPS]),
+      .lfsr_plan_reload  (lfsr_plan_reload[0*STEPS+:STEPS]),
       .lfsr_outputs      (lfsr_out0),
       .lfsr_state_next   (lfsr_next0),
       .lfsr_distance_next(step_distance0_out)
@@ -236,8 +281,8 @@ module ml_cgen_slew_step (
       .lfsr_plan_parity  (step_plan_parity),
       .lfsr_plan_chip_on (step_plan_chip_on),
       .lfsr_plan_ms_end  (step_plan_ms_end),
-      .lfsr_plan_clocked (step_plan_clocked[1*STEPS+:STEPS]),
-      .lfsr_plan_reload  (step_plan_reload[1*STEPS+:STEPS]),
+      .lfsr_plan_clocked (lfsr_plan_clocked[1*STEPS+:STEPS]),
+      .lfsr_plan_reload  (lfsr_plan_reload[1*STEPS+:STEPS]),
       .lfsr_outputs      (lfsr_out1),
       .lfsr_state_next   (lfsr_next1),
       .lfsr_distance_next(step_distance1_out)
@@ -260,8 +305,8 @@ module ml_cgen_slew_step (
       .lfsr_plan_parity  (step_plan_parity),
       .lfsr_plan_chip_on (step_plan_chip_on),
       .lfsr_plan_ms_end  (step_plan_ms_end),
-      .lfsr_plan_clocked (step_plan_clocked[2*STEPS+:STEPS]),
-      .lfsr_plan_reload  (step_plan_reload[2*STEPS+:STEPS]),
+      .lfsr_plan_clocked (lfsr_plan_clocked[2*STEPS+:STEPS]),
+      .lfsr_plan_reload  (lfsr_plan_reload[2*STEPS+:STEPS]),
       .lfsr_outputs      (lfsr_out2),
       .lfsr_state_next   (lfsr_next2),
       .lfsr_distance_next(step_distance2_out)
@@ -291,6 +336,111 @@ module ml_cgen_slew_step (
   assign step_sec_index0_out = ms_ended ? sec_next0 : step_sec_index0_in;
   assign step_sec_index1_out = ms_ended ? sec_next1 : step_sec_index1_in;
 
+  // WEIL CODE INDEX
+  // The index of the next chip made wraps from N + 6 to 0 at sub-step d when
+  // its distance is d, and the chip made after it is chip 0.
+  wire weil_near = (step_weil_distance_in[WEIL_LENGTH_BITS-1:NEAR_BITS] == 0);
+  wire [NEAR_BITS-1:0] weil_low = step_weil_distance_in[NEAR_BITS-1:0];
+  wire weil_wrapped = weil_near && ({1'b0, weil_low} < step_chips);
+  wire weil_at_zero = (step_weil_index_in == {WEIL_LENGTH_BITS{1'b0}});
+  wire [STEP_COUNT_BITS-1:0] weil_back = step_chips - {1'b0, weil_low};
+  wire [STEP_COUNT_BITS-1:0] weil_after = weil_back - 1'b1;
+
+  wire [WEIL_LENGTH_BITS:0] weil_distance_reload = minus_small_weil(step_weil_length, weil_back);
+  wire [WEIL_LENGTH_BITS:0] weil_distance_run =
+      minus_small_weil({1'b0, step_weil_distance_in}, step_chips);
+  wire [WEIL_LENGTH_BITS:0] weil_index_run = plus_small_weil({1'b0, step_weil_index_in}, step_chips);
+
+  assign step_weil_index_out = weil_wrapped ?
+      {{(WEIL_LENGTH_BITS - STEP_COUNT_BITS) {1'b0}}, weil_after} :
+      weil_index_run[WEIL_LENGTH_BITS-1:0];
+  assign step_weil_distance_out = weil_wrapped ? weil_distance_reload[WEIL_LENGTH_BITS-1:0] :
+      weil_distance_run[WEIL_LENGTH_BITS-1:0];
+
+  function [WEIL_LENGTH_BITS:0] minus_small_weil;
+    input [WEIL_LENGTH_BITS:0] value;
+    input [STEP_COUNT_BITS-1:0] amount;
+    reg [STEP_COUNT_BITS:0] low;
+    begin
+      low = {1'b0, value[STEP_COUNT_BITS-1:0]} - {1'b0, amount};
+      minus_small_weil = {
+        low[STEP_COUNT_BITS] ? value[WEIL_LENGTH_BITS:STEP_COUNT_BITS] - 1'b1 :
+            value[WEIL_LENGTH_BITS:STEP_COUNT_BITS],
+        low[STEP_COUNT_BITS-1:0]
+      };
+    end
+  endfunction
+
+  function [WEIL_LENGTH_BITS:0] plus_small_weil;
+    input [WEIL_LENGTH_BITS:0] value;
+    input [STEP_COUNT_BITS-1:0] amount;
+    reg [STEP_COUNT_BITS:0] low;
+    begin
+      low = {1'b0, value[STEP_COUNT_BITS-1:0]} + {1'b0, amount};
+      plus_small_weil = {
+        low[STEP_COUNT_BITS] ? value[WEIL_LENGTH_BITS:STEP_COUNT_BITS] + 1'b1 :
+            value[WEIL_LENGTH_BITS:STEP_COUNT_BITS],
+        low[STEP_COUNT_BITS-1:0]
+      };
+    end
+  endfunction
+
+  // Sub-steps that make chip 0, at most one in a cycle
+  reg [STEPS-1:0] weil_zero;
+  integer zero_step;
+
+  always @(*) begin
+    for (zero_step = 0; zero_step < STEPS; zero_step = zero_step + 1) begin
+      if (zero_step == 0) weil_zero[zero_step] = chip_on[zero_step] && weil_at_zero;
+      else
+        weil_zero[zero_step] = chip_on[zero_step] && weil_near &&
+            (weil_low == zero_step[NEAR_BITS-1:0] - 1'b1);
+    end
+  end
+
+  // TMBOC SLOT
+  // The slot of entry 0 counts modulo 33, and one at or above 33 runs on to
+  // its 6-bit wrap.
+  localparam [TMBOC_SLOT_BITS:0] SLOT_COUNT = TMBOC_SLOTS[TMBOC_SLOT_BITS:0];
+  wire [TMBOC_SLOT_BITS:0] slot_sum = {1'b0, step_weil_slot_in} +
+      {{(TMBOC_SLOT_BITS + 1 - STEP_COUNT_BITS) {1'b0}}, step_chips};
+  wire slot_wrap = ({1'b0, step_weil_slot_in} < SLOT_COUNT) && (slot_sum >= SLOT_COUNT);
+  wire [TMBOC_SLOT_BITS:0] slot_folded = slot_sum - SLOT_COUNT;
+
+  assign step_weil_slot_out = slot_wrap ? slot_folded[TMBOC_SLOT_BITS-1:0] :
+      slot_sum[TMBOC_SLOT_BITS-1:0];
+
+  // OVERLAY
+  // The overlay is clocked once at chip 0, except in the INIT fill. Chips
+  // made before that sub-step use the old overlay bit and the rest the new one.
+  wire [OVERLAY_BITS-1:0] overlay0 = step_overlay_in[0+:OVERLAY_BITS];
+  wire [OVERLAY_BITS-1:0] overlay1 = step_overlay_in[OVERLAY_BITS+:OVERLAY_BITS];
+  wire [OVERLAY_BITS-1:0] taps0 = step_overlay_taps[0+:OVERLAY_BITS];
+  wire [OVERLAY_BITS-1:0] taps1 = step_overlay_taps[OVERLAY_BITS+:OVERLAY_BITS];
+  wire [OVERLAY_COUNT_BITS-1:0] overlay_count_next = step_overlay_count_in + 1'b1;
+  wire overlay_cut = (overlay_length != 0) && (overlay_count_next == overlay_length);
+  wire overlay_clock = step_weil && step_advance && (weil_zero != {STEPS{1'b0}});
+
+  wire [OVERLAY_BITS-1:0] overlay0_step = (overlay0 >> 1) ^ (overlay0[0] ? taps0 : {OVERLAY_BITS{1'b0}});
+  wire [OVERLAY_BITS-1:0] overlay1_step = (overlay1 >> 1) ^ (overlay1[0] ? taps1 : {OVERLAY_BITS{1'b0}});
+  wire [2*OVERLAY_BITS-1:0] overlay_clocked = overlay_cut ? step_overlay_init :
+      {overlay1_step, overlay0_step};
+
+  assign step_overlay_out = overlay_clock ? overlay_clocked : step_overlay_in;
+  assign step_overlay_count_out = !overlay_clock ? step_overlay_count_in :
+      overlay_cut ? {OVERLAY_COUNT_BITS{1'b0}} : overlay_count_next;
+
+  wire overlay_bit_old = ^(overlay_select & {overlay1[0], overlay0[0]});
+  wire overlay_bit_new = ^(overlay_select & {overlay_clocked[OVERLAY_BITS], overlay_clocked[0]});
+
+  wire unused_weil = &{
+    1'b0,
+    weil_distance_reload[WEIL_LENGTH_BITS],
+    weil_distance_run[WEIL_LENGTH_BITS],
+    weil_index_run[WEIL_LENGTH_BITS],
+    slot_folded[TMBOC_SLOT_BITS]
+  };
+
   // GENERATED CHIPS
   // A count at or above ms_chips runs on to the wrap of its 14 bits without a
   // millisecond end, and the chip after that wrap still carries the mark.
@@ -305,17 +455,31 @@ module ml_cgen_slew_step (
   reg minus1;
   reg [1:0] ref0;
   reg [1:0] ref1;
+  reg after_clock;
+  reg overlay_bit;
 
+  // In Weil mode the window holds signs: the secondary code bit, and on the
+  // pilot also the overlay bit. An arm that is not a Weil arm reads 0.
   always @(*) begin
     after_end = 1'b0;
-    ms_start  = (step_ms_chip_in == {ML_MS_CHIP_BITS{1'b0}});
+    after_clock = 1'b0;
+    ms_start = (step_ms_chip_in == {ML_MS_CHIP_BITS{1'b0}});
     for (chain_step = 0; chain_step < STEPS; chain_step = chain_step + 1) begin
       bits = {lfsr_out2[chain_step], lfsr_out1[chain_step], lfsr_out0[chain_step]};
       parity = step_parity_in ^ chain_step[0];
-      minus0 = (^(bits & select0)) ^ (after_end ? flip_next0 : flip_now0);
-      minus1 = (^(bits & select1)) ^ (after_end ? flip_next1 : flip_now1);
-      ref0 = !arm_slots0[parity] ? REF_ZERO : (minus0 ? REF_MINUS : REF_PLUS);
-      ref1 = !arm_slots1[parity] ? REF_ZERO : (minus1 ? REF_MINUS : REF_PLUS);
+      after_clock = after_clock || (overlay_clock && weil_zero[chain_step]);
+      overlay_bit = after_clock ? overlay_bit_new : overlay_bit_old;
+      if (step_weil) begin
+        minus0 = after_end ? flip_next0 : flip_now0;
+        minus1 = (after_end ? flip_next1 : flip_now1) ^ overlay_bit;
+      end else begin
+        minus0 = (^(bits & select0)) ^ (after_end ? flip_next0 : flip_now0);
+        minus1 = (^(bits & select1)) ^ (after_end ? flip_next1 : flip_now1);
+      end
+      ref0 = (!arm_slots0[parity] || (step_weil && !weil_arms[0])) ? REF_ZERO :
+          (minus0 ? REF_MINUS : REF_PLUS);
+      ref1 = (!arm_slots1[parity] || (step_weil && !weil_arms[1])) ? REF_ZERO :
+          (minus1 ? REF_MINUS : REF_PLUS);
       generated[chain_step*ML_WINDOW_ENTRY_BITS+:ML_WINDOW_ENTRY_BITS] = {ms_start, ref1, ref0};
       after_end = after_end || ms_end[chain_step];
       ms_start = ms_end[chain_step] || (!after_end && ms_top &&
