@@ -70,6 +70,10 @@ module ml_cgen_slew_tb;
   int slews = 0;
   int inits = 0;
   int cl_runs = 0;
+  int weil_runs = 0;
+  int overlay_runs = 0;
+  int code_ends = 0;
+  int overlay_cuts = 0;
   int slow_runs = 0;
   longint chips_total = 0;
 
@@ -95,8 +99,12 @@ module ml_cgen_slew_tb;
       profile.sec_code[a] = '0;
       profile.sec_length[a] = 0;
     end
-    profile.ms_chips  = 1023;
+    profile.ms_chips = 1023;
     profile.period_ms = 1;
+    profile.weil_arms = 2'b00;
+    profile.overlay_select = 2'b00;
+    profile.weil_length = 0;
+    profile.overlay_length = 0;
     return profile;
   endfunction
 
@@ -218,6 +226,7 @@ module ml_cgen_slew_tb;
 
   function automatic bit is_fast(profile_t profile);
     if (profile.ms_chips != 0 && profile.ms_chips < ML_SLEW_CHIPS_PER_CYCLE) return 0;
+    if (is_weil(profile)) return profile.weil_length + 7 >= ML_SLEW_CHIPS_PER_CYCLE;
     foreach (profile.short_count[k]) begin
       if (profile.short_count[k] != 0 && profile.short_count[k] < ML_SLEW_CHIPS_PER_CYCLE &&
           profile.lfsr_slots[k] != 0)
@@ -383,14 +392,22 @@ module ml_cgen_slew_tb;
     int              channel = $urandom_range(ML_CHANNELS - 1);
     logic     [95:0] args = {$urandom, $urandom, $urandom};
 
-    if (init) begin
+    if (init && is_weil(profile)) begin
+      model_weil_init(expected, profile, Band, channel, args);
+      inits++;
+    end else if (init) begin
       model_init(expected, profile, Band, channel, args);
       inits++;
+    end else if (is_weil(profile)) begin
+      model_weil_slew(expected, profile, chips);
+      slews++;
+      chips_total += longint'(chips);
     end else begin
       model_slew(expected, profile, chips);
       slews++;
       chips_total += longint'(chips);
     end
+    if (is_weil(profile)) weil_runs++;
     if (!is_fast(profile)) slow_runs++;
 
     load_context(ctx);
@@ -437,6 +454,212 @@ module ml_cgen_slew_tb;
                      slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS]));
     cl_runs++;
     if (phase == ClPhaseLast) $display("CL phase %0d: %0d cycles", phase, cycles);
+  endtask
+
+  // WEIL MODE
+  // An L1C-like profile with test values of its own: both arms Weil, a
+  // short secondary code on the data arm in some runs, and LFSR settings
+  // that must be ignored.
+  function automatic profile_t weil_profile(int unsigned length, bit random_lfsrs);
+    profile_t profile = random_lfsrs ? random_profile() : blank_profile();
+    profile.weil_arms = random_lfsrs ? 2'($urandom_range(3, 1)) : 2'b11;
+    profile.overlay_select = random_lfsrs ? 2'($urandom) : 2'b01;
+    profile.weil_length = length;
+    profile.overlay_length = random_lfsrs ? $urandom_range(40) : 1800;
+    profile.arm_slots[0] = random_lfsrs ? 2'($urandom) : 2'b11;
+    profile.arm_slots[1] = random_lfsrs ? 2'($urandom) : 2'b11;
+    if (!random_lfsrs) begin
+      profile.ms_chips = 1023;
+      profile.period_ms = 10;
+    end else if (profile.ms_chips == 0 || profile.ms_chips > 2000) begin
+      profile.ms_chips = $urandom_range(2000, 8);
+    end
+    return profile;
+  endfunction
+
+  function automatic context_t weil_context(int slot, profile_t profile);
+    context_t    ctx = random_context(slot, profile, 0);
+    generator_t  gen = unpack_generator(ctx);
+    weil_t       weil;
+    int unsigned length = profile.weil_length + 7;
+    int unsigned period = $urandom_range(20, 1);
+
+    ctx[CTX_W_CONFIG][CFG_DUMP_MS_LSB+:ML_DUMP_MS_BITS] = ML_DUMP_MS_BITS'(period);
+    gen.ms_chip = $urandom_range(1) == 1 ? near_end(profile.ms_chips, 20) :
+        $urandom_range(profile.ms_chips - 1);
+    foreach (gen.sec_index[a]) begin
+      gen.sec_index[a] = profile.sec_length[a] != 0 ? $urandom_range(profile.sec_length[a] - 1) : 0;
+    end
+    gen.dump_ms = $urandom_range(period - 1);
+    pack_generator(ctx, gen);
+
+    // T near the code end in most runs, so the slew crosses chip 0
+    weil.index = $urandom_range(2) != 0 ? (length - 5 - $urandom_range(12) + length) % length :
+        $urandom_range(length - 1);
+    weil.slot = $urandom_range(TMBOC_SLOTS - 1);
+    weil.overlay[0] = 11'($urandom);
+    weil.overlay[1] = 11'($urandom);
+    weil.overlay_count = profile.overlay_length == 0 ? $urandom_range(2047) :
+        $urandom_range(1) == 1 ? profile.overlay_length - 1 - $urandom_range(
+        profile.overlay_length - 1 < 3 ? profile.overlay_length - 1 : 3) :
+        $urandom_range(profile.overlay_length - 1);
+    pack_weil(ctx, weil);
+    // Bits outside the Weil fields must come back as 0.
+    ctx[CTX_W_CODE] |= {$urandom, $urandom, $urandom, $urandom} &
+        ~weil_field_mask();
+    return ctx;
+  endfunction
+
+  function automatic word_t weil_field_mask();
+    word_t mask = '0;
+    mask[CTX_OVERLAY0_LSB+:11] = '1;
+    mask[CTX_OVERLAY1_LSB+:11] = '1;
+    mask[CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS] = '1;
+    mask[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS] = '1;
+    mask[CTX_OVERLAY_COUNT_LSB+:OVERLAY_COUNT_BITS] = '1;
+    return mask;
+  endfunction
+
+  // Chips until the overlay clock, and how many overlay clocks a slew makes
+  function automatic int unsigned chips_to_code_start(context_t ctx, profile_t profile);
+    int unsigned length = profile.weil_length + 7;
+    weil_t weil = unpack_weil(ctx);
+    return (length - (weil.index + 5) % length) % length;
+  endfunction
+
+  task automatic count_events(context_t ctx, profile_t profile, int unsigned chips);
+    int unsigned length = profile.weil_length + 7;
+    int unsigned first = chips_to_code_start(ctx, profile);
+    weil_t weil = unpack_weil(ctx);
+    if (chips > first) begin
+      int unsigned clocks = 1 + (chips - first - 1) / length;
+      code_ends++;
+      if (profile.overlay_length != 0 && weil.overlay_count + clocks >= profile.overlay_length)
+        overlay_cuts++;
+    end
+  endtask
+
+  task automatic check_weil(int slot, profile_t profile, int unsigned chips, string what);
+    context_t ctx = weil_context(slot, profile);
+    int cycles;
+    set_profile_bus(slot, profile);
+    count_events(ctx, profile, chips);
+    check_operation(ctx, profile, 0, chips, what, cycles);
+    set_profile_bus(slot, standard[slot]);
+  endtask
+
+  // OVERLAY STATE FOR BIT K
+  // The captured fields of word 5 against the model and against k plain
+  // Galois steps of each LFSR from its initial state.
+  task automatic check_overlay(int slot, profile_t profile, int bit_k);
+    context_t ctx = weil_context(slot, profile);
+    weil_t expected = model_overlay(ctx, profile, bit_k);
+    logic [10:0] direct[2];
+    logic [31:0] init_lane[2];
+    int cycles;
+    int want = 2 + (bit_k + 7) / 8;
+    string what = $sformatf("overlay bit %0d", bit_k);
+
+    init_lane[0] = lane(ctx, CTX_LANE_INIT0);
+    init_lane[1] = lane(ctx, CTX_LANE_INIT1);
+    for (int k = 0; k < 2; k++) begin
+      direct[k] = init_lane[k][OVL_INIT_LSB+:11];
+      for (int n = 0; n < bit_k; n++) direct[k] = galois11(direct[k], init_lane[k][OVL_TAPS_LSB+:11]);
+    end
+    set_profile_bus(slot, profile);
+    load_context(ctx);
+    run_operation(1, $urandom_range(ML_CHANNELS - 1), (1 << 23) | (1 << 22) | bit_k, {
+                  $urandom, $urandom, $urandom}, cycles);
+    checks++;
+    if (cycles != want) fail($sformatf("%s: %0d cycles, expected %0d", what, cycles, want));
+    slew_store_request = 1'b1;
+    slew_store_index   = 4'(CTX_W_CODE);
+    @(negedge clk);
+    slew_store_request = 1'b0;
+    checks += 4;
+    if (slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS] !== {16'd0, expected.overlay[0]} ||
+        slew_store_data[CTX_OVERLAY1_LSB+:11] !== expected.overlay[1])
+      fail($sformatf("%s: states %h %h, expected %h %h", what,
+                     slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS],
+                     slew_store_data[CTX_OVERLAY1_LSB+:11], expected.overlay[0],
+                     expected.overlay[1]));
+    if (expected.overlay[0] !== direct[0] || expected.overlay[1] !== direct[1])
+      fail($sformatf("%s: model and plain steps differ", what));
+    if (slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS] !== CTX_COUNT0_BITS'(bit_k))
+      fail($sformatf("%s: count %0d", what, slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS]));
+    set_profile_bus(slot, standard[slot]);
+    overlay_runs++;
+    if (bit_k == 1799) $display("overlay bit %0d: %0d cycles", bit_k, cycles);
+  endtask
+
+  task automatic weil_tests(int count);
+    profile_t l1c = weil_profile(10223, 0);
+    profile_t profile;
+    context_t ctx;
+    int cycles;
+    int slot;
+    int unsigned chips;
+    int unsigned length;
+
+    // INIT, then SLEW from that state across the first code end
+    for (int select = 0; select < 4; select++) begin
+      l1c.overlay_select = 2'(select);
+      set_profile_bus(SlotCa, l1c);
+      ctx = weil_context(SlotCa, l1c);
+      check_operation(ctx, l1c, 1, 0, $sformatf("L1C INIT, overlay select %0d", select), cycles);
+      if (cycles != 3) fail($sformatf("L1C INIT took %0d cycles", cycles));
+      check_operation(ctx, l1c, 0, 10230 - 5 + 3, "L1C SLEW over the code end after INIT", cycles);
+      check_operation(ctx, l1c, 0, 3 * 10230 + 17, "L1C SLEW over three code periods", cycles);
+      set_profile_bus(SlotCa, standard[SlotCa]);
+    end
+    l1c.overlay_select = 2'b01;
+
+    // SLEW ending on every chip around the code end, and over the overlay cut
+    for (int offset = -10; offset <= 10; offset++) begin
+      for (int select = 1; select < 4; select++) begin
+        l1c.overlay_select = 2'(select);
+        ctx = weil_context(SlotL2c, l1c);
+        // the chip 0 after the next one when the next is too close
+        chips = chips_to_code_start(ctx, l1c) + 3 + offset;
+        if (int'(chips_to_code_start(ctx, l1c)) + 3 + offset < 0) chips += 10230;
+        set_profile_bus(SlotL2c, l1c);
+        count_events(ctx, l1c, chips);
+        check_operation(ctx, l1c, 0, chips, $sformatf("L1C SLEW %0d around the code end", chips),
+                        cycles);
+        if (cycles != 2 + (int'(chips) + 7) / 8)
+          fail($sformatf("L1C SLEW %0d took %0d cycles", chips, cycles));
+        set_profile_bus(SlotL2c, standard[SlotL2c]);
+      end
+    end
+    l1c.overlay_select = 2'b01;
+    for (int n = 0; n < 6; n++) check_weil(SlotL5, l1c, $urandom_range(2 * 10230 * 3), "L1C long SLEW");
+
+    // Overlay states: first, last and random bits
+    check_overlay(SlotDetect, l1c, 0);
+    check_overlay(SlotDetect, l1c, 1);
+    check_overlay(SlotDetect, l1c, 8);
+    check_overlay(SlotDetect, l1c, 9);
+    check_overlay(SlotDetect, l1c, 1799);
+    for (int n = 0; n < 6; n++) check_overlay(SlotDetect, l1c, $urandom_range(1799));
+    profile = l1c;
+    profile.overlay_length = 0;
+    check_overlay(SlotDetect, profile, 2047);
+
+    // Random Weil profiles with short codes, cuts and secondary codes
+    for (int test = 0; test < count; test++) begin
+      length = $urandom_range(3) == 0 ? $urandom_range(8, 1) : $urandom_range(400, 1);
+      profile = weil_profile(length, 1);
+      slot = $urandom_range(ML_PROFILES - 1);
+      set_profile_bus(slot, profile);
+      ctx = weil_context(slot, profile);
+      if ($urandom_range(4) == 0)
+        check_operation(ctx, profile, 1, 0, $sformatf("Weil test %0d INIT", test), cycles);
+      chips = $urandom_range(3) == 0 ? $urandom_range(3000) : $urandom_range(60);
+      count_events(ctx, profile, chips);
+      check_operation(ctx, profile, 0, chips, $sformatf("Weil test %0d SLEW %0d (N %0d)", test,
+                                                         chips, length), cycles);
+      set_profile_bus(slot, standard[slot]);
+    end
   endtask
 
   // SLEW LENGTHS
@@ -558,6 +781,9 @@ module ml_cgen_slew_tb;
     check_cl(ClPhaseLast);
     for (int i = 0; i < cl_tests; i++) check_cl($urandom_range(ClPhaseLast));
 
+    // Weil mode
+    weil_tests(tests);
+
     // Random operations
     for (int test = 0; test < tests; test++) begin
       legal = $urandom_range(99) < 85;
@@ -575,6 +801,9 @@ module ml_cgen_slew_tb;
 
     $display("%0d SLEW, %0d INIT and %0d CL compared, %0d chips, %0d at one chip a cycle, %0d checks",
              slews, inits, cl_runs, chips_total, slow_runs, checks);
+    $display("Weil mode: %0d runs, %0d over a code end, %0d over an overlay cut, %0d overlay states",
+             weil_runs, code_ends, overlay_cuts, overlay_runs);
+    if (code_ends == 0 || overlay_cuts == 0 || overlay_runs == 0) fail("a Weil case was not reached");
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

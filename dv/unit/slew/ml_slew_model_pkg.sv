@@ -25,7 +25,19 @@ package ml_slew_model_pkg;
     int unsigned             period_ms;
     logic [ML_SEC_BITS-1:0]  sec_code[ML_ARMS];
     int unsigned             sec_length[ML_ARMS];
+    logic [1:0]              weil_arms;
+    logic [1:0]              overlay_select;
+    int unsigned             weil_length;
+    int unsigned             overlay_length;
   } profile_t;
+
+  // Weil-mode code state, from word 5
+  typedef struct {
+    int unsigned      index;
+    int unsigned      slot;
+    logic [10:0]      overlay[2];
+    int unsigned      overlay_count;
+  } weil_t;
 
   typedef struct {
     logic [ML_LFSR_BITS-1:0] lfsr[ML_LFSRS];
@@ -57,6 +69,10 @@ package ml_slew_model_pkg;
     bus[PBUS_SEC0_LENGTH_LSB+:5] = 5'(profile.sec_length[0]);
     bus[PBUS_SEC1_LSB+:ML_SEC_BITS] = profile.sec_code[1];
     bus[PBUS_SEC1_LENGTH_LSB+:5] = 5'(profile.sec_length[1]);
+    bus[PBUS_WEIL_ARMS_LSB+:2] = profile.weil_arms;
+    bus[PBUS_OVERLAY_LSB+:2] = profile.overlay_select;
+    bus[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS] = WEIL_LENGTH_BITS'(profile.weil_length);
+    bus[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS] = OVERLAY_COUNT_BITS'(profile.overlay_length);
     return bus;
   endfunction
 
@@ -249,6 +265,162 @@ package ml_slew_model_pkg;
     ctx[CTX_W_RATE][CTX_CARRIER_RATE_LSB+:32] = lane(ctx, CTX_LANE_PEND_CARRIER);
     ctx[CTX_W_RATE][CTX_CODE_RATE_LSB+:32] = lane(ctx, CTX_LANE_PEND_CODE);
     ctx[CTX_W_RATE][CTX_DITHER_STATE_LSB+:32] = ML_DITHER_SEED ^ ((band << 5) | channel);
+  endfunction
+
+  // WEIL MODE
+  // The chip rule of the specification, one composite chip at a time, with T
+  // and the slot kept as plain counters and the overlay clocked at chip 0.
+  function automatic bit is_weil(profile_t profile);
+    return profile.weil_arms != 2'b00;
+  endfunction
+
+  function automatic logic [10:0] galois11(logic [10:0] state, logic [10:0] taps);
+    return state[0] ? (state >> 1) ^ taps : state >> 1;
+  endfunction
+
+  function automatic weil_t unpack_weil(context_t ctx);
+    weil_t weil;
+    weil.index = 32'(ctx[CTX_W_CODE][CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS]);
+    weil.slot = 32'(ctx[CTX_W_CODE][CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS]);
+    weil.overlay[0] = ctx[CTX_W_CODE][CTX_OVERLAY0_LSB+:11];
+    weil.overlay[1] = ctx[CTX_W_CODE][CTX_OVERLAY1_LSB+:11];
+    weil.overlay_count = 32'(ctx[CTX_W_CODE][CTX_OVERLAY_COUNT_LSB+:OVERLAY_COUNT_BITS]);
+    return weil;
+  endfunction
+
+  // Every bit of word 5 outside the Weil fields is 0.
+  function automatic void pack_weil(ref context_t ctx, input weil_t weil);
+    ctx[CTX_W_CODE] = '0;
+    ctx[CTX_W_CODE][CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS] = WEIL_LENGTH_BITS'(weil.index);
+    ctx[CTX_W_CODE][CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS] = TMBOC_SLOT_BITS'(weil.slot);
+    ctx[CTX_W_CODE][CTX_OVERLAY0_LSB+:11] = weil.overlay[0];
+    ctx[CTX_W_CODE][CTX_OVERLAY1_LSB+:11] = weil.overlay[1];
+    ctx[CTX_W_CODE][CTX_OVERLAY_COUNT_LSB+:OVERLAY_COUNT_BITS] =
+        OVERLAY_COUNT_BITS'(weil.overlay_count);
+  endfunction
+
+  function automatic void overlay_clock(ref weil_t weil, input profile_t profile,
+                                        input context_t ctx);
+    logic [10:0] taps[2];
+    logic [10:0] start[2];
+    logic [31:0] init0 = lane(ctx, CTX_LANE_INIT0);
+    logic [31:0] init1 = lane(ctx, CTX_LANE_INIT1);
+    taps[0] = init0[OVL_TAPS_LSB+:11];
+    taps[1] = init1[OVL_TAPS_LSB+:11];
+    start[0] = init0[OVL_INIT_LSB+:11];
+    start[1] = init1[OVL_INIT_LSB+:11];
+    if (profile.overlay_length != 0 && weil.overlay_count + 1 == profile.overlay_length) begin
+      weil.overlay = start;
+      weil.overlay_count = 0;
+    end else begin
+      for (int k = 0; k < 2; k++) weil.overlay[k] = galois11(weil.overlay[k], taps[k]);
+      weil.overlay_count = (weil.overlay_count + 1) % (1 << OVERLAY_COUNT_BITS);
+    end
+  endfunction
+
+  function automatic logic [10:0] overlay_start(context_t ctx, int k);
+    logic [31:0] init = lane(ctx, k == 0 ? CTX_LANE_INIT0 : CTX_LANE_INIT1);
+    return init[OVL_INIT_LSB+:11];
+  endfunction
+
+  function automatic logic overlay_bit(weil_t weil, profile_t profile);
+    return (profile.overlay_select[0] & weil.overlay[0][0]) ^
+        (profile.overlay_select[1] & weil.overlay[1][0]);
+  endfunction
+
+  function automatic void weil_chip(ref generator_t gen, ref weil_t weil, input profile_t profile,
+                                    input context_t ctx, input bit clock_allowed);
+    int unsigned length = profile.weil_length + 7;
+    int unsigned t = (weil.index + 5) % length;
+    logic [1:0] reference[ML_ARMS];
+    logic minus;
+
+    if (t == 0 && clock_allowed) overlay_clock(weil, profile, ctx);
+    for (int a = 0; a < ML_ARMS; a++) begin
+      if (profile.arm_slots[a][gen.parity] && profile.weil_arms[a]) begin
+        minus = 0;
+        if (profile.sec_length[a] != 0 && gen.sec_index[a] < ML_SEC_BITS &&
+            profile.sec_code[a][gen.sec_index[a]])
+          minus ^= 1;
+        if (a == 1) minus ^= overlay_bit(weil, profile);
+        reference[a] = minus ? REF_MINUS : REF_PLUS;
+      end else begin
+        reference[a] = REF_ZERO;
+      end
+    end
+    for (int e = 0; e < ML_WINDOW_CHIPS - 1; e++) gen.window[e] = gen.window[e+1];
+    gen.window[ML_WINDOW_CHIPS-1] = {gen.ms_chip == 0, reference[1], reference[0]};
+
+    weil.index = (weil.index + 1) % length;
+    weil.slot = (weil.slot + 1) % TMBOC_SLOTS;
+
+    gen.ms_chip = wrap(gen.ms_chip + 1, ML_MS_CHIP_BITS);
+    if (gen.ms_chip == profile.ms_chips) begin
+      gen.ms_chip = 0;
+      for (int a = 0; a < ML_ARMS; a++) begin
+        if (profile.sec_length[a] != 0) begin
+          gen.sec_index[a] = wrap(gen.sec_index[a] + 1, ML_SEC_INDEX_BITS);
+          if (gen.sec_index[a] == profile.sec_length[a]) gen.sec_index[a] = 0;
+        end
+      end
+    end
+    gen.parity = !gen.parity;
+  endfunction
+
+  function automatic void model_weil_slew(ref context_t ctx, input profile_t profile,
+                                          input int unsigned chips);
+    generator_t  gen = unpack_generator(ctx);
+    weil_t       weil = unpack_weil(ctx);
+    int unsigned period = dump_period_of(ctx);
+    for (int unsigned n = 0; n < chips; n++) begin
+      gen.chip_count++;
+      weil_chip(gen, weil, profile, ctx, 1);
+      if (gen.window[2][WIN_MS_START_BIT]) begin
+        gen.dump_ms = wrap(gen.dump_ms + 1, ML_DUMP_MS_BITS);
+        if (gen.dump_ms == period) gen.dump_ms = 0;
+      end
+    end
+    pack_generator(ctx, gen);
+    pack_weil(ctx, weil);
+  endfunction
+
+  // INIT in Weil mode ends with T = 0, slot 0, the overlay at its initial
+  // states and chips 0 to 4 in the window. The fill starts five chips before
+  // the code start and does not clock the overlay at chip 0.
+  function automatic void model_weil_init(ref context_t ctx, input profile_t profile,
+                                          input int band, input int channel,
+                                          input logic [95:0] args);
+    generator_t gen;
+    weil_t      weil;
+    for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++) ctx[w] = '0;
+    gen = unpack_generator(ctx);
+    weil.index = profile.weil_length + 7 - 5;
+    weil.slot = TMBOC_SLOTS - 5;
+    weil.overlay[0] = overlay_start(ctx, 0);
+    weil.overlay[1] = overlay_start(ctx, 1);
+    weil.overlay_count = 0;
+    for (int c = 0; c < 5; c++) weil_chip(gen, weil, profile, ctx, 0);
+    gen.dump_ms = 0;
+    gen.chip_count = args[64+:32];
+    pack_generator(ctx, gen);
+    pack_weil(ctx, weil);
+    ctx[CTX_W_PHASE][CTX_CARRIER_PHASE_LSB+:32] = args[0+:32];
+    ctx[CTX_W_PHASE][CTX_CODE_FRACTION_LSB+:32] = args[32+:32];
+    ctx[CTX_W_RATE][CTX_CARRIER_RATE_LSB+:32] = lane(ctx, CTX_LANE_PEND_CARRIER);
+    ctx[CTX_W_RATE][CTX_CODE_RATE_LSB+:32] = lane(ctx, CTX_LANE_PEND_CODE);
+    ctx[CTX_W_RATE][CTX_DITHER_STATE_LSB+:32] = ML_DITHER_SEED ^ ((band << 5) | channel);
+  endfunction
+
+  // Overlay state for bit k: k clocks from the initial states, count k
+  function automatic weil_t model_overlay(context_t ctx, input profile_t profile, input int bit_k);
+    weil_t weil;
+    weil.index = 0;
+    weil.slot = 0;
+    weil.overlay[0] = overlay_start(ctx, 0);
+    weil.overlay[1] = overlay_start(ctx, 1);
+    weil.overlay_count = 0;
+    for (int c = 0; c < bit_k; c++) overlay_clock(weil, profile, ctx);
+    return weil;
   endfunction
 
 endpackage
