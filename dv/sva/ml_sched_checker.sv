@@ -43,6 +43,7 @@ module ml_sched_checker (
 
   `include "ml_sizes.vh"
   `include "ml_cmd.vh"
+  `include "ml_ctx.vh"
 
   // RESET HOLD
   // No command executes and no generation event leaves while ml_loop and
@@ -88,7 +89,8 @@ module ml_sched_checker (
 
   // CONTEXT PORT
   // One requester a cycle, and each word has one writer at a time: commands
-  // write words 0 to 2, the engine and the slew engine words 3 to 9.
+  // write words 0 to 2 and the Weil lane words 240 to 245, the engine and the
+  // slew engine words 3 to 9.
   logic [4:0] write_channel;
   logic [3:0] write_word;
   assign write_channel = 5'(ctx_address / ML_CTX_WORDS);
@@ -101,7 +103,8 @@ module ml_sched_checker (
 
   command_writes_config :
   assert property (@(posedge clk) disable iff (!rst_n)
-    cmd_ctx_write |-> int'(write_word) < ML_CTX_CONFIG_WORDS && int'(write_channel) < ML_CHANNELS);
+    cmd_ctx_write |-> (int'(write_word) < ML_CTX_CONFIG_WORDS && int'(write_channel) < ML_CHANNELS) ||
+        (int'(ctx_address) >= CTX_WEIL_BASE && int'(ctx_address) < CTX_WEIL_BASE + ML_CHANNELS / 4));
 
   engine_writes_own_channel :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -420,7 +423,9 @@ module ml_sched_cl_checker (
     input logic [  4:0] chan_event_channel,
     input logic         sched_slew_cl_busy,
     input logic         sched_cl_load_valid,
-    input logic [127:0] sched_cl_load_data
+    input logic [127:0] sched_cl_load_data,
+    input logic         sched_cmd_overlay,
+    input logic         sched_entry_late_event
 );
 
   `include "ml_sizes.vh"
@@ -443,6 +448,8 @@ module ml_sched_cl_checker (
   logic [15:0] tag_epoch;
   logic [ML_LFSR_BITS-1:0] tag_lfsr;
   logic [CTX_COUNT0_BITS-1:0] tag_count;
+  logic tag_overlay;
+  logic [10:0] tag_state1;
   logic tag_slot;
   logic discard;
   logic installed;
@@ -462,6 +469,7 @@ module ml_sched_cl_checker (
     expected_word[CL_WORD_STATE_LSB+:ML_LFSR_BITS] = tag_lfsr;
     expected_word[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = tag_count;
     expected_word[CL_WORD_EPOCH_LSB+:16] = tag_epoch;
+    expected_word[CL_WORD_STATE1_LSB+:11] = tag_state1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -478,6 +486,8 @@ module ml_sched_cl_checker (
       tag_epoch <= '0;
       tag_lfsr <= '0;
       tag_count <= '0;
+      tag_overlay <= 1'b0;
+      tag_state1 <= '0;
     end else begin
       code_pending <= slew_store_request && computing && slew_store_index == WORD_CODE;
       snoop_pending <= eng_store_request && eng_store_index == WORD_EPOCH && owned && tag_slot;
@@ -490,6 +500,7 @@ module ml_sched_cl_checker (
         tag_channel <= sched_cmd_channel;
         tag_generation <= sched_cmd_generation;
         tag_epoch <= sched_cmd_cl_epoch;
+        tag_overlay <= sched_cmd_overlay;
       end else begin
         if (code_pending) computing <= 1'b0;
         if (owned && (discard || late || (installed && ready))) begin
@@ -502,6 +513,7 @@ module ml_sched_cl_checker (
       if (code_pending) begin
         tag_lfsr  <= slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS];
         tag_count <= slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
+        tag_state1 <= tag_overlay ? slew_store_data[CTX_OVERLAY1_LSB+:11] : 11'd0;
       end
     end
   end
@@ -523,6 +535,15 @@ module ml_sched_cl_checker (
 
   cl_entry_busy :
   assert property (@(posedge clk) disable iff (!rst_n) owned |-> sched_slew_cl_busy);
+
+  // One late pulse for every late report, CL or overlay
+  logic late_report;
+  assign late_report = owned && late && !(sched_cmd_slew_begin && sched_cmd_cl) && !discard &&
+      !(installed && ready);
+
+  entry_late_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ##1 sched_entry_late_event == $past(late_report));
 
 endmodule
 

@@ -62,6 +62,8 @@ module ml_sched_tb;
   logic sched_overrun_event;
   logic sched_pass_start;
   logic sched_hold = 1'b0;
+  logic sched_weil_busy;
+  logic sched_entry_late_event;
   logic eng_slot_start;
   logic [4:0] eng_channel;
   logic [31:0] eng_block;
@@ -128,6 +130,8 @@ module ml_sched_tb;
       .sched_overrun_event(sched_overrun_event),
       .sched_pass_start   (sched_pass_start),
       .sched_hold         (sched_hold),
+      .sched_weil_busy    (sched_weil_busy),
+      .sched_entry_late_event(sched_entry_late_event),
       .eng_slot_start     (eng_slot_start),
       .eng_channel        (eng_channel),
       .eng_block          (eng_block),
@@ -173,9 +177,21 @@ module ml_sched_tb;
     return mixed[23:16] ^ mixed[31:24];
   endfunction
 
+  // Word 8 of a channel under entry control carries a set epoch count and
+  // install mark, so the entry outcome can be steered.
+  bit entry_control[CHANNELS];
+  logic [15:0] entry_epoch[CHANNELS];
+  bit entry_install[CHANNELS];
+
   function automatic logic [127:0] engine_word(input int channel, input int unsigned block,
                                                input int word);
-    return {32'hE0E0_0000 | 32'(channel << 8) | 32'(word), block, 32'(cycle), 32'h600D_F00D};
+    logic [127:0] value;
+    value = {32'hE0E0_0000 | 32'(channel << 8) | 32'(word), block, 32'(cycle), 32'h600D_F00D};
+    if (word == CTX_W_ACC2 && entry_control[channel]) begin
+      value[CTX_EPOCH_COUNT_LSB+:16] = entry_epoch[channel];
+      value[CTX_FLAG_CL_BIT] = entry_install[channel];
+    end
+    return value;
   endfunction
 
   function automatic logic [127:0] slew_word(input int channel, input int word, input int count);
@@ -192,10 +208,28 @@ module ml_sched_tb;
     shadow_known[channel][word] = 4'hF;
   endtask
 
+  logic [31:0] shadow_weil[CHANNELS];
+  bit shadow_weil_known[CHANNELS];
+
   task automatic shadow_lane(input int channel, input int lane, input logic [31:0] value);
+    if (lane == CTX_LANE_WEIL) begin
+      shadow_weil[channel] = value;
+      shadow_weil_known[channel] = 1'b1;
+      return;
+    end
     shadow[channel][lane/4][32*(lane%4)+:32] = value;
     shadow_known[channel][lane/4][lane%4] = 1'b1;
   endtask
+
+  function automatic bit lane_known(input int channel, input int lane);
+    if (lane == CTX_LANE_WEIL) return shadow_weil_known[channel];
+    return shadow_known[channel][lane/4][lane%4];
+  endfunction
+
+  function automatic logic [31:0] lane_value(input int channel, input int lane);
+    if (lane == CTX_LANE_WEIL) return shadow_weil[channel];
+    return shadow[channel][lane/4][32*(lane%4)+:32];
+  endfunction
 
   task automatic check_word(input string who, input int channel, input int word,
                             input logic [127:0] value);
@@ -236,6 +270,7 @@ module ml_sched_tb;
   bit m_overrun[CHANNELS];
   bit m_activated[CHANNELS];
   int m_start[CHANNELS];
+  int m_profile[CHANNELS];
   bit m_slew_owner_valid = 0;
   int m_slew_owner = 0;
 
@@ -417,7 +452,14 @@ module ml_sched_tb;
       promote_at = promote_fixed >= 0 ? promote_fixed : $urandom_range(0, 40);
     end
 
-    if (rst_n && eng_load_valid) begin
+    if (rst_n && eng_load_valid && int'(eng_load_index) == CTX_W_CL) begin
+      entry_delivered(slot_channel, eng_load_data, cycle - slot_start_cycle);
+    end else if (rst_n && eng_load_valid && int'(eng_load_index) == CTX_W_WEIL) begin
+      if (slot_channel < 0) fail("Weil lane load outside a slot");
+      else if (shadow_weil_known[slot_channel] && eng_load_data !== {96'd0, shadow_weil[slot_channel]})
+        fail($sformatf("Weil lane load of channel %0d is %h, expected %h", slot_channel,
+                       eng_load_data, shadow_weil[slot_channel]));
+    end else if (rst_n && eng_load_valid) begin
       if (slot_channel < 0 || int'(eng_load_index) != load_next) fail("load out of order");
       check_word("engine load", slot_channel, int'(eng_load_index), eng_load_data);
       if (int'(eng_load_index) == CTX_W_NCO_PENDING) slot_word2 = eng_load_data;
@@ -456,6 +498,8 @@ module ml_sched_tb;
       if (!eng_drained) fail("store request while the engine is not drained");
       if (int'(eng_store_index) != CTX_FIRST_DYNAMIC + store_next) fail("store out of order");
       eng_store_data <= engine_word(slot_channel, slot_block, int'(eng_store_index));
+      if (int'(eng_store_index) == CTX_W_ACC2 && int'(eng_generation) == e_generation)
+        entry_word8(slot_channel, engine_word(slot_channel, slot_block, int'(eng_store_index)));
       shadow_word(slot_channel, int'(eng_store_index), engine_word(
                   slot_channel, slot_block, int'(eng_store_index)));
       store_next++;
@@ -498,10 +542,54 @@ module ml_sched_tb;
   int slew_owner_count = 0;
   int slews_done = 0;
   bit slew_random = 0;
+  int slew_latency = 0;
   logic [127:0] slew_loaded[WORDS];
   logic [31:0] slew_expect_arg0 = 0;
   logic [31:0] slew_expect_arg1 = 0;
   logic [31:0] slew_expect_arg2 = 0;
+
+  // ENTRY MODEL
+  // The band's one CL or overlay entry, kept from the rules of the
+  // specification: computing from the accepted request, waiting once word 5
+  // is read back, then installed, late or discarded.
+  int e_state = int'(CL_NONE);
+  int e_channel = -1;
+  int e_generation = 0;
+  logic [15:0] e_epoch = 0;
+  bit e_overlay = 0;
+  logic [127:0] e_entry = '0;
+  bit entry_run = 0;
+  int late_expected = 0;
+  int late_seen = 0;
+  int entries_delivered = 0;
+
+  function automatic bit entry_open();
+    return e_state == int'(CL_COMPUTING) || e_state == int'(CL_WAITING);
+  endfunction
+
+  task automatic entry_delivered(input int channel, input logic [127:0] data, input longint after);
+    entries_delivered++;
+    if (channel != e_channel || e_state != int'(CL_WAITING))
+      fail($sformatf("entry sent to channel %0d in state %0d", channel, e_state));
+    if (after != 1) fail($sformatf("entry sent %0d cycles after the slot start", after));
+    if (data !== e_entry) fail($sformatf("entry is %h, expected %h", data, e_entry));
+  endtask
+
+  task automatic entry_word8(input int channel, input logic [127:0] word);
+    logic [15:0] age;
+    if (channel != e_channel || !entry_open()) return;
+    age = word[CTX_EPOCH_COUNT_LSB+:16] - e_epoch;
+    if (word[CTX_FLAG_CL_BIT] && e_state == int'(CL_WAITING)) begin
+      e_state = int'(CL_INSTALLED);
+    end else if (!word[CTX_FLAG_CL_BIT] && age != 0 && !age[15]) begin
+      e_state = int'(CL_LATE);
+      late_expected++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && sched_entry_late_event) late_seen++;
+  end
 
   always @(posedge clk) begin
     slew_done <= 1'b0;
@@ -515,13 +603,25 @@ module ml_sched_tb;
       if (slew_busy) fail("slew start while busy");
       for (int word = 0; word < WORDS; word++)
       check_word("slew load", int'(slew_channel), word, slew_loaded[word]);
-      if (slew_args !== {slew_expect_arg2, slew_expect_arg1, slew_expect_arg0} && slew_init)
+      // The command in execution is the oldest one without a result.
+      entry_run = slew_init && slew_count[CL_SLEW_FLAG_BIT];
+      if (entry_run && (issued.size() == 0 || !(issued[0].op inside {CMD_CL_PHASE, CMD_OVERLAY})))
+        fail("entry run without a request");
+      else if (entry_run && issued[0].op == CMD_OVERLAY &&
+               slew_count !== {2'b11, 11'd0, issued[0].data[10:0]})
+        fail($sformatf("overlay run with count %h for data %h", slew_count, issued[0].data));
+      else if (entry_run && issued[0].op == CMD_CL_PHASE &&
+               slew_count !== 24'((1 << 23) | 20460 * int'(issued[0].data[6:0])))
+        fail($sformatf("CL run with count %h for data %h", slew_count, issued[0].data));
+      if (slew_args !== {slew_expect_arg2, slew_expect_arg1, slew_expect_arg0} && slew_init &&
+          !entry_run)
         fail("INIT arguments");
       slew_loads = 0;
       slew_owner = int'(slew_channel);
       slew_owner_count = int'(slew_count);
       slew_busy <= 1'b1;
-      slew_timer  = slew_random ? $urandom_range(0, 700) : SLEW_LATENCY;
+      slew_timer  = slew_latency > 0 ? slew_latency : slew_random ? $urandom_range(0, 700) :
+          SLEW_LATENCY;
       slew_stores = 0;
     end else if (slew_busy) begin
       if (slew_timer == 0) begin
@@ -531,7 +631,21 @@ module ml_sched_tb;
         slew_timer--;
       end
     end
-    if (rst_n && slew_store_request) begin
+    if (rst_n && slew_store_request && entry_run) begin
+      logic [127:0] word5;
+      if (slew_busy) fail("slew store request while busy");
+      if (int'(slew_store_index) != CTX_W_CODE || slew_stores != 0)
+        fail("entry run reads more than word 5");
+      word5 = {$urandom, $urandom, $urandom, $urandom};
+      slew_store_data <= word5;
+      e_entry = '0;
+      e_entry[CL_WORD_STATE_LSB+:27] = word5[CTX_LFSR0_LSB+:27];
+      e_entry[CL_WORD_COUNT_LSB+:CTX_COUNT0_BITS] = word5[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
+      e_entry[CL_WORD_EPOCH_LSB+:16] = e_epoch;
+      if (e_overlay) e_entry[CL_WORD_STATE1_LSB+:11] = word5[CTX_OVERLAY1_LSB+:11];
+      if (e_state == int'(CL_COMPUTING)) e_state = int'(CL_WAITING);
+      slew_stores++;
+    end else if (rst_n && slew_store_request) begin
       if (slew_busy) fail("slew store request while busy");
       if (int'(slew_store_index) != CTX_FIRST_DYNAMIC + slew_stores)
         fail("slew store out of order");
@@ -544,8 +658,14 @@ module ml_sched_tb;
 
   // The store-back ends one cycle after the last request.
   logic slew_last_request = 1'b0;
+  logic entry_last_request = 1'b0;
   always @(posedge clk) begin
-    slew_last_request <= slew_store_request && int'(slew_store_index) == WORDS - 1;
+    slew_last_request <= slew_store_request && int'(slew_store_index) == WORDS - 1 && !entry_run;
+    entry_last_request <= slew_store_request && entry_run;
+    if (rst_n && entry_last_request) begin
+      m_slew_owner_valid = 0;
+      entry_run = 0;
+    end
     if (rst_n && slew_last_request) begin
       if (m_disable_pending[slew_owner]) mirror_disable(slew_owner);
       else m_state[slew_owner] = M_PARKED;
@@ -620,7 +740,48 @@ module ml_sched_tb;
   function automatic bit offset_ok(input logic [15:0] field);
     int offset;
     offset = int'($signed(field[10:0]));
-    return field[15:13] == 0 && offset >= -512 && offset <= 512;
+    return field[15:14] == 0 && offset >= -512 && offset <= 512;
+  endfunction
+
+  // Profile fields as the profile bus holds them now
+  function automatic logic [PBUS_BITS-1:0] bus_of(input int profile);
+    return profile_bus[PBUS_BITS*profile+:PBUS_BITS];
+  endfunction
+
+  function automatic bit weil_profile(input int profile);
+    logic [PBUS_BITS-1:0] bus = bus_of(profile);
+    return bus[PBUS_WEIL_ARMS_LSB+:2] != 0;
+  endfunction
+
+  // Gated needs BPSK (0 or 3), the BOC(1,1)-only bit needs TMBOC.
+  function automatic bit subcarrier_ok(input logic [15:0] field, input int profile);
+    logic [PBUS_BITS-1:0] bus = bus_of(profile);
+    logic [1:0] modulation;
+    modulation = field[CORR_ARM_BIT] ? bus[PBUS_MOD1_LSB+:2] : bus[PBUS_MOD0_LSB+:2];
+    if (field[CORR_KIND_BIT] && (modulation == MOD_BOC11 || modulation == MOD_TMBOC)) return 0;
+    if (field[CORR_BOC11_BIT] && modulation != MOD_TMBOC) return 0;
+    return 1;
+  endfunction
+
+  // w from 1 to N - 1 and p from 1 to N, in Weil mode only
+  function automatic bit weil_lane_ok(input logic [31:0] data, input int profile);
+    logic [PBUS_BITS-1:0] bus = bus_of(profile);
+    int length;
+    int w;
+    int p;
+    if (!weil_profile(profile)) return 1;
+    length = int'(bus[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS]);
+    w = int'(data[WEIL_W_LSB+:WEIL_INDEX_BITS]);
+    p = int'(data[WEIL_P_LSB+:WEIL_INSERT_BITS]);
+    return w >= 1 && w <= length - 1 && p >= 1 && p <= length;
+  endfunction
+
+  function automatic bit overlay_ok(input logic [31:0] data, input int profile);
+    logic [PBUS_BITS-1:0] bus = bus_of(profile);
+    int length;
+    if (!weil_profile(profile) || data[15:11] != 0) return 0;
+    length = int'(bus[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS]);
+    return length == 0 || int'(data[10:0]) < length;
   endfunction
 
   function automatic int rule_status(input command_t command);
@@ -632,8 +793,10 @@ module ml_sched_tb;
     if (command.loop && command.generation != m_generation[command.channel]) return int'(CMD_STALE);
     case (command.op)
       CMD_WRITE: begin
-        if (!(lane inside {0, 2, 3, 4, 5, 6, 7, 8})) return int'(CMD_BAD_VALUE);
+        if (!(lane inside {0, 2, 3, 4, 5, 6, 7, 8, 40})) return int'(CMD_BAD_VALUE);
         if (!(lane inside {[4 : 7]}) && !(state inside {M_DISABLED, M_PARKED}))
+          return int'(CMD_BAD_STATE);
+        if (lane == 0 && state == M_PARKED && int'(command.data[1:0]) != m_profile[command.channel])
           return int'(CMD_BAD_STATE);
         if (lane == 0) begin
           if (command.data[31:20] != 0 || command.data[10:7] > 8) return int'(CMD_BAD_VALUE);
@@ -643,12 +806,17 @@ module ml_sched_tb;
               ))
             return int'(CMD_BAD_VALUE);
         end
-        if (lane inside {2, 3, 8} && command.data[31:27] != 0) return int'(CMD_BAD_VALUE);
+        if (lane inside {2, 3, 8, 40} && command.data[31:27] != 0) return int'(CMD_BAD_VALUE);
+        if (lane inside {8, 40} && !weil_lane_ok(command.data, m_profile[command.channel]))
+          return int'(CMD_BAD_VALUE);
         if (lane inside {[4 : 7]} && !(offset_ok(
                 command.data[15:0]
             ) && offset_ok(
                 command.data[31:16]
             )))
+          return int'(CMD_BAD_VALUE);
+        if (lane inside {[4 : 7]} && !(subcarrier_ok(command.data[15:0], m_profile[command.channel]
+            ) && subcarrier_ok(command.data[31:16], m_profile[command.channel])))
           return int'(CMD_BAD_VALUE);
         return int'(CMD_OK);
       end
@@ -663,11 +831,21 @@ module ml_sched_tb;
         return int'(CMD_OK);
       end
       CMD_START: return state == M_PARKED ? int'(CMD_OK) : int'(CMD_BAD_STATE);
-      CMD_NCO: return state != M_DISABLED ? int'(CMD_OK) : int'(CMD_BAD_STATE);
+      CMD_NCO: begin
+        if (state == M_DISABLED) return int'(CMD_BAD_STATE);
+        if (command.data[17:16] == 2'b10) return int'(CMD_BAD_VALUE);
+        return int'(CMD_OK);
+      end
       CMD_CL_PHASE: begin
         if (!(state inside {M_ACTIVE, M_PARKED})) return int'(CMD_BAD_STATE);
-        if (m_slew_owner_valid) return int'(CMD_BUSY);
+        if (m_slew_owner_valid || entry_open()) return int'(CMD_BUSY);
         if (command.data[15:7] != 0 || command.data[6:0] > 74) return int'(CMD_BAD_VALUE);
+        return int'(CMD_OK);
+      end
+      CMD_OVERLAY: begin
+        if (!(state inside {M_ACTIVE, M_PARKED})) return int'(CMD_BAD_STATE);
+        if (m_slew_owner_valid || entry_open()) return int'(CMD_BUSY);
+        if (!overlay_ok(command.data, m_profile[command.channel])) return int'(CMD_BAD_VALUE);
         return int'(CMD_OK);
       end
       CMD_READ: return lane < CTX_LANES ? int'(CMD_OK) : int'(CMD_BAD_VALUE);
@@ -686,9 +864,12 @@ module ml_sched_tb;
     status_counts[status]++;
     if (command.expect_status != ANY_STATUS && int'(command.expect_status) != expected)
       fail($sformatf(
-           "testbench rule gives %0d for op %0d, test wanted %0d",
+           "testbench rule gives %0d for op %0d channel %0d lane %0d data %h, test wanted %0d",
            expected,
            command.op,
+           command.channel,
+           command.lane,
+           command.data,
            command.expect_status
            ));
     if (status != expected)
@@ -706,8 +887,22 @@ module ml_sched_tb;
     if (result[RESULT_OP_LSB+:4] != command.op || result[RESULT_CHANNEL_LSB+:5] != 5'(channel))
       fail("result op or channel");
     if (status != int'(CMD_OK)) return;
+    if (command.op inside {CMD_ENABLE, CMD_DISABLE} && channel == e_channel && entry_open())
+      e_state = int'(CL_DISCARDED);
     case (command.op)
-      CMD_WRITE: shadow_lane(channel, command.lane, command.data);
+      CMD_WRITE: begin
+        shadow_lane(channel, command.lane, command.data);
+        if (command.lane == CTX_LANE_CFG) m_profile[channel] = int'(command.data[1:0]);
+      end
+      CMD_CL_PHASE, CMD_OVERLAY: begin
+        e_state = int'(CL_COMPUTING);
+        e_channel = channel;
+        e_generation = m_generation[channel];
+        e_epoch = command.data[31:16];
+        e_overlay = command.op == CMD_OVERLAY;
+        m_slew_owner_valid = 1;
+        m_slew_owner = channel;
+      end
       CMD_ENABLE: begin
         m_state[channel] = M_PARKED;
         m_generation[channel] = (m_generation[channel] + 1) % 16;
@@ -755,18 +950,17 @@ module ml_sched_tb;
         m_pending[channel]  = 1;
         shadow_lane(channel, CTX_LANE_PEND_CARRIER, command.arg0);
         shadow_lane(channel, CTX_LANE_PEND_CODE, command.arg1);
-        shadow_lane(channel, CTX_LANE_PEND_BLOCK, {16'd0, command.data[15:0]});
+        shadow_lane(channel, CTX_LANE_PEND_BLOCK, {14'd0, command.data[17:0]});
       end
       CMD_READ: begin
         last_read_data = result[31:0];
-        if (shadow_known[channel][command.lane/4][command.lane%4] &&
-            result[31:0] !== shadow[channel][command.lane/4][32*(command.lane%4)+:32])
+        if (lane_known(channel, command.lane) && result[31:0] !== lane_value(channel, command.lane))
           fail($sformatf(
                "READ channel %0d lane %0d is %h, expected %h",
                channel,
                command.lane,
                result[31:0],
-               shadow[channel][command.lane/4][32*(command.lane%4)+:32]
+               lane_value(channel, command.lane)
                ));
       end
       default:   ;
@@ -861,7 +1055,8 @@ module ml_sched_tb;
       @(posedge clk);
       @(posedge clk);
       #0;
-      if (status_word !== {22'd0, m_disable_pending[channel], m_pending[channel],
+      if (status_word !== {13'd0, channel == e_channel ? 3'(e_state) : 3'd0, 6'd0,
+                           m_disable_pending[channel], m_pending[channel],
                            4'(m_generation[channel]), 1'b0, 3'(m_state[channel])})
         fail($sformatf(
              "CH_STATUS of channel %0d is %h, mirror state %0d gen %0d pending %0d",
@@ -882,8 +1077,8 @@ module ml_sched_tb;
   // SEQUENCES
   task automatic bring_up(input int first, input int last, input int start_offset);
     for (int channel = first; channel <= last; channel++) begin
-      host(CMD_ENABLE, channel, 0, 0, 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_CFG, cfg_value(channel % 4, 20, 8), 0, 0, CMD_OK);
+      host(CMD_ENABLE, channel, 0, 0, 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_INIT0, 32'h07FF_FFFF - channel, 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_INIT1, 32'h0000_1234 + channel, 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_INIT2, 32'h0000_0001, 0, 0, CMD_OK);
@@ -918,7 +1113,8 @@ module ml_sched_tb;
     host(CMD_WRITE, 23, 4, 32'h2000_0200, 0, 0, CMD_BAD_VALUE);  // reserved bit
     host(CMD_WRITE, 23, 4, 32'h1E00_0600, 0, 0, CMD_OK);  // offsets at the limit
     host(CMD_READ, 23, 4, 0, 0, 0, CMD_OK);
-    host(CMD_READ, 23, 40, 0, 0, 0, CMD_BAD_VALUE);
+    host(CMD_READ, 23, 40, 0, 0, 0, CMD_OK);
+    host(CMD_READ, 23, 41, 0, 0, 0, CMD_BAD_VALUE);
     host(CMD_CL_PHASE, 23, 0, 32'h0001_004B, 0, 0, CMD_BAD_VALUE);  // phase 75
     host(CMD_CL_PHASE, 23, 0, 32'h0001_0181, 0, 0, CMD_BAD_VALUE);  // bit 8 set
     host(CMD_ENABLE, 23, 0, 0, 0, 0, CMD_BAD_STATE);
@@ -930,13 +1126,13 @@ module ml_sched_tb;
     host(CMD_PARK, 23, 0, 0, 0, 0, CMD_OK);
     settle();
     wait_parked(23);
-    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(1, 3, 0), 0, 0, CMD_BAD_VALUE);  // 3 ms on 20 ms
-    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(1, 5, 0), 0, 0, CMD_OK);
-    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(0, 7, 9), 0, 0, CMD_BAD_VALUE);  // dither 9
-    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(0, 21, 0), 0, 0, CMD_BAD_VALUE);
-    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(0, 0, 0), 0, 0, CMD_BAD_VALUE);
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(1, 3, 0), 0, 0, CMD_BAD_STATE);  // new profile
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(1, 5, 0), 0, 0, CMD_BAD_STATE);
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(3, 7, 9), 0, 0, CMD_BAD_VALUE);  // dither 9
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(3, 21, 0), 0, 0, CMD_BAD_VALUE);
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(3, 0, 0), 0, 0, CMD_BAD_VALUE);
     host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(3, 13, 0), 0, 0, CMD_OK);  // code period 0
-    host(CMD_WRITE, 23, CTX_LANE_CFG, 32'h8000_0000 | cfg_value(0, 7, 0), 0, 0, CMD_BAD_VALUE);
+    host(CMD_WRITE, 23, CTX_LANE_CFG, 32'h8000_0000 | cfg_value(3, 7, 0), 0, 0, CMD_BAD_VALUE);
     host(CMD_WRITE, 23, CTX_LANE_INIT2, 32'h0800_0000, 0, 0, CMD_BAD_VALUE);
     host(CMD_WRITE, 23, CTX_LANE_INIT2, 32'h07FF_FFFF, 0, 0, CMD_OK);
     host(CMD_READ, 23, CTX_LANE_INIT2, 0, 0, 0, CMD_OK);
@@ -960,6 +1156,9 @@ module ml_sched_tb;
     settle();
     wait_parked(23);
     if (m_state[23] != M_DISABLED) fail("disable during slew did not disable");
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(1, 3, 0), 0, 0, CMD_BAD_VALUE);  // 3 ms on 20 ms
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(1, 5, 0), 0, 0, CMD_OK);
+    host(CMD_WRITE, 23, CTX_LANE_CFG, cfg_value(3, 5, 0), 0, 0, CMD_OK);
 
     // loop commands with stale and current generations
     generation = m_generation[21];
@@ -1042,6 +1241,7 @@ module ml_sched_tb;
   endtask
 
   `include "ml_sched_reset_hold.svh"
+  `include "ml_sched_weil.svh"
 
   // MAIN
   task automatic run_traffic();
@@ -1117,6 +1317,7 @@ module ml_sched_tb;
     for (int channel = 0; channel < CHANNELS; channel++) begin
       m_state[channel] = M_DISABLED;
       m_generation[channel] = 0;
+      m_profile[channel] = 0;
       for (int word = 0; word < WORDS; word++) shadow_known[channel][word] = '0;
     end
 
@@ -1126,6 +1327,7 @@ module ml_sched_tb;
         repeat (5) @(posedge clk);
         run_reset_hold();
       end
+      "weil": run_weil();
       default: fail($sformatf("no test named %s", test_name));
     endcase
 
