@@ -28,6 +28,8 @@ module ml_cgen_slew_checker (
   localparam int FillChips = 5;
   localparam int SetupCycles = 3;
   localparam int ClFlagBit = 23;  // INIT of a CL phase state, count in the low bits
+  localparam int OverlayFlagBit = 22;  // with bit 23: overlay state for bit k in bits 10:0
+  localparam int OverlayBits = 11;
 
   // BUSY AND DONE
   a_start_when_idle :
@@ -110,6 +112,8 @@ module ml_cgen_slew_checker (
             loaded_count + CountBits'(slew_count);
         count_known <= 1'b1;
         busy_limit <= SetupCycles + (!slew_init ? int'(slew_count) :
+            slew_count[ClFlagBit] && slew_count[OverlayFlagBit] ?
+            int'(slew_count[OverlayBits-1:0]) :
             slew_count[ClFlagBit] ? int'(slew_count[ClFlagBit-1:0]) : FillChips);
       end
       store_count_q <= slew_store_request && int'(slew_store_index) == CTX_W_PHASE && count_known;
@@ -136,6 +140,10 @@ module ml_cgen_slew_checker (
   cover_slew_init :
   cover property (@(posedge clk) disable iff (!rst_n)
       slew_start && slew_init && !slew_count[ClFlagBit]);
+
+  cover_slew_overlay :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      slew_start && slew_init && slew_count[ClFlagBit] && slew_count[OverlayFlagBit]);
 
   cover_slew_cl_init :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -390,21 +390,21 @@ module ml_cgen_slew #(
   // Up to eight Galois clocks a cycle from the initial states. The request
   // checks keep k below the overlay length, so the cut never falls inside.
   reg [OVERLAY_STATE_BITS-1:0] overlay_run_next;
+  reg [OVERLAY_STATE_BITS-1:0] overlay_run_step;
   integer overlay_step;
 
   always @(*) begin
     overlay_run_next = overlay_now;
     for (overlay_step = 0; overlay_step < STEPS; overlay_step = overlay_step + 1) begin
-      if (slew_chip_on_s1[overlay_step]) begin
-        overlay_run_next = {
-          galois(overlay_run_next[OVERLAY_BITS+:OVERLAY_BITS], overlay_taps[OVERLAY_BITS+:OVERLAY_BITS]),
-          galois(overlay_run_next[0+:OVERLAY_BITS], overlay_taps[0+:OVERLAY_BITS])
-        };
-      end
+      overlay_run_step = {
+        galois(overlay_run_next[OVERLAY_BITS+:OVERLAY_BITS], overlay_taps[OVERLAY_BITS+:OVERLAY_BITS]),
+        galois(overlay_run_next[0+:OVERLAY_BITS], overlay_taps[0+:OVERLAY_BITS])
+      };
+      if (slew_chip_on_s1[overlay_step]) overlay_run_next = overlay_run_step;
     end
   end
 
-  function [OVERLAY_BITS-1:0] galois;
+  function automatic [OVERLAY_BITS-1:0] galois;
     input [OVERLAY_BITS-1:0] state;
     input [OVERLAY_BITS-1:0] taps;
     begin
