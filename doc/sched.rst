@@ -99,7 +99,12 @@ slot and does not end the pass, so a test can hold a half for as long as it like
 Context SRAM and arbiter
 ------------------------
 
-Channel c occupies words 10c to 10c + 9. The port has three users with fixed priority:
+Channel c occupies words 10c to 10c + 9, and its lane 40 (the pilot arm's Weil
+parameters) is lane c mod 4 of word 240 + c / 4. Words 240 to 245 are written only by
+commands, with the same read, merge and write as any lane, so a write to one channel's lane
+40 rewrites the three neighbours in that word with the values just read. For the load of
+index 11 the scheduler puts lane eng_channel mod 4 of the word read into bits 31:0 of
+``eng_load_data`` and zeros above. The port has three users with fixed priority:
 
 1. the sequencer (slot loads and stores),
 2. the slew write-back (words 3 to 9 of the channel owned by the slew engine),
@@ -119,9 +124,9 @@ the word two cycles later. The read data register between the SRAM and every con
 is shared, which is safe because the window keeps the engine off the port for those two
 cycles.
 
-Every word has one writer at a time. Commands write words 0 to 2, the engine writes
-words 3 to 9 of the channel in its slot, and the slew write-back writes words 3 to 9 of
-a channel that is initializing or slewing and so cannot be in a slot.
+Every word has one writer at a time. Commands write words 0 to 2 and words 240 to 245,
+the engine writes words 3 to 9 of the channel in its slot, and the slew write-back writes
+words 3 to 9 of a channel that is initializing or slewing and so cannot be in a slot.
 
 Run states and flags
 --------------------
@@ -178,18 +183,33 @@ status.
      - BAD_VALUE
    * - loop command with a generation other than the channel's
      - STALE
-   * - opcode above READ
+   * - opcode above OVERLAY (11 to 15)
      - UNSUPPORTED
-   * - WRITE to lane 1, 9, 10, 11 or 12 and above, READ of lane 40 and above
+   * - WRITE to lane 1, 9 to 39, or 41 and above, READ of lane 41 and above
      - BAD_VALUE
-   * - run state not accepted by the command table
+   * - run state not accepted by the command table, and a CFG WRITE in parked that
+       changes the channel's profile
      - BAD_STATE
-   * - INIT or SLEW while the slew engine works, CL_PHASE while it works or while
-       the CL entry computes or waits
+   * - INIT or SLEW while the slew engine works, CL_PHASE or OVERLAY while it works or
+       while the band's entry computes or waits
      - BUSY
    * - WRITE value rule, SLEW count of 2^24 or more, CL phase above 74 or data bits
-       15:7 set
+       15:7 set, OVERLAY rule, NCO code move 2
      - BAD_VALUE
+
+The WRITE value rules that depend on the channel use its profile index (see *Channel
+profiles*) and the profile bus as it is in the cycle before the command executes.
+
+- INIT0, INIT1, INIT2 and lane 40: bits 31:27 zero. On a Weil profile, lanes 8 and 40
+  also need w (bits 12:0) from 1 to N - 1 and p (bits 26:13) from 1 to N, with N the
+  profile's Weil length.
+- Correlator lanes: bits 15:14 of each field zero, offsets from -512 to 512, no gated
+  correlator on an arm of modulation 1 or 2, and no BOC(1,1)-only bit on an arm whose
+  modulation is not 2 (TMBOC). Modulation 3 counts as BPSK.
+- OVERLAY: the channel's profile in Weil mode, data bits 15:11 zero, and the bit index k
+  (bits 10:0) below the overlay length unless that length is 0.
+- NCO: bits 17:16 of the data are not 2. Bits 17:0 are stored in lane 11, so the code
+  move travels with the effective block, and bits 31:18 are dropped.
 
 The CFG rule uses the code period of the profile named in the written value, taken from
 ``profile_bus`` in the cycle before the command executes. A code period of 0 allows
@@ -219,36 +239,54 @@ BUSY and UNSUPPORTED are rejects, counted in ``sched_reject_count`` and pulsed o
    * - INIT, SLEW
      - 13 or more
      - state change, ten loads in window cycles, ``slew_start`` and the result
-   * - CL_PHASE
+   * - CL_PHASE, OVERLAY
      - 13 or more
-     - CL entry tagged, ten loads in window cycles, ``slew_start`` and the result
+     - entry tagged, ten loads in window cycles, ``slew_start`` and the result
 
 The slew engine then runs on its own. After ``slew_done`` the write-back requests words
 3 to 9 in window cycles, and the last write returns the channel to parked, or to
 disabled with disable pending. Other commands run in the meantime, and INIT or SLEW of
 another channel gets BUSY.
 
-CL entry
---------
+Channel profiles
+----------------
 
-``ml_sched_slew`` holds the band's CL entry in flops: its state, the channel, the
-generation read when the request is accepted, the epoch E, LFSR 0 and counter 0. The
-command processor accepts CL_PHASE for an active or parked channel and does not change
-the run state. It loads words 0 to 9 as for INIT and starts the slew engine with
-``slew_init`` and bit 23 of ``slew_count`` set, and 20,460 j in the low bits. The product
-is formed in a register during the loads.
+``ml_sched_cmd`` keeps the profile index of every channel in flops (24 x 2). An accepted
+CFG WRITE sets it, and a core reset sets every channel to profile 0. It is the channel's
+present profile for the CFG rule above: a CFG WRITE that changes it is accepted only in
+the disabled state, so firmware writes CFG before ENABLE.
+
+The table lock ``sched_weil_busy`` is registered. It is high when a channel that is not
+disabled has a profile index whose profile is in Weil mode on the profile bus. A profile
+commit that puts a profile in use into Weil mode therefore raises it one cycle later, as
+a CFG WRITE or ENABLE does.
+
+CL and overlay entry
+--------------------
+
+``ml_sched_slew`` holds the band's one entry in flops: its state, the channel, the
+generation read when the request is accepted, the epoch E, whether it is an overlay
+entry, state 0, counter 0 and state 1. CL_PHASE and OVERLAY share it and its state field
+in ``CH_STATUS``. The command processor accepts either for an active or parked channel
+and does not change the run state. It loads words 0 to 9 as for INIT and starts the slew
+engine with ``slew_init`` and bit 23 of ``slew_count`` set. CL_PHASE puts 20,460 j in the
+low bits, formed in a register during the loads. OVERLAY also sets bit 22 and puts k in
+bits 10:0.
 
 After ``slew_done`` the write-back requests word 5 only, in a window cycle, and copies
-LFSR 0 and counter 0 into the entry, which then waits. Nothing is written to the
-context and the run state is left alone.
+LFSR 0 and counter 0 into the entry, and for an overlay entry also overlay LFSR 1 (word 5
+bits 37:27). The entry then waits. Nothing is written to the context and the run state is
+left alone.
 
 - In the cycle after ``eng_slot_start`` of the entry's channel and generation, a waiting
   entry is put on the engine load port as index 10 (LFSR 0 in bits 26:0, counter 0 in
-  50:32, E in 79:64). That cycle carries no context load, so the slot timeline is
-  unchanged.
+  51:32, E in 79:64, overlay LFSR 1 in 106:96 and 0 there for a CL entry). That cycle
+  carries no context load, so the slot timeline is unchanged.
 - When the engine stores word 8 of that channel, the scheduler reads the install mark
   (bit 126) and the epoch count. A mark ends the entry as installed. An epoch count past
   E without the mark ends it as late, also while it still computes.
+- Every late report pulses ``sched_entry_late_event`` for one cycle, one cycle after the
+  state changes.
 - A generation event of the entry's channel discards it.
 - ``CH_STATUS`` bits 18:16 show the entry state for its channel.
 
@@ -325,6 +363,20 @@ with BUSY. The run brings up 24 channels, runs full passes, exercises every reje
 disables channels in mid-slot, sends about 10,000 random host and loop commands during
 traffic and holds the engine for three block times.
 
+The Weil test of ``ml_sched_tb`` (``+test=weil``) sets an L1C-like Weil profile, a short
+Weil profile without an overlay cut and two profiles with modulations 3 and TMBOC. It
+writes lane 40 of all 24 channels in a random order and checks every value by READ and in
+the array word itself, rewrites one lane in every word and checks its neighbours, and
+compares words 0 to 2 of every channel with the shadow. It then runs every new WRITE rule
+with each status it can give (the profile change in parked, w and p at and past their
+limits on both Weil profiles and on a BPSK one, each subcarrier case on both arms), the
+code move with values 1, 2 and 3 and with the upper data bits set, and OVERLAY in every
+state with stale, unsupported, busy and value cases in the order of the table. The entry
+is then driven through computing, waiting (sent with every slot, content compared),
+installed, late while waiting, late while computing, discarded by a disable after a park,
+and a CL entry with its overlay field at 0, with the late pulses counted against the
+model. ``sched_weil_busy`` is compared with the run states and profiles at six points.
+
 The reset hold tests (``sched_reset_hold1``, ``sched_reset_hold2``) release the reset with
 commands waiting and present more at every offset from 0 to 40 cycles. Nothing may be
 taken before cycle 32, and the result of a command taken in cycle t comes in cycle t + 1
@@ -387,3 +439,6 @@ goes from 1,335 to 1,437 flops.
 The reset hold adds a 6-bit counter to ``ml_sched_cmd``. Elaboration with
 ``scripts/elab.sh`` (no ``opt_dff``) counts 1,498 flop bits in one ``ml_sched``, 6 more
 than without the hold.
+
+The channel profiles (48), the table lock (1), overlay LFSR 1 of the entry (11), its
+overlay flag and the late pulse (2) bring the same count to 1,560 flop bits, 62 more.

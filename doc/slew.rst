@@ -9,7 +9,13 @@ words 0 to 9, pulses ``slew_start``, waits for ``slew_done`` and stores words 3 
 It also computes the CL state of a CL phase request, for a parked or an active channel.
 This is an INIT whose fill takes 20,460 j chips instead of five, and the scheduler reads
 only word 5 back into its CL entry. Nothing is written to the context, so the engine can
-track the channel meanwhile.
+track the channel meanwhile. The overlay state of an overlay phase request is computed in
+the same way, by clocking the two overlay LFSRs k times.
+
+On a profile in Weil mode INIT and SLEW keep the LFSRs still and step the code index, the
+TMBOC slot and the overlay instead (see *Weil mode* below). Everything else, the
+millisecond count, parity, secondary indices, window shift and dump millisecond count,
+runs as in LFSR mode.
 
 Ports
 -----
@@ -23,7 +29,7 @@ Ports
      - Description
    * - ``profile_bus``
      - in
-     - 4 x 216
+     - 4 x 289
      - active profiles, sampled for the channel's profile in the ``slew_start`` cycle
    * - ``slew_load_valid``, ``slew_load_index``, ``slew_load_data``
      - in
@@ -37,7 +43,8 @@ Ports
      - in
      - 1, 5, 24, 96
      - operation, valid with ``slew_start``. With ``slew_init`` high, bit 23 of
-       ``slew_count`` selects the CL computation and bits 22:0 give its chips
+       ``slew_count`` selects the CL computation and bits 22:0 give its chips. Bits 23
+       and 22 both set select the overlay computation for bit k in bits 10:0
    * - ``slew_busy``
      - out
      - 1
@@ -106,6 +113,13 @@ phase j.
      - 2
    * - CL phase 74
      - 189,257
+   * - overlay bit 0
+     - 2
+   * - overlay bit 1,799
+     - 227
+
+The Weil-mode rows of ``dv/unit/slew`` check the same count for SLEW on an L1C profile
+and for the overlay computation, which takes 2 + ceil(k / 8) cycles.
 
 Eight-chip datapath
 -------------------
@@ -145,6 +159,48 @@ This works because no millisecond and no short cycle ends twice in eight chips. 
 with ``ms_chips`` from 1 to 7, or a clocked LFSR with a short-cycle count from 1 to 7, is
 run at one chip a cycle instead. No signal of this block needs that.
 
+Weil mode
+---------
+
+A profile is in Weil mode when either bit of its Weil arm field is set. The slew engine
+never reads the Legendre table. It keeps the window as signs, which the engine turns into
+references when it loads the context, so it only has to know where the code period
+starts. The step therefore follows the index of the next chip it makes, G = T + 5 modulo
+N + 7, instead of T.
+
+- At the start, G is picked from T + 5 and T + 5 - (N + 7), formed side by side, by the
+  sign of the second. The setup cycle forms the distance N + 6 - G, the chips before the
+  one with index N + 6.
+- The index wraps at sub-step d when the distance is d and below the chip count. The chip
+  made after it is chip 0, and so is sub-step 0 when G is 0. With N + 7 of at least 8 at
+  most one chip 0 falls in a cycle. A shorter code runs one chip a cycle.
+- At chip 0 the overlay is clocked once: both LFSRs take the Galois step of their own taps
+  from INIT0 and INIT1 bits 21:11, or their initial states (bits 10:0) and count 0 when
+  the count plus one equals the profile's overlay length. The chips before that sub-step
+  use the old overlay bit, the others the new one.
+- Each arm's sign is the secondary code bit as in LFSR mode, XORed on the pilot with the
+  overlay bit of the selected LFSRs. An arm whose slot mask bit is clear, or that is not
+  a Weil arm, gets 00.
+- The TMBOC slot of entry 0 adds the chip count modulo 33. A slot at or above 33 runs on
+  to its 6-bit wrap, like a millisecond count at or above ``ms_chips``.
+- The finish cycle writes T = G - 5, or G + N + 2 when G is below 5.
+
+In Weil mode word 5 holds the overlay states, T, the slot and the overlay count, and the
+slew engine writes every other bit of the word as 0. The LFSR clock and reload schedules
+are held at 0, so the LFSR chains pass their input through.
+
+INIT on a Weil profile starts the fill at G = 0 and slot 28, with the overlay at its
+initial states and count 0. The five fill chips are chips 0 to 4 and the fill does not
+clock the overlay, so the result is T = 0, slot 0 and the overlay at bit 0, with the
+prompt on chip 2.
+
+The overlay computation for bit k (bits 23 and 22 of ``slew_count``) resets the overlay
+to its initial states and applies up to eight Galois steps a cycle, one per enabled
+sub-step, with the count increased by the chips of the cycle. The request checks keep k
+below a nonzero overlay length, so the cut never falls inside the computation. The
+result is left in word 5 in the Weil layout, where the scheduler takes overlay LFSR 0
+from bits 10:0, the count from bits 91:81 and overlay LFSR 1 from bits 37:27.
+
 Step registers
 ~~~~~~~~~~~~~~
 
@@ -175,6 +231,15 @@ Step registers
    * - ``slew_clocked_s1``, ``slew_reload_s1``
      - 3 x 8, 3 x 8
      - sub-steps that clock or reload each LFSR
+   * - ``slew_weil_index_s1``
+     - 14
+     - G, index of the next chip made in Weil mode
+   * - ``slew_weil_distance_s1``
+     - 14
+     - chips before the chip of index N + 6
+   * - ``slew_weil_length_s1``
+     - 15
+     - N + 7, taken at the start
 
 After a reload or restart a distance restarts from L_k - 1 less the clocks that followed
 it in the cycle, otherwise it drops by the clocks of the cycle. Each update subtracts at
@@ -205,6 +270,12 @@ Registers and timing
      - 11
    * - total, one band
      - 1,423
+
+The table counts Yosys flops before Weil mode. The profile copy keeps only the fields the
+step reads, so of the wider profile bus only the Weil arm, overlay select and overlay
+length fields are added. Elaboration of ``ml_cgen_slew`` alone with ``scripts/elab.sh``,
+the script of ``make elab``, counts 1,541 flop bits in one band against 1,501 before Weil
+mode.
 
 We measure timing on ``ml_cgen_slew`` alone with the OpenROAD flow on the ASAP7 slow
 corner (RVT, SS libraries). The flow runs hierarchical Yosys synthesis without ABC and
@@ -243,3 +314,14 @@ profile. Word 5 is compared with the chip model, and LFSR 0 also with 10,230 j p
 steps from its initial state, with counter 0 at 10,230 j. Random profiles exercise the one-chip rate and counters or
 millisecond counts outside their range. The bound checker ``ml_cgen_slew_checker`` covers
 the busy and done protocol, the store rules and the integrated chip count.
+
+The Weil-mode part of the same test has its own chip model, written from the chip rule of
+the specification with T and the slot as plain counters. It runs INIT on an L1C-like
+profile (N = 10,223, overlay length 1,800) with each overlay select, SLEW from there over
+the first code end and over three code periods, SLEW ending on every chip from 10 before
+to 10 after a chip 0 with the overlay count just below the cut, and 300 random Weil
+profiles with codes of 8 to 407 chips, overlay lengths up to 40, secondary codes and LFSR
+settings that must be ignored. Every stored word is compared, including the bits of word
+5 that must be 0. The overlay state for bits 0, 1, 8, 9, 1,799 and random bits is compared
+with the model and with k plain Galois steps, and with the cycle count. The test fails
+unless some slews cross a code end and some an overlay cut.
