@@ -2770,8 +2770,9 @@ Symbol path
 The symbol path (``ml_sym``) turns the loop processor's soft values into data bits. It
 places every value by the epoch of its dump, finds bit and symbol edges, decodes the
 convolutionally coded messages of L2C and L5 with one time-shared K=7 rate-1/2 Viterbi
-decoder, and tells C/A from L2C on L2 and coded from uncoded messages. Decoded bits and
-detection results leave as records on the dump ring. Constants are in ``ml_sym.vh``.
+decoder, and tells C/A from L2C on L2 and coded from uncoded messages. The L1C data
+symbols pass through as soft symbols for software to decode. Decoded bits, soft symbols
+and detection results leave as records on the dump ring. Constants are in ``ml_sym.vh``.
 
 Modes and dump periods
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2820,6 +2821,12 @@ configuration that the table does not list is refused with SLVERR and changes no
      - any, with the L2 detect profile, short flag 0
      - 
      - 1 and 2
+   * - 5
+     - L1C symbols
+     - L1
+     - 10 ms (one L1C code period), short flag 0
+     - 1
+     - 0
 
 A value of a kind that its channel's mode does not use, a value for a channel that is
 off, and a value for an invalid channel are dropped and counted in ``SYM_IGNORED``.
@@ -2978,8 +2985,8 @@ A window that passes confirms every bit collected for the next decoded record, a
 window that fails discards them. A decoded record gives the number U (0 to 32) of its
 bits that left the decoder after the last window end of the channel, or after its state
 was reset if no window has ended since. These are its last U bits. Record bits 0 to
-31 - U are confirmed and bits 32 - U to 31 are not. C/A bits and symbol signs do not
-depend on the pair phase and always have U = 0.
+31 - U are confirmed and bits 32 - U to 31 are not. C/A bits, symbol signs and
+soft symbols do not depend on the pair phase and always have U = 0.
 
 Every unconfirmed bit of a channel left the decoder in its open window. The message
 detection record that ends that window has its passed bit set when the bits are
@@ -2987,6 +2994,21 @@ confirmed. When the bit is clear the window failed, and software must drop the b
 which may have been decoded in the wrong pair phase. A reset of the state (a new
 generation, mode or short flag, or a distance above ``SYM_GAP_MAX``) ends the open window
 without a record, and its unconfirmed bits are never confirmed.
+
+L1C soft symbols
+~~~~~~~~~~~~~~~~
+
+In mode 5 every placed value is one L1C data symbol of 10 ms. Its LDPC and BCH codes
+are decoded by software, so the symbol path neither syncs nor decodes. The loop
+processor passes the data-arm prompt of each dump, and a value is placed by its epoch
+like any other, with a zero value for a missing epoch.
+
+A value v becomes the soft symbol y = sign(v) x min(\|v\| >> shift, 127), an 8-bit two's
+complement number from -127 to 127, with the shift of the channel configuration. A
+negative v gives a negative y, and a zero value gives y = 0, the erasure. Eight symbols
+fill a decoded record with source 3 (see *Records*). Symbols that do not yet fill a
+record are lost when the state is reset (new generation, mode or short flag, or a
+distance above ``SYM_GAP_MAX``).
 
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~
@@ -3005,11 +3027,12 @@ epoch.
 Records
 ~~~~~~~
 
-Decoded records (type 3) carry ``SYM_RECORD_BITS`` (32) bits. The epoch field belongs to
-the first bit. It is e + 1 - k, where e is the epoch of the value that completed that
-bit and k is 64 x values a symbol for decoded bits, values a bit for C/A bits and values
-a symbol for symbol signs. It is therefore the epoch of the first value of the bit, of
-the symbol or of the decoder step.
+Decoded records (type 3) carry ``SYM_RECORD_BITS`` (32) bits, or ``SYM_SOFT_SYMBOLS``
+(8) soft symbols in mode 5. The epoch field belongs to the first bit or symbol. It is
+e + 1 - k, where e is the epoch of the value that completed that bit and k is 64 x
+values a symbol for decoded bits, values a bit for C/A bits, values a symbol for symbol
+signs and 1 for soft symbols. It is therefore the epoch of the first value of the bit,
+of the symbol or of the decoder step.
 
 .. list-table::
    :header-rows: 1
@@ -3019,13 +3042,15 @@ the symbol or of the decoder step.
    * - 31:16
      - epoch of the first bit
    * - 40:32
-     - bit count (32)
+     - bit count (32), or symbol count (8) for soft symbols
    * - 42:41
-     - source: 0 C/A bits, 1 symbol signs, 2 Viterbi decoder
+     - source: 0 C/A bits, 1 symbol signs, 2 Viterbi decoder, 3 soft symbols
    * - 53:48
-     - unconfirmed bits U (0 to 32), the last U bits of the record
+     - unconfirmed bits U (0 to 32), the last U bits of the record, 0 for soft symbols
    * - 95:64
      - bits, the first at bit 64
+   * - 127:64
+     - soft symbols: symbol i (0 to 7) in bits 71 + 8i to 64 + 8i, two's complement
 
 Detection records use type 7 (``REC_DETECTION``).
 

@@ -62,6 +62,7 @@ localparam [SYM_MODE_BITS-1:0] SYM_MODE_CA = 3'd1;
 localparam [SYM_MODE_BITS-1:0] SYM_MODE_CM = 3'd2;
 localparam [SYM_MODE_BITS-1:0] SYM_MODE_L5 = 3'd3;
 localparam [SYM_MODE_BITS-1:0] SYM_MODE_DETECT = 3'd4;
+localparam [SYM_MODE_BITS-1:0] SYM_MODE_L1C = 3'd5;
 
 // RESULTS
 localparam [STATUS_L2_BITS-1:0] SYM_L2_NONE = 2'd0;
@@ -117,6 +118,12 @@ localparam integer DECODED_BITS_LSB = 64;
 localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_CA = 2'd0;
 localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_SIGNS = 2'd1;
 localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_VITERBI = 2'd2;
+localparam [SYM_SOURCE_BITS-1:0] SYM_SOURCE_SOFT = 2'd3;
+localparam integer SYM_SOFT_SYMBOLS = 8;  // soft symbols a record
+localparam integer SYM_SOFT_BITS = 8;  // two's complement, -127 to 127
+localparam integer SYM_SOFT_MAGNITUDE_BITS = 7;
+localparam integer SYM_SOFT_MAX = 127;
+localparam integer DECODED_SOFT_LSB = 64;  // symbol i at 64 + 8i
 localparam integer DETECTION_KIND_LSB = 16;
 localparam integer DETECTION_KIND_BITS = 2;
 localparam integer DETECTION_RESULT_LSB = 20;
