@@ -67,6 +67,7 @@ module ml_host (
     sched_stale_count,
     sched_reject_event,
     sched_overrun_event,
+    sched_entry_late_event,
     dump_valid,
     dump_beat,
     dump_data,
@@ -92,6 +93,7 @@ module ml_host (
     sym_reg_request,
     acq_reg_request,
     time_reg_request,
+    table_reg_request,
     ureg_write,
     ureg_address,
     ureg_write_data,
@@ -110,6 +112,9 @@ module ml_host (
     time_reg_done,
     time_reg_error,
     time_reg_read_data,
+    table_reg_done,
+    table_reg_error,
+    table_reg_read_data,
     fe_irq_event,
     loop_irq_event,
     acq_irq_event,
@@ -205,6 +210,7 @@ module ml_host (
   input wire [ML_BANDS*ML_AXIL_DATA_BITS-1:0] sched_stale_count;
   input wire [ML_BANDS-1:0] sched_reject_event;
   input wire [ML_BANDS-1:0] sched_overrun_event;
+  input wire [ML_BANDS-1:0] sched_entry_late_event;
 
   // RECORD SOURCES
   input wire [ML_BANDS-1:0] dump_valid;
@@ -234,6 +240,7 @@ module ml_host (
   output wire sym_reg_request;
   output wire acq_reg_request;
   output wire time_reg_request;
+  output wire table_reg_request;
   output wire ureg_write;
   output wire [ML_AXIL_ADDR_BITS-1:0] ureg_address;
   output wire [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
@@ -252,6 +259,9 @@ module ml_host (
   input wire time_reg_done;
   input wire time_reg_error;
   input wire [ML_AXIL_DATA_BITS-1:0] time_reg_read_data;
+  input wire table_reg_done;
+  input wire table_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] table_reg_read_data;
 
   // UNIT EVENTS
   input wire [ML_BANDS-1:0] fe_irq_event;
@@ -360,6 +370,7 @@ module ml_host (
       .sym_reg_request       (sym_reg_request),
       .acq_reg_request       (acq_reg_request),
       .time_reg_request      (time_reg_request),
+      .table_reg_request     (table_reg_request),
       .ureg_write            (ureg_write),
       .ureg_address          (ureg_address),
       .ureg_write_data       (ureg_write_data),
@@ -377,7 +388,10 @@ module ml_host (
       .acq_reg_read_data     (acq_reg_read_data),
       .time_reg_done         (time_reg_done),
       .time_reg_error        (time_reg_error),
-      .time_reg_read_data    (time_reg_read_data)
+      .time_reg_read_data    (time_reg_read_data),
+      .table_reg_done        (table_reg_done),
+      .table_reg_error       (table_reg_error),
+      .table_reg_read_data   (table_reg_read_data)
   );
 
   // GLOBAL, FRONT-END AND PROFILE REGISTERS
@@ -506,18 +520,18 @@ module ml_host (
   endgenerate
 
   // RINGS
-  wire [ 2:0] ring_open;
-  wire [ 2:0] ring_room;
+  wire [2:0] ring_open;
+  wire [2:0] ring_room;
   wire [47:0] ring_alloc;
   wire [77:0] ring_base;
-  wire [ 2:0] ring_admit;
-  wire [ 2:0] ring_refuse;
+  wire [2:0] ring_admit;
+  wire [2:0] ring_refuse;
   wire [ML_RINGS*RING_DROP_INTAKES-1:0] ring_intake_drop;
-  wire [ 2:0] ring_response_valid;
-  wire [ 1:0] ring_response_code;
-  wire [ 2:0] ring_mark_event;
-  wire [ 2:0] ring_error_event;
-  wire [ 2:0] ring_drop_event;
+  wire [2:0] ring_response_valid;
+  wire [1:0] ring_response_code;
+  wire [2:0] ring_mark_event;
+  wire [2:0] ring_error_event;
+  wire [2:0] ring_drop_event;
 
   // The dump ring's intake drops are counted in DUMP_DROPS for the bands, and
   // as ring drops for the loop processor and the symbol path. Those two can
@@ -616,6 +630,7 @@ module ml_host (
   assign irq_event[IRQ_SYMBOL_LSB+:2] = sym_irq_event;
   assign irq_event[IRQ_TIME_LSB+:2] = time_irq_event;
   assign irq_event[IRQ_FE_LSB+:ML_BANDS] = fe_irq_event;
+  assign irq_event[IRQ_ENTRY_LATE_BIT] = |sched_entry_late_event;
 
   ml_host_irq u_irq (
       .clk                   (clk),

@@ -94,6 +94,8 @@ module ml_host_axil (
   localparam [7:0] PAGE_FE_UNIT = REG_FE_UNIT_BASE[15:8];
   localparam [7:0] PAGE_LOOP = REG_LOOP_BASE[15:8];
   localparam [7:0] PAGE_TIME = REG_TIME_BASE[15:8];
+  localparam [7:0] PAGE_TABLE = REG_TABLE_BASE[15:8];
+  localparam [7:0] TABLE_LAST = TABLE_STATUS_OFFSET[7:0];
 
   // ACCEPT
   // The ready outputs come from flops. A request seen in one cycle is
@@ -183,7 +185,8 @@ module ml_host_axil (
   assign ring_index = access_address_s1[6:5];
   assign in_ring = page == PAGE_RING && !access_address_s1[7] && ring_index < ML_RINGS[1:0];
   assign in_unit = (page == PAGE_FE_UNIT && access_address_s1[7:6] < ML_BANDS[1:0]) ||
-      (page >= PAGE_LOOP && page <= PAGE_TIME);
+      (page >= PAGE_LOOP && page <= PAGE_TIME) ||
+      (page == PAGE_TABLE && access_address_s1[7:2] <= TABLE_LAST[7:2]);
   assign in_known = in_channel || in_global || in_fe || in_profile || in_ring || in_unit;
 
   reg access_reject_s2;

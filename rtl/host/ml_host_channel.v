@@ -87,6 +87,7 @@ module ml_host_channel (
       CH_START_OFFSET: access_op = CMD_START;
       CH_NCO_OFFSET: access_op = CMD_NCO;
       CH_CL_PHASE_OFFSET: access_op = CMD_CL_PHASE;
+      CH_OVERLAY_OFFSET: access_op = CMD_OVERLAY;
       default: begin
         access_is_command = 1'b0;
         access_op = host_access_write_s2 ? CMD_WRITE : CMD_READ;
@@ -98,7 +99,8 @@ module ml_host_channel (
       access_channel >= ML_CHANNELS[ML_CHANNEL_BITS-1:0] ||
       !(access_is_lane || access_is_status || access_is_command) ||
       (host_access_write_s2 && access_is_lane &&
-       access_lane >= CTX_CONFIG_LANES[CMD_LANE_BITS-1:0]);
+       access_lane >= CTX_CONFIG_LANES[CMD_LANE_BITS-1:0] &&
+       access_lane != CTX_LANE_WEIL[CMD_LANE_BITS-1:0]);
 
   // COMMAND WORD
   // The written data travels in argument 2, which only INIT takes from

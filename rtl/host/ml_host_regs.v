@@ -253,6 +253,16 @@ module ml_host_regs (
         profile_read_data[19:0]  = profile_selected[PBUS_SEC1_LSB+:20];
         profile_read_data[28:24] = profile_selected[PBUS_SEC1_LENGTH_LSB+:5];
       end
+      PROF_WEIL[3:0]: begin
+        profile_read_data[7:0]   = profile_selected[PBUS_WEIL_ARMS_LSB+:8];
+        profile_read_data[14:8]  = profile_selected[PBUS_PAD_LSB+:WEIL_PAD_CHIPS];
+        profile_read_data[29:16] = profile_selected[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS];
+      end
+      PROF_TMBOC[3:0]: profile_read_data = profile_selected[PBUS_TMBOC_LSB+:32];
+      PROF_OVERLAY[3:0]: begin
+        profile_read_data[0] = profile_selected[PBUS_TMBOC_LSB+TMBOC_SLOTS-1];
+        profile_read_data[26:16] = profile_selected[PBUS_OVERLAY_LENGTH_LSB+:OVERLAY_COUNT_BITS];
+      end
       default: profile_read_data = 32'd0;
     endcase
   end
@@ -366,6 +376,21 @@ module ml_host_regs (
         PROF_SEC1[3:0]: begin
           regs_profile[profile_index*PBUS_BITS+PBUS_SEC1_LSB+:25] <= {
             host_access_data_s2[28:24], host_access_data_s2[19:0]
+          };
+        end
+        // Arms, modulations, overlay select, pad and length lie packed on the bus.
+        PROF_WEIL[3:0]: begin
+          regs_profile[profile_index*PBUS_BITS+PBUS_WEIL_ARMS_LSB+:29] <= {
+            host_access_data_s2[29:16], host_access_data_s2[14:0]
+          };
+        end
+        PROF_TMBOC[3:0]: begin
+          regs_profile[profile_index*PBUS_BITS+PBUS_TMBOC_LSB+:32] <= host_access_data_s2;
+        end
+        // Mask bit 32 sits just below the overlay length on the bus.
+        PROF_OVERLAY[3:0]: begin
+          regs_profile[profile_index*PBUS_BITS+PBUS_TMBOC_LSB+32+:12] <= {
+            host_access_data_s2[26:16], host_access_data_s2[0]
           };
         end
         default: ;

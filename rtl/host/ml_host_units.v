@@ -15,6 +15,7 @@ module ml_host_units (
     sym_reg_request,
     acq_reg_request,
     time_reg_request,
+    table_reg_request,
     ureg_write,
     ureg_address,
     ureg_write_data,
@@ -32,7 +33,10 @@ module ml_host_units (
     acq_reg_read_data,
     time_reg_done,
     time_reg_error,
-    time_reg_read_data
+    time_reg_read_data,
+    table_reg_done,
+    table_reg_error,
+    table_reg_read_data
 );
 
   `include "ml_sizes.vh"
@@ -57,6 +61,7 @@ module ml_host_units (
   output reg sym_reg_request;
   output reg acq_reg_request;
   output reg time_reg_request;
+  output reg table_reg_request;
   output reg ureg_write;
   output reg [ML_AXIL_ADDR_BITS-1:0] ureg_address;
   output reg [ML_AXIL_DATA_BITS-1:0] ureg_write_data;
@@ -75,6 +80,9 @@ module ml_host_units (
   input wire time_reg_done;
   input wire time_reg_error;
   input wire [ML_AXIL_DATA_BITS-1:0] time_reg_read_data;
+  input wire table_reg_done;
+  input wire table_reg_error;
+  input wire [ML_AXIL_DATA_BITS-1:0] table_reg_read_data;
 
   localparam integer WAIT_BITS = 7;
   localparam [WAIT_BITS-1:0] WAIT_LIMIT = ML_UREG_TIMEOUT[WAIT_BITS-1:0];
@@ -84,6 +92,7 @@ module ml_host_units (
   localparam [7:0] PAGE_SYMBOL = REG_SYMBOL_BASE[15:8];
   localparam [7:0] PAGE_ACQ = REG_ACQ_BASE[15:8];
   localparam [7:0] PAGE_TIME = REG_TIME_BASE[15:8];
+  localparam [7:0] PAGE_TABLE = REG_TABLE_BASE[15:8];
 
   // REQUEST
   wire       unit_start;
@@ -96,20 +105,22 @@ module ml_host_units (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_reg_request   <= 3'd0;
-      loop_reg_request <= 1'b0;
-      sym_reg_request  <= 1'b0;
-      acq_reg_request  <= 1'b0;
-      time_reg_request <= 1'b0;
-      ureg_write       <= 1'b0;
-      ureg_address     <= 16'd0;
-      ureg_write_data  <= 32'd0;
+      fe_reg_request    <= 3'd0;
+      loop_reg_request  <= 1'b0;
+      sym_reg_request   <= 1'b0;
+      acq_reg_request   <= 1'b0;
+      time_reg_request  <= 1'b0;
+      table_reg_request <= 1'b0;
+      ureg_write        <= 1'b0;
+      ureg_address      <= 16'd0;
+      ureg_write_data   <= 32'd0;
     end else begin
-      fe_reg_request   <= {3{unit_start && unit_page == PAGE_FE_UNIT}} & (3'd1 << unit_band);
+      fe_reg_request <= {3{unit_start && unit_page == PAGE_FE_UNIT}} & (3'd1 << unit_band);
       loop_reg_request <= unit_start && unit_page == PAGE_LOOP;
-      sym_reg_request  <= unit_start && unit_page == PAGE_SYMBOL;
-      acq_reg_request  <= unit_start && unit_page == PAGE_ACQ;
+      sym_reg_request <= unit_start && unit_page == PAGE_SYMBOL;
+      acq_reg_request <= unit_start && unit_page == PAGE_ACQ;
       time_reg_request <= unit_start && unit_page == PAGE_TIME;
+      table_reg_request <= unit_start && unit_page == PAGE_TABLE;
       if (unit_start) begin
         ureg_write      <= host_access_write_s2;
         ureg_address    <= host_access_address_s2;
@@ -129,15 +140,16 @@ module ml_host_units (
   wire                 answer_timeout;
 
   assign answer_done = |fe_reg_done || loop_reg_done || sym_reg_done || acq_reg_done ||
-      time_reg_done;
+      time_reg_done || table_reg_done;
   assign answer_error = |(fe_reg_done & fe_reg_error) || (loop_reg_done && loop_reg_error) ||
       (sym_reg_done && sym_reg_error) || (acq_reg_done && acq_reg_error) ||
-      (time_reg_done && time_reg_error);
+      (time_reg_done && time_reg_error) || (table_reg_done && table_reg_error);
   assign answer_data = ({32{fe_reg_done[0]}} & fe_reg_read_data[0+:32]) |
       ({32{fe_reg_done[1]}} & fe_reg_read_data[32+:32]) |
       ({32{fe_reg_done[2]}} & fe_reg_read_data[64+:32]) |
       ({32{loop_reg_done}} & loop_reg_read_data) | ({32{sym_reg_done}} & sym_reg_read_data) |
-      ({32{acq_reg_done}} & acq_reg_read_data) | ({32{time_reg_done}} & time_reg_read_data);
+      ({32{acq_reg_done}} & acq_reg_read_data) | ({32{time_reg_done}} & time_reg_read_data) |
+      ({32{table_reg_done}} & table_reg_read_data);
   assign answer_timeout = unit_wait_count == WAIT_LIMIT;
 
   always @(posedge clk or negedge rst_n) begin

@@ -57,6 +57,7 @@
 #define ML_CMD_NCO             7u
 #define ML_CMD_CL_PHASE        8u
 #define ML_CMD_READ            9u
+#define ML_CMD_OVERLAY         10u
 
 #define ML_CMD_OK              0u
 #define ML_CMD_BAD_STATE       1u
@@ -79,7 +80,8 @@
 #define ML_IRQ_SYMBOL_LSB      23u
 #define ML_IRQ_TIME_LSB        25u
 #define ML_IRQ_FE(b)           (1u << (27u + (uint32_t)(b)))
-#define ML_IRQ_ALL             0x3FFFFFFFu
+#define ML_IRQ_ENTRY_LATE      (1u << 30)
+#define ML_IRQ_ALL             0x7FFFFFFFu
 
 /* FRONT-END PAGE, SHADOWED */
 #define ML_REG_FE_CTRL(b)      (0x0100u + 16u * (uint32_t)(b))
@@ -99,6 +101,9 @@
 #define ML_PROF_PERIOD         0x20u
 #define ML_PROF_SEC0           0x24u
 #define ML_PROF_SEC1           0x28u
+#define ML_PROF_WEIL           0x2Cu
+#define ML_PROF_TMBOC          0x30u
+#define ML_PROF_OVERLAY        0x34u
 
 #define ML_PROF_TAPS_MASK      0x07FFFFFFu
 #define ML_PROF_SHORT0_MASK    0x000FFFFFu
@@ -110,6 +115,19 @@
 #define ML_PARM_PILOT(sel, m)  ((((uint32_t)(sel) & 0x7u) << 8) | (((uint32_t)(m) & 0x3u) << 11))
 #define ML_PPER(ms_chips, ms)  (((uint32_t)(ms_chips) & 0x3FFFu) | (((uint32_t)(ms) & 0x1Fu) << 16))
 #define ML_PSEC(code, length)  (((uint32_t)(code) & 0xFFFFFu) | (((uint32_t)(length) & 0x1Fu) << 24))
+
+/* Weil mode: arms (bit 0 data, bit 1 pilot), arm modulations, overlay LFSRs on the
+   pilot, pad chips (chip j in bit j) and Weil length N */
+#define ML_MOD_BPSK            0u
+#define ML_MOD_BOC11           1u
+#define ML_MOD_TMBOC           2u
+#define ML_PWEIL(arms, mod_data, mod_pilot, overlay, pad, length)                              \
+  (((uint32_t)(arms) & 0x3u) | (((uint32_t)(mod_data) & 0x3u) << 2) |                         \
+   (((uint32_t)(mod_pilot) & 0x3u) << 4) | (((uint32_t)(overlay) & 0x3u) << 6) |             \
+   (((uint32_t)(pad) & 0x7Fu) << 8) | (((uint32_t)(length) & 0x3FFFu) << 16))
+#define ML_POVERLAY(tmboc_slot32, length)                                                      \
+  (((uint32_t)(tmboc_slot32) & 0x1u) | (((uint32_t)(length) & 0x7FFu) << 16))
+#define ML_WEIL_LENGTH_MAX     16320u
 
 /* RING PAGE */
 #define ML_RING_DUMP           0u
@@ -147,8 +165,9 @@
 #define ML_CH_START            0xD8u
 #define ML_CH_NCO              0xDCu
 #define ML_CH_CL_PHASE         0xE0u
+#define ML_CH_OVERLAY          0xE4u
 
-#define ML_CH_LANES            40u
+#define ML_CH_LANES            41u
 #define ML_CH_CONFIG_LANES     12u
 
 /* Fields of CH_STATUS */
@@ -175,6 +194,21 @@
 #define ML_LANE_PEND_CARRIER   9u
 #define ML_LANE_PEND_CODE      10u
 #define ML_LANE_PEND_BLOCK     11u
+#define ML_LANE_WEIL           40u
+
+/* Weil code of an arm in INIT2 (data) or the WEIL lane (pilot), and an overlay
+   LFSR in INIT0 or INIT1 on a Weil profile */
+#define ML_WEIL_ARM(w, p)      (((uint32_t)(w) & 0x1FFFu) | (((uint32_t)(p) & 0x3FFFu) << 13))
+#define ML_OVERLAY_LFSR(state, taps) (((uint32_t)(state) & 0x7FFu) | (((uint32_t)(taps) & 0x7FFu) << 11))
+
+/* Data of CH_OVERLAY: overlay bit index k and the epoch count of the install */
+#define ML_CH_OVERLAY_DATA(k, epoch) (((uint32_t)(k) & 0x7FFu) | (((uint32_t)(epoch) & 0xFFFFu) << 16))
+
+/* Data of CH_NCO: effective block and code move */
+#define ML_MOVE_NONE           0u
+#define ML_MOVE_AHEAD          1u
+#define ML_MOVE_BACK           3u
+#define ML_NCO_DATA(block, move) (((uint32_t)(block) & 0xFFFFu) | (((uint32_t)(move) & 0x3u) << 16))
 
 #define ML_CFG(profile, dump_ms, dither, gate, raw_log)                                        \
   (((uint32_t)(profile) & 0x3u) | (((uint32_t)(dump_ms) & 0x1Fu) << 2) |                      \
@@ -185,6 +219,8 @@
 #define ML_CORR_FIELD(offset, pilot, gated)                                                    \
   (((uint32_t)(int32_t)(offset) & 0x7FFu) | (((uint32_t)(pilot) & 0x1u) << 11) |              \
    (((uint32_t)(gated) & 0x1u) << 12))
+/* A point correlator on a TMBOC arm with the BOC(1,1)-only reference */
+#define ML_CORR_BOC11          (1u << 13)
 #define ML_CORR_LANE(even, odd) (((uint32_t)(even) & 0xFFFFu) | ((uint32_t)(odd) << 16))
 
 /* RECORDS */
@@ -223,8 +259,16 @@
 
 #define ML_DECODED_EPOCH_LSB   16u
 #define ML_DECODED_COUNT_LSB   32u
+#define ML_DECODED_SOURCE_LSB  41u
 #define ML_DECODED_UNCONFIRMED_LSB 48u
 #define ML_DECODED_BITS_LSB    64u
+#define ML_DECODED_SOFT_LSB(i) (64u + 8u * (uint32_t)(i))
+
+#define ML_SOURCE_CA           0u
+#define ML_SOURCE_SIGNS        1u
+#define ML_SOURCE_VITERBI      2u
+#define ML_SOURCE_SOFT         3u
+#define ML_SOFT_SYMBOLS        8u
 
 #define ML_MEAS_BLOCK_LSB      16u
 #define ML_MEAS_SAMPLE_LSB     48u
@@ -288,6 +332,11 @@ static inline int32_t ml_dump_corr_q(const ml_record_t *record, unsigned k) {
   return ml_record_signed(record, ML_DUMP_CORR_Q_LSB(k), ML_DUMP_ACC_BITS);
 }
 
+/* Soft symbol i (0 to 7) of an L1C symbol record, -127 to 127, 0 for an erasure */
+static inline int32_t ml_decoded_soft(const ml_record_t *record, unsigned i) {
+  return ml_record_signed(record, ML_DECODED_SOFT_LSB(i), 8u);
+}
+
 /* FRONT-END UNIT PAGE, CONTROLS SHADOWED */
 #define ML_REG_FE_UNIT(b, o)   (0x0300u + 64u * (uint32_t)(b) + (uint32_t)(o))
 #define ML_FE_BLANK_CTRL        0x00u
@@ -331,6 +380,13 @@ static inline int32_t ml_dump_corr_q(const ml_record_t *record, unsigned k) {
 #define ML_REG_SYM_STATUS          0x0718u
 #define ML_REG_SYM_COUNTER_BASE    0x0720u
 
+#define ML_SYM_MODE_OFF            0u
+#define ML_SYM_MODE_CA             1u
+#define ML_SYM_MODE_CM             2u
+#define ML_SYM_MODE_L5             3u
+#define ML_SYM_MODE_DETECT         4u
+#define ML_SYM_MODE_L1C            5u
+
 /* ACQUISITION PAGE */
 #define ML_REG_ACQ_JOB0            0x0800u
 #define ML_REG_ACQ_POST            0x0818u
@@ -365,5 +421,12 @@ static inline int32_t ml_dump_corr_q(const ml_record_t *record, unsigned k) {
 #define ML_REG_LATCH_POSITION      0x0964u
 #define ML_REG_LATCH_CTRL          0x0968u
 #define ML_REG_LATCH_STATUS        0x096Cu
+
+/* TABLE PAGE, SERVED BY THE L1 BAND */
+#define ML_REG_TABLE_INDEX         0x0A00u
+#define ML_REG_TABLE_DATA          0x0A04u
+#define ML_REG_TABLE_STATUS        0x0A08u
+#define ML_TABLE_WORDS             512u
+#define ML_TABLE_BUSY              (1u << 0)
 
 #endif

@@ -9,8 +9,10 @@ module ml_host_tb;
   localparam int BANDS = 3;
   localparam int CMD_BITS = 116;
   localparam int RESULT_BITS = 45;
-  localparam int PROFILE_BITS = 216;
-  localparam logic [31:0] IRQ_ALL = 32'h3FFF_FFFF;
+  localparam int PROFILE_BITS = 289;
+  localparam int PROFILE_REGS = 14;
+  localparam logic [31:0] IRQ_ALL = 32'h7FFF_FFFF;
+  localparam logic [31:0] IRQ_ENTRY_LATE = 32'h4000_0000;
   localparam int SOURCES = 7;
 
   localparam logic [15:0] A_ID = 16'h000;
@@ -43,7 +45,12 @@ module ml_host_tb;
   // Command opcodes and the command and result word layout.
   localparam logic [3:0] OP_WRITE = 0, OP_ENABLE = 1, OP_DISABLE = 2, OP_PARK = 3;
   localparam logic [3:0] OP_INIT = 4, OP_SLEW = 5, OP_START = 6, OP_NCO = 7;
-  localparam logic [3:0] OP_CL_PHASE = 8, OP_READ = 9;
+  localparam logic [3:0] OP_CL_PHASE = 8, OP_READ = 9, OP_OVERLAY = 10;
+
+  // Table page of the L1 band
+  localparam logic [15:0] A_TABLE_INDEX = 16'hA00;
+  localparam logic [15:0] A_TABLE_DATA = 16'hA04;
+  localparam logic [15:0] A_TABLE_STATUS = 16'hA08;
 
   function automatic logic [15:0] ring_address(int ring, int offset);
     return 16'('h400 + 32 * ring + offset);
@@ -106,7 +113,7 @@ module ml_host_tb;
   logic [2:0] cfg_dc_enable;
   logic [11:0] cfg_dc_shift;
   logic [23:0] cfg_gain;
-  logic [863:0] profile_bus;
+  logic [1155:0] profile_bus;
 
   logic sched_pass_start = 0;
   logic [2:0] host_cmd_valid, host_cmd_ready;
@@ -118,6 +125,7 @@ module ml_host_tb;
   logic [95:0] sched_cmd_status = 0, sched_reject_count = 0, sched_overrun_count = 0;
   logic [95:0] sched_stale_count = 0;
   logic [2:0] sched_reject_event = 0, sched_overrun_event = 0;
+  logic [  2:0] sched_entry_late_event = 0;
 
   logic [  2:0] dump_valid;
   logic [  5:0] dump_beat;
@@ -132,6 +140,7 @@ module ml_host_tb;
   // UNIT REGISTER BUS
   logic [2:0] fe_reg_request;
   logic loop_reg_request, sym_reg_request, acq_reg_request, time_reg_request;
+  logic table_reg_request;
   logic ureg_write;
   logic [15:0] ureg_address;
   logic [31:0] ureg_write_data;
@@ -145,6 +154,8 @@ module ml_host_tb;
   logic [31:0] acq_reg_read_data = 0;
   logic time_reg_done = 0, time_reg_error = 0;
   logic [31:0] time_reg_read_data = 0;
+  logic table_reg_done = 0, table_reg_error = 0;
+  logic [31:0] table_reg_read_data = 0;
   logic [2:0] fe_irq_event = 0, loop_irq_event = 0;
   logic [1:0] acq_irq_event = 0, sym_irq_event = 0, time_irq_event = 0;
   logic loop_stale_event = 0, sym_stale_event = 0;
@@ -504,7 +515,7 @@ module ml_host_tb;
       expect_read(16'(16'h100 + 16 * band), 32'h0000_00A1);
       expect_read(16'(16'h104 + 16 * band), 32'h0000_0040);
     end
-    for (int reg_index = 0; reg_index < 11; reg_index++) begin
+    for (int reg_index = 0; reg_index < PROFILE_REGS; reg_index++) begin
       expect_read(16'('h200 + 64 * 3 + 4 * reg_index), 0);
     end
     for (int ring = 0; ring < 3; ring++) begin
@@ -560,9 +571,9 @@ module ml_host_tb;
         16'h130,
         16'h134,
         16'h1F0,
-        16'h22C,
+        16'h238,
         16'h23C,
-        16'h2EC,
+        16'h2F8,
         16'h3C0,
         16'h3FC,
         16'h460,
@@ -570,7 +581,10 @@ module ml_host_tb;
         16'h480,
         16'h4FC,
         16'h500,
-        16'hA00,
+        16'hA0C,
+        16'hA10,
+        16'hAFC,
+        16'hB00,
         16'h1000,
         16'h7FFC
     };
@@ -600,13 +614,17 @@ module ml_host_tb;
     axil_write(channel_address(2, 31, 'hC4), 1, SLVERR);
     axil_write(16'hE000, 1, SLVERR);
     axil_write(16'hE000 + 16'hC4, 1, SLVERR);
-    axil_write(channel_address(0, 0, 'hA0), 1, SLVERR);
-    axil_write(channel_address(0, 0, 'hE4), 1, SLVERR);
+    axil_write(channel_address(0, 0, 'hA4), 1, SLVERR);
+    axil_write(channel_address(1, 3, 'hBC), 1, SLVERR);
+    axil_write(channel_address(0, 0, 'hE8), 1, SLVERR);
+    axil_write(channel_address(2, 0, 4 * 13), 1, SLVERR);
     axil_write(channel_address(0, 0, 'hFC), 1, SLVERR);
     expect_read(channel_address(0, 24, 0), 0, SLVERR);
     expect_read(channel_address(1, 30, 'hC0), 0, SLVERR);
     expect_read(16'hE100, 0, SLVERR);
     expect_read(channel_address(0, 0, 'hBC), 0, SLVERR);
+    expect_read(channel_address(1, 0, 'hA4), 0, SLVERR);
+    expect_read(channel_address(2, 0, 'hE8), 0, SLVERR);
     wait_cycles(10);
     check(command_log.size() == logged, "a refused access became a command");
   endtask
@@ -661,6 +679,14 @@ module ml_host_tb;
     expect_command(0, OP_NCO, 3, 0, 32'hA0A0_0001, 32'hA1A1_0002, 32'h0000_0200);
     axil_write(channel_address(0, 3, 'hE0), 32'h0010_0005);
     expect_command(0, OP_CL_PHASE, 3, 0, 32'hA0A0_0001, 32'hA1A1_0002, 32'h0010_0005);
+    axil_write(channel_address(0, 17, 'hE4), 32'h0042_0707);
+    expect_command(0, OP_OVERLAY, 17, 0, 32'hA0A0_0001, 32'hA1A1_0002, 32'h0042_0707);
+
+    // the pilot Weil lane 40 is written like a configuration lane
+    axil_write(channel_address(0, 21, 'hA0), 32'h0400_2A5B);
+    expect_command(0, OP_WRITE, 21, 40, 32'hA0A0_0001, 32'hA1A1_0002, 32'h0400_2A5B);
+    axil_write(channel_address(2, 0, 'hA0), 32'h07FF_FFFF);
+    expect_command(2, OP_WRITE, 0, 40, 32'hA0A0_0001, 32'hA1A1_0002, 32'h07FF_FFFF);
 
     // arguments are taken when the command is queued
     axil_write(A_CMD_ARG2, 32'h0BAD_0BAD);
@@ -671,7 +697,7 @@ module ml_host_tb;
     expect_read(channel_address(1, 9, 'hC0), status_value(1, 9));
     expect_read(channel_address(2, 23, 'hC0), status_value(2, 23));
     axil_write(channel_address(1, 9, 'hC0), 32'hFFFF);
-    for (int offset = 'hC4; offset <= 'hE0; offset += 4) begin
+    for (int offset = 'hC4; offset <= 'hE4; offset += 4) begin
       expect_read(channel_address(0, 1, offset), 0);
     end
     wait_cycles(10);
@@ -685,6 +711,8 @@ module ml_host_tb;
       expect_read(channel_address(2, 4, 4 * lane), lane_value(2, 4, lane));
     end
     expect_read(channel_address(0, 23, 4 * 39), lane_value(0, 23, 39));
+    expect_read(channel_address(0, 5, 4 * 40), lane_value(0, 5, 40));
+    expect_read(channel_address(1, 23, 4 * 40), lane_value(1, 23, 40));
     result_delay_max = 6;
     command_log.delete();
 
@@ -723,7 +751,7 @@ module ml_host_tb;
     command_log.delete();
   endtask
 
-  function automatic logic [PROFILE_BITS-1:0] expected_profile(logic [31:0] values[11]);
+  function automatic logic [PROFILE_BITS-1:0] expected_profile(logic [31:0] values[PROFILE_REGS]);
     logic [PROFILE_BITS-1:0] bus;
     bus = '0;
     bus[0+:27] = values[0][26:0];
@@ -740,6 +768,15 @@ module ml_host_tb;
     bus[186+:5] = values[9][28:24];
     bus[191+:20] = values[10][19:0];
     bus[211+:5] = values[10][28:24];
+    bus[216+:2] = values[11][1:0];
+    bus[218+:2] = values[11][3:2];
+    bus[220+:2] = values[11][5:4];
+    bus[222+:2] = values[11][7:6];
+    bus[224+:7] = values[11][14:8];
+    bus[231+:14] = values[11][29:16];
+    bus[245+:32] = values[12];
+    bus[277] = values[13][0];
+    bus[278+:11] = values[13][26:16];
     return bus;
   endfunction
 
@@ -752,6 +789,9 @@ module ml_host_tb;
       6: return value & 32'h0000_073F;
       7: return value & 32'h0000_1F1F;
       8: return value & 32'h001F_3FFF;
+      11: return value & 32'h3FFF_7FFF;
+      12: return value;
+      13: return value & 32'h07FF_0001;
       default: return value & 32'h1F0F_FFFF;
     endcase
   endfunction
@@ -780,18 +820,18 @@ module ml_host_tb;
   endtask
 
   task automatic test_commit();
-    logic [31:0] values[4][11];
-    logic [863:0] profiles_before;
-    logic [863:0] profiles_expected;
+    logic [31:0] values[4][PROFILE_REGS];
+    logic [1155:0] profiles_before;
+    logic [1155:0] profiles_expected;
 
     for (int profile = 0; profile < 4; profile++) begin
-      for (int index = 0; index < 11; index++) begin
+      for (int index = 0; index < PROFILE_REGS; index++) begin
         values[profile][index] = $urandom();
         axil_write(16'('h200 + 64 * profile + 4 * index), values[profile][index]);
       end
     end
     for (int profile = 0; profile < 4; profile++) begin
-      for (int index = 0; index < 11; index++) begin
+      for (int index = 0; index < PROFILE_REGS; index++) begin
         expect_read(16'('h200 + 64 * profile + 4 * index), profile_readback(
                     index, values[profile][index]));
       end
@@ -885,6 +925,27 @@ module ml_host_tb;
     sched_reject_event[2] = 0;
     axil_write(A_IRQ_STATUS, IRQ_ALL);
     expect_irq_bits(IRQ_ALL, 0, "clear all");
+
+    // a late CL or overlay entry of any band sets bit 30
+    axil_write(A_IRQ_ENABLE, IRQ_ENTRY_LATE);
+    for (int band = 0; band < BANDS; band++) begin
+      @(negedge clk);
+      sched_entry_late_event[band] = 1;
+      @(negedge clk);
+      sched_entry_late_event[band] = 0;
+      wait_cycles(3);
+      check(irq, $sformatf("irq low after a late entry of band %0d", band));
+      expect_irq_bits(IRQ_ALL, IRQ_ENTRY_LATE, $sformatf("late entry of band %0d", band));
+      axil_write(A_IRQ_STATUS, IRQ_ENTRY_LATE);
+      wait_cycles(2);
+      check(!irq, "irq high after the late entry bit was cleared");
+    end
+    @(negedge clk);
+    sched_entry_late_event = 3'b101;
+    @(negedge clk);
+    sched_entry_late_event = 0;
+    expect_irq_bits(IRQ_ALL, IRQ_ENTRY_LATE, "late entries of two bands in one cycle");
+    axil_write(A_IRQ_STATUS, IRQ_ALL);
     axil_write(A_IRQ_ENABLE, 0);
   endtask
 
@@ -1141,26 +1202,35 @@ module ml_host_tb;
   // Each unit page answers after its own delay. The time page never answers,
   // so its accesses end in the time-out with SLVERR.
   // A delay of 63 puts the answer 64 cycles after the request, the last one allowed.
-  int unit_delay[7] = '{3, 9, 1, 20, 5, 63, 0};
-  int unit_requests[7];
-  logic unit_request_seen[7];
+  int unit_delay[8] = '{3, 9, 1, 20, 5, 63, 0, 7};
+  int unit_requests[8];
+  logic unit_request_seen[8];
+  bit table_silent = 0;
+  bit table_refuse_writes = 0;
 
   initial begin
-    for (int unit = 0; unit < 7; unit++) begin
+    for (int unit = 0; unit < 8; unit++) begin
       unit_requests[unit] = 0;
       unit_request_seen[unit] = 0;
     end
   end
 
   always @(posedge clk) begin
-    logic [6:0] requests;
-    requests = {time_reg_request, acq_reg_request, sym_reg_request, loop_reg_request,
-                fe_reg_request};
-    for (int unit = 0; unit < 7; unit++) begin
+    logic [7:0] requests;
+    requests = {
+      table_reg_request,
+      time_reg_request,
+      acq_reg_request,
+      sym_reg_request,
+      loop_reg_request,
+      fe_reg_request
+    };
+    check($countones(requests) <= 1, "two unit requests in one cycle");
+    for (int unit = 0; unit < 8; unit++) begin
       if (requests[unit]) begin
         unit_requests[unit]++;
         check(!unit_request_seen[unit], "unit request while one is open");
-        if (unit < 6) begin
+        if (unit < 6 || (unit == 7 && !table_silent)) begin
           unit_request_seen[unit] = 1;
           fork
             answer_unit(unit, ureg_write, ureg_address, ureg_write_data);
@@ -1175,7 +1245,7 @@ module ml_host_tb;
     logic [31:0] answer;
     logic error;
     answer = write ? 32'd0 : {address, data[15:0] ^ 16'(unit)};
-    error = address[5:0] == 6'h3C;
+    error  = unit == 7 ? write && table_refuse_writes : address[5:0] == 6'h3C;
     repeat (unit_delay[unit]) @(posedge clk);
     @(negedge clk);
     case (unit)
@@ -1194,6 +1264,11 @@ module ml_host_tb;
         sym_reg_error = error;
         sym_reg_read_data = answer;
       end
+      7: begin
+        table_reg_done = 1;
+        table_reg_error = error;
+        table_reg_read_data = answer;
+      end
       default: begin
         acq_reg_done = 1;
         acq_reg_error = error;
@@ -1205,6 +1280,9 @@ module ml_host_tb;
     loop_reg_done = 0;
     sym_reg_done = 0;
     acq_reg_done = 0;
+    table_reg_done = 0;
+    table_reg_error = 0;
+    table_reg_read_data = 0;
     fe_reg_read_data = 0;
     loop_reg_read_data = 0;
     sym_reg_read_data = 0;
@@ -1230,7 +1308,8 @@ module ml_host_tb;
       end
     end
     foreach (bases[unit]) begin
-      check(unit_requests[unit] - requests_before[unit] == (unit == 6 ? 2 : 4), "unit request count");
+      check(unit_requests[unit] - requests_before[unit] == (unit == 6 ? 2 : 4),
+            "unit request count");
     end
     check(ureg_write_data == 32'h1234_5678, "unit write data");
 
@@ -1254,10 +1333,57 @@ module ml_host_tb;
     @(negedge clk);
     loop_stale_event = 0;
     wait_cycles(4);
-    expect_irq_bits(IRQ_ALL, 32'h1000_0000 | 32'h0600_0000 | 32'h0080_0000 | 32'h0040_0000 |
-                    32'h0014_0000, "unit events");
+    expect_irq_bits(IRQ_ALL,
+                    32'h1000_0000 | 32'h0600_0000 | 32'h0080_0000 | 32'h0040_0000 | 32'h0014_0000,
+                    "unit events");
     expect_read(A_STALE_DROPS, 3);
     axil_write(A_IRQ_STATUS, IRQ_ALL);
+  endtask
+
+  // The table page goes to the L1 band's table port for its three registers
+  // only. An error answer is SLVERR, and an unanswered access times out.
+  task automatic test_table_page();
+    logic [15:0] registers[3] = '{A_TABLE_INDEX, A_TABLE_DATA, A_TABLE_STATUS};
+    int counts_before[8];
+    int silent_before;
+    foreach (counts_before[unit]) counts_before[unit] = unit_requests[unit];
+    foreach (registers[index]) begin
+      expect_read(registers[index], {registers[index], 16'h0007});
+      check(ureg_address == registers[index] && !ureg_write, "table read on the unit bus");
+      axil_write(registers[index], 32'h8765_4321 + index);
+      check(
+          ureg_address == registers[index] && ureg_write && ureg_write_data == 32'h8765_4321 +
+            index,
+          "table write on the unit bus");
+    end
+    check(unit_requests[7] - counts_before[7] == 6, "table requests for the three registers");
+    for (int unit = 0; unit < 7; unit++) begin
+      check(unit_requests[unit] == counts_before[unit], "table access reached another unit");
+    end
+
+    // a write the band refuses, while reads still pass
+    table_refuse_writes = 1;
+    axil_write(A_TABLE_DATA, 32'h0000_FFFF, SLVERR);
+    expect_read(A_TABLE_DATA, {A_TABLE_DATA, 16'h0007});
+    axil_write(A_TABLE_STATUS, 0, SLVERR);
+    table_refuse_writes = 0;
+    axil_write(A_TABLE_DATA, 32'h0000_FFFF);
+
+    // other offsets never reach the band
+    counts_before[7] = unit_requests[7];
+    expect_read(16'hA0C, 0, SLVERR);
+    axil_write(16'hA40, 1, SLVERR);
+    expect_read(16'hAFC, 0, SLVERR);
+    check(unit_requests[7] == counts_before[7], "undefined table offset reached the band");
+
+    // a band that does not answer gives SLVERR after the unit limit
+    table_silent  = 1;
+    silent_before = cycle;
+    expect_read(A_TABLE_INDEX, 0, SLVERR);
+    check(cycle - silent_before >= 64, "table time-out came early");
+    axil_write(A_TABLE_DATA, 32'h1, SLVERR);
+    table_silent = 0;
+    expect_read(A_TABLE_STATUS, {A_TABLE_STATUS, 16'h0007});
   endtask
 
   // The loop processor's and the symbol path's records go to the dump ring
@@ -1329,8 +1455,8 @@ module ml_host_tb;
     burst_log_record.delete();
     for (int ring = 0; ring < 3; ring++) model_ring_drops[ring] = 0;
     foreach (sources[index]) begin
-      model_held[sources[index]] = 0;
-      kept_count[sources[index]] = 0;
+      model_held[sources[index]]   = 0;
+      kept_count[sources[index]]   = 0;
       first_number[sources[index]] = source_sequence[sources[index]];
     end
     configure_ring(0, bases[0], 64, 63);
@@ -1369,14 +1495,18 @@ module ml_host_tb;
       kept_count[5] += int'(model_offer(5));
       check(double_drop_cycles == drops_seen + 1, $sformatf(
             "%0d cycles with both dump-ring intakes dropping, expected 1",
-            double_drop_cycles - drops_seen));
+            double_drop_cycles - drops_seen
+            ));
     end
     wait_cycles(4);
     for (int ring = 0; ring < 2; ring++) begin
       axil_read(ring_address(ring, R_DROPS), drops_after);
       check(drops_after - drops_before[ring] == model_ring_drops[ring], $sformatf(
-            "ring %0d R_DROPS rose by %0d, expected %0d", ring, drops_after - drops_before[ring],
-            model_ring_drops[ring]));
+            "ring %0d R_DROPS rose by %0d, expected %0d",
+            ring,
+            drops_after - drops_before[ring],
+            model_ring_drops[ring]
+            ));
     end
     expect_irq_bits(32'h1C0, 32'h0C0, "drop interrupts of rings 0 and 1");
 
@@ -1393,10 +1523,9 @@ module ml_host_tb;
       int ring;
       source = int'(burst_log_record[index][31:28]);
       number = int'(burst_log_record[index][27:16]);
-      ring = source == 3 ? 1 : 0;
-      check((source == 3 || source == 5 || source == 6) &&
-                burst_log_record[index] == make_record(source, number), $sformatf(
-            "burst %0d does not hold a record that was sent", index));
+      ring   = source == 3 ? 1 : 0;
+      check((source == 3 || source == 5 || source == 6) && burst_log_record[index] == make_record(
+            source, number), $sformatf("burst %0d does not hold a record that was sent", index));
       check(burst_log_address[index] == bases[ring] + 64 * ring_bursts[ring], $sformatf(
             "burst %0d at 0x%08x", index, burst_log_address[index]));
       check(number == last_number[source] + 1, $sformatf(
@@ -1405,11 +1534,15 @@ module ml_host_tb;
       ring_bursts[ring]++;
     end
     foreach (sources[index]) begin
-      check(last_number[sources[index]] - first_number[sources[index]] + 1 ==
-                kept_count[sources[index]], $sformatf(
-            "source %0d wrote %0d records, expected %0d", sources[index],
-            last_number[sources[index]] - first_number[sources[index]] + 1,
-            kept_count[sources[index]]));
+      check(
+          last_number[sources[index]] - first_number[sources[index]] + 1 ==
+                kept_count[sources[index]],
+          $sformatf(
+          "source %0d wrote %0d records, expected %0d",
+          sources[index],
+          last_number[sources[index]] - first_number[sources[index]] + 1,
+          kept_count[sources[index]]
+          ));
     end
     axil_write(ring_address(0, R_CTRL), 0);
     axil_write(ring_address(1, R_CTRL), 0);
@@ -1586,7 +1719,10 @@ module ml_host_tb;
         "CMD_ARG1",
         "CMD_ARG2",
         "DUMP_DROPS",
-        "STALE_DROPS"
+        "STALE_DROPS",
+        "TABLE_INDEX",
+        "TABLE_DATA",
+        "TABLE_STATUS"
     };
     int unsigned offsets[$] = '{
         'h00,
@@ -1604,10 +1740,44 @@ module ml_host_tb;
         'h64,
         'h68,
         'h70,
-        'h74
+        'h74,
+        'hA00,
+        'hA04,
+        'hA08
     };
-    int unsigned channel_offsets[9] = '{'hC0, 'hC4, 'hC8, 'hCC, 'hD0, 'hD4, 'hD8, 'hDC, 'hE0};
-    int unsigned irq_lsb[8] = '{0, 3, 6, 9, 12, 15, 16, 17};
+    int unsigned channel_offsets[10] = '{
+        'hC0,
+        'hC4,
+        'hC8,
+        'hCC,
+        'hD0,
+        'hD4,
+        'hD8,
+        'hDC,
+        'hE0,
+        'hE4
+    };
+    int unsigned irq_lsb[9] = '{0, 3, 6, 9, 12, 15, 16, 17, 30};
+    // Values of the specification, in the order of the header's CONSTANT list
+    int unsigned constants[17] = '{
+        10,
+        40,
+        41,
+        0,
+        1,
+        2,
+        0,
+        1,
+        3,
+        512,
+        1,
+        'h7FFF_FFFF,
+        5,
+        3,
+        8,
+        41,
+        16320
+    };
     int unsigned ring_offsets[8] = '{
         R_ADDR,
         R_SIZE,
@@ -1635,12 +1805,12 @@ module ml_host_tb;
               "header interrupt bit");
       end
     end
-    for (int irq_index = 5; irq_index < 8; irq_index++) begin
+    for (int irq_index = 5; irq_index < 9; irq_index++) begin
       check(header_register("IRQ", 0, irq_index) == 1 << irq_lsb[irq_index],
             "header interrupt bit");
     end
     for (int profile = 0; profile < 4; profile++) begin
-      for (int index = 0; index < 11; index++) begin
+      for (int index = 0; index < PROFILE_REGS; index++) begin
         check(header_register("PROFILE", profile, index) == 'h200 + 64 * profile + 4 * index,
               "header profile register");
       end
@@ -1655,10 +1825,50 @@ module ml_host_tb;
       for (int channel = 0; channel < 24; channel += 23) begin
         check(header_register("LANE", 32 * band + channel, 39) == 32'(channel_address(
               band, channel, 4 * 39)), "header lane");
-        for (int index = 0; index < 9; index++) begin
+        check(header_register("LANE", 32 * band + channel, 40) == 32'(channel_address(
+              band, channel, 'hA0)), "header Weil lane");
+        for (int index = 0; index < 10; index++) begin
           check(header_register("CHANNEL", 32 * band + channel, index) == 32'(channel_address(
                 band, channel, channel_offsets[index])), "header channel register");
         end
+      end
+    end
+
+    // constants and field packing of the Weil and L1C registers
+    foreach (constants[index]) begin
+      check(header_register("CONSTANT", index, 0) == constants[index], $sformatf(
+            "header constant %0d", index));
+    end
+    for (int trial = 0; trial < 50; trial++) begin
+      logic [31:0] a = $urandom();
+      logic [31:0] b = $urandom();
+      logic [31:0] weil;
+      logic [31:0] packed_fields;
+      // WEIL: arms 1:0, modulations 3:2 and 5:4, overlay 7:6, pad 14:8, length 29:16
+      weil = {2'b00, b[20:7], 1'b0, b[6:0], a[7:0]};
+      check(header_register("PWEIL", int'(a[7:0]), int'(b[20:0])) == weil, "header WEIL fields");
+      check(header_register("POVERLAY", int'(a[0]), int'(b[10:0])) == {5'd0, b[10:0], 15'd0, a[0]},
+            "header OVERLAY fields");
+      // w 12:0 and p 26:13
+      packed_fields = {5'd0, b[13:0], a[12:0]};
+      check(header_register("WEIL_ARM", int'(a[12:0]), int'(b[13:0])) == packed_fields,
+            "header Weil lane fields");
+      check(header_register("OVERLAY_LFSR", int'(a[10:0]), int'(b[10:0])
+            ) == {10'd0, b[10:0], a[10:0]}, "header overlay LFSR fields");
+      check(header_register("CH_OVERLAY_DATA", int'(a[10:0]), int'(b[15:0])
+            ) == {b[15:0], 5'd0, a[10:0]}, "header overlay request data");
+      check(header_register("NCO_DATA", int'(a[15:0]), int'(b[1:0])) == {14'd0, b[1:0], a[15:0]},
+            "header NCO data with a code move");
+      check(header_register("CORR_BOC11", int'($signed(a[10:0])), int'(b[0])
+            ) == {18'd0, 1'b1, 1'b0, b[0], a[10:0]}, "header BOC(1,1)-only correlator field");
+    end
+
+    // soft symbols of an L1C record, symbol i in bits 64 + 8i, two's complement
+    for (int trial = 0; trial < 20; trial++) begin
+      for (int word = 0; word < 16; word++) record[word*32+:32] = $urandom();
+      for (int i = 0; i < 8; i++) begin
+        logic signed [7:0] symbol = record[64+8*i+:8];
+        check(header_record_field(record, 6, i) == int'(symbol), "header soft symbol");
       end
     end
 
@@ -1842,6 +2052,8 @@ module ml_host_tb;
     $display("cycle %0d: test_unit_pages done, %0d errors", cycle, errors);
     test_unit_sources();
     $display("cycle %0d: test_unit_sources done, %0d errors", cycle, errors);
+    test_table_page();
+    $display("cycle %0d: test_table_page done, %0d errors", cycle, errors);
     test_same_cycle_drops();
     $display("cycle %0d: test_same_cycle_drops done, %0d errors", cycle, errors);
     test_result_crossing();
