@@ -13,7 +13,9 @@ module ml_sym_calc (
     set_coded_shift,
     set_message_limit,
     sym_value,
+    sym_sign,
     sym_magnitude,
+    soft_magnitude,
     step_first,
     append_bit,
     append_decoded,
@@ -43,6 +45,8 @@ module ml_sym_calc (
     place_append_span,
     place_sym_value,
     quant_magnitude,
+    quant_soft,
+    mode_l1c,
     values_ten,
     uncoded,
     growth_next,
@@ -54,6 +58,7 @@ module ml_sym_calc (
     l2_after,
     append_epoch,
     buffer_next,
+    soft_buffer_next,
     unconfirmed_next,
     record_payload,
     status_data
@@ -76,7 +81,9 @@ module ml_sym_calc (
   input wire [DETECT_SHIFT_BITS-1:0] set_coded_shift;
   input wire [SYM_STAT_BITS-1:0] set_message_limit;
   input wire [SYM_SUM_BITS-1:0] sym_value;
+  input wire sym_sign;
   input wire [SYM_MAGNITUDE_BITS-1:0] sym_magnitude;
+  input wire [SYM_SOFT_MAGNITUDE_BITS-1:0] soft_magnitude;
   input wire step_first;
   input wire append_bit;
   input wire append_decoded;
@@ -106,6 +113,8 @@ module ml_sym_calc (
   output reg [SPAN_BITS-1:0] place_append_span;
   output reg [SYM_SUM_BITS-1:0] place_sym_value;
   output wire [SYM_MAGNITUDE_BITS-1:0] quant_magnitude;
+  output wire [SYM_SOFT_MAGNITUDE_BITS-1:0] quant_soft;
+  output wire mode_l1c;
   output wire values_ten;
   output wire uncoded;
   output wire [SYM_STAT_BITS-1:0] growth_next;
@@ -117,6 +126,7 @@ module ml_sym_calc (
   output wire [STATUS_L2_BITS-1:0] l2_after;
   output wire [ML_EPOCH_BITS-1:0] append_epoch;
   output wire [SYM_RECORD_BITS-1:0] buffer_next;
+  output wire [SYM_WORD_BITS-1:0] soft_buffer_next;
   output wire [SYM_UNCONFIRMED_BITS-1:0] unconfirmed_next;
   output reg [ML_BEAT_BITS-1:0] record_payload;
   output wire [STATUS_BITS+ML_GENERATION_BITS-1:0] status_data;
@@ -176,6 +186,7 @@ module ml_sym_calc (
 
   // STATUS
   // Words 2 and 3 hold the C/A histogram, so their fields count only in their own modes.
+  // Word 2 holds the soft symbols in L1C mode.
   wire status_decoder = w0_mode == SYM_MODE_CM || w0_mode == SYM_MODE_L5;
   wire status_detect = w0_mode == SYM_MODE_DETECT;
   assign status_data = {
@@ -258,6 +269,24 @@ module ml_sym_calc (
   assign quant_magnitude = |sym_shifted[SYM_SUM_BITS-1:SYM_MAGNITUDE_BITS] ?
       SYM_MAGNITUDE_MAX[SYM_MAGNITUDE_BITS-1:0] : sym_shifted[SYM_MAGNITUDE_BITS-1:0];
 
+  // L1C SOFT SYMBOL
+  // Sign and magnitude are registered apart, and the negation is made as the
+  // symbol enters the buffer, so no stage holds both the shift and the add.
+  localparam [SYM_SOFT_MAGNITUDE_BITS-1:0] SOFT_FULL = SYM_SOFT_MAX[SYM_SOFT_MAGNITUDE_BITS-1:0];
+
+  assign mode_l1c = w0_mode == SYM_MODE_L1C;
+  assign quant_soft = |sym_shifted[SYM_SUM_BITS-1:SYM_SOFT_MAGNITUDE_BITS] ?
+      SOFT_FULL : sym_shifted[SYM_SOFT_MAGNITUDE_BITS-1:0];
+
+  wire [SYM_SOFT_BITS-1:0] soft_positive = {1'b0, soft_magnitude};
+  wire [SYM_SOFT_BITS-1:0] soft_symbol = sym_sign ? -soft_positive : soft_positive;
+  wire [SYM_WORD_BITS-1:0] soft_word = {{(SYM_WORD_BITS - SYM_SOFT_BITS) {1'b0}}, soft_symbol};
+  wire [2:0] soft_slot = w1_count[2:0];
+
+  // The first symbol of a record clears the rest of the buffer.
+  assign soft_buffer_next = (w1_count == {W1_COUNT_BITS{1'b0}} ? {SYM_WORD_BITS{1'b0}} : w2) |
+      (soft_word << {soft_slot, 3'b000});
+
   // DECODER STATISTICS
   wire [VIT_METRIC_BITS-1:0] norm_used = step_first ? 8'd0 : w2_norm;
   assign growth_next = w2_growth + {4'd0, norm_used};
@@ -267,8 +296,7 @@ module ml_sym_calc (
 
   // MESSAGE WINDOW
   wire [SYM_STAT_BITS+6:0] growth_scaled = {7'd0, w2_growth} << set_coded_shift;
-  assign window_pass = growth_scaled < {7'd0, w2_magnitude} &&
-      w2_magnitude >= set_message_limit;
+  assign window_pass = growth_scaled < {7'd0, w2_magnitude} && w2_magnitude >= set_message_limit;
   assign message_after = window_pass ? SYM_MESSAGE_CODED :
       w2_fail ? SYM_MESSAGE_UNCODED : w2_message;
   assign pair_after = window_pass ? w2_pair : !w2_pair;
@@ -384,12 +412,19 @@ module ml_sym_calc (
     if (!record_message && !record_power) begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DECODED;
       record_payload[DECODED_EPOCH_LSB+:ML_EPOCH_BITS] = w1_epoch;
-      record_payload[DECODED_COUNT_LSB+:DECODED_COUNT_BITS] = SYM_RECORD_BITS[DECODED_COUNT_BITS-1:0];
       record_payload[DECODED_SOURCE_LSB+:SYM_SOURCE_BITS] = record_source;
-      if (record_source != SYM_SOURCE_CA) begin
-        record_payload[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] = w2_unconfirmed;
+      if (record_source == SYM_SOURCE_SOFT) begin
+        record_payload[DECODED_COUNT_LSB+:DECODED_COUNT_BITS] =
+            SYM_SOFT_SYMBOLS[DECODED_COUNT_BITS-1:0];
+        record_payload[DECODED_SOFT_LSB+:SYM_WORD_BITS] = w2;
+      end else begin
+        record_payload[DECODED_COUNT_LSB+:DECODED_COUNT_BITS] =
+            SYM_RECORD_BITS[DECODED_COUNT_BITS-1:0];
+        if (record_source != SYM_SOURCE_CA) begin
+          record_payload[DECODED_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] = w2_unconfirmed;
+        end
+        record_payload[DECODED_BITS_LSB+:SYM_RECORD_BITS] = w1_buffer;
       end
-      record_payload[DECODED_BITS_LSB+:SYM_RECORD_BITS] = w1_buffer;
     end else if (record_message) begin
       record_payload[REC_TYPE_LSB+:REC_TYPE_BITS] = REC_DETECTION;
       record_payload[DETECTION_KIND_LSB+:DETECTION_KIND_BITS] = SYM_DETECTION_MESSAGE;

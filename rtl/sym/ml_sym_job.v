@@ -94,6 +94,7 @@ module ml_sym_job (
   localparam integer CLEAR_BITS = SYM_CHANNEL_INDEX_BITS + 1;
   localparam [W1_STEPS_BITS-1:0] STEPS_FULL = VIT_TRACE_MOVES[W1_STEPS_BITS-1:0];
   localparam [W1_COUNT_BITS-1:0] COUNT_LAST = SYM_RECORD_BITS[W1_COUNT_BITS-1:0] - 1'b1;
+  localparam [W1_COUNT_BITS-1:0] SOFT_LAST = SYM_SOFT_SYMBOLS[W1_COUNT_BITS-1:0] - 1'b1;
 
   // SEQUENCER STATES
   localparam integer STATE_BITS = 5;
@@ -203,6 +204,7 @@ module ml_sym_job (
   reg [SYM_SUM_BITS-1:0] sym_value;
   reg sym_sign;
   reg [SYM_MAGNITUDE_BITS-1:0] sym_magnitude;
+  reg [SYM_SOFT_MAGNITUDE_BITS-1:0] soft_magnitude;
   reg step_first;
   reg step_trace;
   reg append_bit;
@@ -236,6 +238,8 @@ module ml_sym_job (
   wire [SPAN_BITS-1:0] place_append_span;
   wire [SYM_SUM_BITS-1:0] place_sym_value;
   wire [SYM_MAGNITUDE_BITS-1:0] quant_magnitude;
+  wire [SYM_SOFT_MAGNITUDE_BITS-1:0] quant_soft;
+  wire mode_l1c;
   wire values_ten;
   wire uncoded;
   wire [SYM_STAT_BITS-1:0] growth_next;
@@ -247,6 +251,7 @@ module ml_sym_job (
   wire [STATUS_L2_BITS-1:0] l2_after;
   wire [ML_EPOCH_BITS-1:0] append_epoch;
   wire [SYM_RECORD_BITS-1:0] buffer_next;
+  wire [SYM_WORD_BITS-1:0] soft_buffer_next;
   wire [SYM_UNCONFIRMED_BITS-1:0] unconfirmed_next;
   wire [ML_BEAT_BITS-1:0] record_payload;
 
@@ -264,7 +269,9 @@ module ml_sym_job (
       .set_coded_shift(set_coded_shift),
       .set_message_limit(set_message_limit),
       .sym_value(sym_value),
+      .sym_sign(sym_sign),
       .sym_magnitude(sym_magnitude),
+      .soft_magnitude(soft_magnitude),
       .step_first(step_first),
       .append_bit(append_bit),
       .append_decoded(append_source == SYM_SOURCE_VITERBI),
@@ -294,6 +301,8 @@ module ml_sym_job (
       .place_append_span(place_append_span),
       .place_sym_value(place_sym_value),
       .quant_magnitude(quant_magnitude),
+      .quant_soft(quant_soft),
+      .mode_l1c(mode_l1c),
       .values_ten(values_ten),
       .uncoded(uncoded),
       .growth_next(growth_next),
@@ -305,6 +314,7 @@ module ml_sym_job (
       .l2_after(l2_after),
       .append_epoch(append_epoch),
       .buffer_next(buffer_next),
+      .soft_buffer_next(soft_buffer_next),
       .unconfirmed_next(unconfirmed_next),
       .record_payload(record_payload),
       .status_data(status_data)
@@ -344,6 +354,7 @@ module ml_sym_job (
       sym_value <= {SYM_SUM_BITS{1'b0}};
       sym_sign <= 1'b0;
       sym_magnitude <= 3'd0;
+      soft_magnitude <= {SYM_SOFT_MAGNITUDE_BITS{1'b0}};
       step_first <= 1'b0;
       step_trace <= 1'b0;
       append_bit <= 1'b0;
@@ -478,11 +489,20 @@ module ml_sym_job (
 
         STATE_QUANT: begin
           sym_magnitude <= quant_magnitude;
+          soft_magnitude <= quant_soft;
           append_bit <= sym_sign;
-          append_source <= SYM_SOURCE_SIGNS;
           append_span <= values_ten ? SYM_L5_VALUES[SPAN_BITS-1:0] : 10'd1;
-          append_return <= STATE_PAIR;
-          job_state <= uncoded ? STATE_APPEND : STATE_PAIR;
+          // An L1C symbol goes straight to the record buffer, and word 2 holds
+          // soft symbols there, not the message result.
+          if (mode_l1c) begin
+            append_source <= SYM_SOURCE_SOFT;
+            append_return <= STATE_NEXT;
+            job_state <= STATE_APPEND;
+          end else begin
+            append_source <= SYM_SOURCE_SIGNS;
+            append_return <= STATE_PAIR;
+            job_state <= uncoded ? STATE_APPEND : STATE_PAIR;
+          end
         end
 
         STATE_PAIR: begin
@@ -548,17 +568,29 @@ module ml_sym_job (
         end
 
         STATE_APPEND: begin
-          w1[W1_BUFFER_LSB+:SYM_RECORD_BITS] <= w1_count == 5'd0 ?
-              {31'd0, append_bit} : buffer_next;
           w1[W1_COUNT_LSB+:W1_COUNT_BITS] <= w1_count + 1'b1;
           if (w1_count == 5'd0) begin
             w1[W1_EPOCH_LSB+:ML_EPOCH_BITS] <= append_epoch;
           end
-          // Word 2 holds the histogram in C/A mode.
-          if (append_source != SYM_SOURCE_CA) begin
-            w2[W2_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] <= unconfirmed_next;
+          // Word 2 holds the histogram in C/A mode and the soft symbols in L1C mode.
+          if (append_source == SYM_SOURCE_SOFT) begin
+            w2 <= soft_buffer_next;
+          end else begin
+            w1[W1_BUFFER_LSB+:SYM_RECORD_BITS] <= w1_count == 5'd0 ?
+                {31'd0, append_bit} : buffer_next;
+            if (append_source != SYM_SOURCE_CA) begin
+              w2[W2_UNCONFIRMED_LSB+:SYM_UNCONFIRMED_BITS] <= unconfirmed_next;
+            end
           end
           job_state <= append_return;
+          if (append_source == SYM_SOURCE_SOFT && w1_count == SOFT_LAST) begin
+            w1[W1_COUNT_LSB+:W1_COUNT_BITS] <= 5'd0;
+            record_kind <= RECORD_DECODED;
+            record_source <= append_source;
+            record_beat <= 2'd0;
+            record_return <= append_return;
+            job_state <= STATE_RECORD;
+          end
           if (w1_count == COUNT_LAST) begin
             record_kind <= RECORD_DECODED;
             record_source <= append_source;

@@ -115,6 +115,7 @@ module ml_sym_regs (
       SYM_MODE_CM: config_legal = select_band == BAND_L2 && !write_short;
       SYM_MODE_L5: config_legal = select_band == BAND_L5;
       SYM_MODE_DETECT: config_legal = select_band == BAND_L2 && !write_short;
+      SYM_MODE_L1C: config_legal = select_band == BAND_L1 && !write_short;
       default: config_legal = 1'b0;
     endcase
     if (|reg_data_q[31:CONFIG_BITS]) begin
@@ -332,8 +333,9 @@ module ml_sym_regs (
   // SETTINGS SAMPLED FOR A VALUE
   // The magnitude a window needs is multiplied out before a value samples it, so
   // the window end only compares. A window length of 0 stands for 256.
-  wire [DETECT_WINDOW_BITS:0] steps_whole = {reg_message_steps == {DETECT_WINDOW_BITS{1'b0}},
-      reg_message_steps};
+  wire [DETECT_WINDOW_BITS:0] steps_whole = {
+    reg_message_steps == {DETECT_WINDOW_BITS{1'b0}}, reg_message_steps
+  };
   wire [SYM_STAT_BITS-1:0] message_limit =
       {{(SYM_STAT_BITS - DETECT_LEVEL_BITS) {1'b0}}, reg_message_level} *
       {{(SYM_STAT_BITS - DETECT_WINDOW_BITS - 1) {1'b0}}, steps_whole};

@@ -60,6 +60,9 @@ module ml_sym_tb;
   // SCOREBOARD
   ml_sym_model model = new();
   ml_sym_confirm confirm = new();
+  // L1C tests check against their own reference instead of the model.
+  ml_l1c_reference l1c = new();
+  bit own_reference = 1'b0;
   int unconfirmed_records = 0;
   int passed_windows = 0;
   bit [31:0] pending_config;
@@ -84,14 +87,20 @@ module ml_sym_tb;
     cycle <= cycle + 1;
     if (rst_n) begin
       for (int b = 0; b < 3; b++) begin
-        if (chan_event_valid[b])
+        if (chan_event_valid[b]) begin
           model.event_in(b, chan_event_channel[5*b+:5], chan_event_generation[4*b+:4]);
+          l1c.event_in(b, chan_event_channel[5*b+:5], chan_event_generation[4*b+:4]);
+        end
       end
       // A configuration write reaches the model in the cycle the design writes its
       // array, so values on either side of it see the same settings in both.
-      if (u_dut.u_regs.config_write) void'(model.reg_write(REG_SYM_CONFIG, pending_config));
+      if (u_dut.u_regs.config_write) begin
+        if (own_reference) l1c.configure(model.select[6:5], model.select[4:0], pending_config);
+        else void'(model.reg_write(REG_SYM_CONFIG, pending_config));
+      end
       if (soft_valid && soft_ready) begin
-        model.soft_in(soft_data);
+        if (own_reference) l1c.soft_in(soft_data);
+        else model.soft_in(soft_data);
         accepted_values++;
       end
       if (sym_record_valid) begin
@@ -163,7 +172,23 @@ module ml_sym_tb;
 
   // Records are compared in order as soon as both sides have them.
   always @(negedge clk) begin
-    while (got.size() > 0 && model.records.size() > 0) begin
+    while (own_reference && got.size() > 0 && l1c.records.size() > 0) begin
+      automatic ml_sym_record_t from_design = got.pop_front();
+      automatic ml_sym_record_t expected = l1c.records.pop_front();
+      compared++;
+      if (from_design !== expected)
+        fail($sformatf(
+             "record %0d differs\n  from_design   %h\n  expected %h",
+             compared,
+             from_design[255:0],
+             expected[255:0]
+             ));
+    end
+    if (own_reference && got.size() > 0 && l1c.records.size() == 0) begin
+      fail("from_design sent a record the L1C reference did not make");
+      void'(got.pop_front());
+    end
+    while (!own_reference && got.size() > 0 && model.records.size() > 0) begin
       automatic ml_sym_record_t from_design = got.pop_front();
       automatic ml_sym_record_t expected = model.records.pop_front();
       compared++;
@@ -176,7 +201,7 @@ module ml_sym_tb;
              expected[255:0]
              ));
     end
-    if (got.size() > 0 && model.records.size() == 0) begin
+    if (!own_reference && got.size() > 0 && model.records.size() == 0) begin
       fail("from_design sent a record the model did not make");
       void'(got.pop_front());
     end
@@ -287,7 +312,10 @@ module ml_sym_tb;
     @(posedge clk);
     sym_reg_request <= 1'b0;
     ureg_write_data <= '0;
-    if (write && address == REG_SYM_CONFIG) begin
+    if (write && address == REG_SYM_CONFIG && own_reference) begin
+      expected_error = !l1c_config_legal(model.select, data);
+      pending_config = data;
+    end else if (write && address == REG_SYM_CONFIG) begin
       automatic int select_band = int'(model.select[6:5]);
       expected_error = !model.select_valid() || !ml_sym_model::config_legal(select_band, data);
       pending_config = data;
@@ -316,7 +344,7 @@ module ml_sym_tb;
              error,
              expected_error
              ));
-      if (!write && !error && read_data != expected_data)
+      if (!write && !error && read_data != expected_data && !own_reference)
         fail($sformatf("register %h read %h, model %h", address, read_data, expected_data));
     end
   endtask
@@ -354,12 +382,29 @@ module ml_sym_tb;
     soft_paired.delete();
     tick(3);
     model.reset();
+    l1c.reset();
     confirm.clear();
     got.delete();
     foreach (generation[b, c]) generation[b][c] = '0;
     detect_setting = DetectReset;
     rst_n <= 1'b1;
   endtask
+
+  // The mode table of the specification, for the L1C tests
+  function automatic bit l1c_config_legal(bit [6:0] select, bit [31:0] data);
+    int band = int'(select[6:5]);
+    bit [2:0] mode = data[2:0];
+    bit short_dumps = data[3];
+    if (band == 3 || select[4:0] >= 24 || data[31:8] != 0) return 1'b0;
+    case (mode)
+      SYM_MODE_OFF: return 1'b1;
+      SYM_MODE_CA: return band == ML_BAND_L1 || band == ML_BAND_L2;
+      SYM_MODE_CM, SYM_MODE_DETECT: return band == ML_BAND_L2 && !short_dumps;
+      SYM_MODE_L5: return band == ML_BAND_L5;
+      SYM_MODE_L1C: return band == ML_BAND_L1 && !short_dumps;
+      default: return 1'b0;
+    endcase
+  endfunction
 
   // SIGNALS
   // One channel's values, in epoch order, before interleaving.
@@ -1129,7 +1174,7 @@ module ml_sym_tb;
       return;
     end
     growth = r[DETECTION_FIRST_LSB+:32];
-    have = r[DETECTION_SECOND_LSB+:32];
+    have   = r[DETECTION_SECOND_LSB+:32];
     if (growth != 0 || have != magnitude || r[DETECTION_PASS_BIT] != pass)
       fail($sformatf(
            "%s: first window growth %0d, magnitude %0d, passed %0d, expected 0, %0d, %0d",
@@ -1148,8 +1193,8 @@ module ml_sym_tb;
     bit [7:0] status;
     read_status(ML_BAND_L2, channel, status);
     if (status[STATUS_MESSAGE_LSB+:2] != message)
-      fail($sformatf("%s: message result %0d, expected %0d", what, status[STATUS_MESSAGE_LSB+:2],
-                     message));
+      fail($sformatf(
+           "%s: message result %0d, expected %0d", what, status[STATUS_MESSAGE_LSB+:2], message));
   endtask
 
   task automatic level_channel(ref stream_t stream, input int channel, int bits, int amplitude);
@@ -1209,11 +1254,264 @@ module ml_sym_tb;
     expect_window(6, 256, 1'b1, "256 symbols of magnitude 1 in 256 steps at level 1");
   endtask
 
+  // L1C SOFT SYMBOLS
+  // Data symbols of 10 ms with lost epochs, checked against the L1C reference
+  // and, apart from it, by the sign of each symbol against the bit sent.
+  typedef struct {
+    int band;
+    int channel;
+    int first;
+    int shift;
+    bit bits[$];
+    int values[$];
+    bit lost[$];
+  } l1c_sent_t;
+
+  l1c_sent_t l1c_sent[$];
+  int l1c_symbols_checked = 0;
+  int l1c_erasures_seen = 0;
+
+  // Symbols from epoch first on, lost_permille of them missing. Gaps stay within
+  // SYM_GAP_MAX, and a few values are set to the ends of the value range.
+  function automatic void l1c_stream(ref stream_t stream, input int band, int channel, int symbols,
+                                     int amplitude, int sigma, int lose_permille, int first,
+                                     int shift);
+    l1c_sent_t sent;
+    int run = 0;
+    sent.band = band;
+    sent.channel = channel;
+    sent.first = first;
+    sent.shift = shift;
+    for (int k = 0; k < symbols; k++) begin
+      bit u = 1'($urandom_range(0, 1));
+      int value = clip16((u ? -amplitude : amplitude) + gauss(sigma));
+      bit lose = k > 0 && k < symbols - 1 && run < SYM_GAP_MAX && int'($urandom_range(
+          0, 999
+      )) < lose_permille;
+      if (k % 37 == 5) value = u ? -32768 : 32767;
+      run = lose ? run + 1 : 0;
+      sent.bits.push_back(u);
+      sent.values.push_back(value);
+      sent.lost.push_back(lose);
+      if (!lose)
+        stream.words.push_back(
+            soft_word(
+            value, 16'(first + k), generation[band][channel], band, channel, SOFT_KIND_PROMPT));
+    end
+    l1c_sent.push_back(sent);
+  endfunction
+
+  // Every symbol of the channel's records of one generation against the value sent
+  // at its epoch, and its sign against the bit
+  function automatic void l1c_check_signs(int index, bit [3:0] record_generation, int min_records);
+    l1c_sent_t sent = l1c_sent[index];
+    int records = 0;
+    foreach (history[i]) begin
+      ml_sym_record_t r = history[i];
+      if (r[3:0] == REC_DECODED && r[5:4] == sent.band && r[10:6] == sent.channel &&
+          r[14:11] == record_generation) begin
+        int start = int'(16'(r[31:16] - 16'(sent.first)));
+        records++;
+        if (r[DECODED_SOURCE_LSB+:2] != SYM_SOURCE_SOFT || r[40:32] != 9'd8)
+          fail($sformatf(
+               "L1C record %0d/%0d: source %0d count %0d",
+               sent.band,
+               sent.channel,
+               r[DECODED_SOURCE_LSB+:2],
+               r[40:32]
+               ));
+        for (int k = 0; k < SYM_SOFT_SYMBOLS; k++) begin
+          int symbol = int'($signed(r[64+8*k+:8]));
+          int at = start + k;
+          if (at < 0 || at >= sent.bits.size()) begin
+            fail($sformatf(
+                 "L1C record %0d/%0d at epoch %0d lies outside the symbols sent",
+                 sent.band,
+                 sent.channel,
+                 r[31:16]
+                 ));
+            break;
+          end
+          l1c_symbols_checked++;
+          if (sent.lost[at]) begin
+            l1c_erasures_seen++;
+            if (symbol != 0)
+              fail($sformatf(
+                   "L1C %0d/%0d symbol %0d was lost but reads %0d",
+                   sent.band,
+                   sent.channel,
+                   at,
+                   symbol
+                   ));
+          end else begin
+            int magnitude = (sent.values[at] < 0 ? -sent.values[at] : sent.values[at]) >> sent.shift;
+            int want = magnitude > 127 ? 127 : magnitude;
+            if (sent.bits[at]) want = -want;
+            if (symbol != want || (symbol != 0 && (symbol < 0) != sent.bits[at]))
+              fail($sformatf(
+                   "L1C %0d/%0d symbol %0d reads %0d for value %0d and bit %0d",
+                   sent.band,
+                   sent.channel,
+                   at,
+                   symbol,
+                   sent.values[at],
+                   sent.bits[at]
+                   ));
+          end
+        end
+      end
+    end
+    if (records < min_records)
+      fail($sformatf(
+           "L1C channel %0d/%0d: %0d records, expected at least %0d",
+           sent.band,
+           sent.channel,
+           records,
+           min_records
+           ));
+  endfunction
+
+  task automatic expect_status(int band, int channel, bit [7:0] expected, string what);
+    bit [7:0] status;
+    read_status(band, channel, status);
+    if (status != expected)
+      fail($sformatf("%s: SYM_STATUS %h, expected %h", what, status, expected));
+  endtask
+
+  task automatic test_l1c();
+    stream_t streams[$];
+    stream_t stream;
+    bit [31:0] data;
+    bit error;
+    int shifts[6] = '{0, 2, 4, 6, 8, 12};
+    bit [3:0] old_generation;
+    own_reference = 1'b1;
+
+    // the mode exists on L1 with 10 ms dumps only
+    for (int band = 0; band < 4; band++) begin
+      for (int short_dumps = 0; short_dumps < 2; short_dumps++) begin
+        reg_write(REG_SYM_SELECT, {25'd0, 2'(band), 5'd9});
+        reg_access(1'b1, REG_SYM_CONFIG, {24'd0, 4'd2, 1'(short_dumps), SYM_MODE_L1C}, data, error);
+        reg_access(1'b0, REG_SYM_CONFIG, 0, data, error);
+        if (band == ML_BAND_L1 && short_dumps == 0 && data != {24'd0, 4'd2, 1'b0, SYM_MODE_L1C})
+          fail($sformatf("SYM_CONFIG read %h after an L1C configuration", data));
+      end
+    end
+    reg_write(REG_SYM_SELECT, {25'd0, 2'd0, 5'd9});
+    reg_write(REG_SYM_CONFIG, 32'd0);
+
+    // six channels at their own shifts, with lost values
+    for (int c = 0; c < 6; c++) begin
+      stream.words.delete();
+      channel_event(ML_BAND_L1, c);
+      configure(ML_BAND_L1, c, SYM_MODE_L1C, 1'b0, shifts[c]);
+      begin
+        int amplitude = c == 5 ? 20000 : 60 << shifts[c];
+        l1c_stream(stream, ML_BAND_L1, c, 160, amplitude, amplitude / 6, c == 1 ? 0 : 80,
+                   1 + 50 * c, shifts[c]);
+      end
+      // the other kinds are ignored on an L1C channel
+      if (c == 2) begin
+        stream.words.insert(
+            10, soft_word(500, 16'(1 + 50 * c + 10), generation[0][c], 0, c, SOFT_KIND_DATA_POWER));
+        stream.words.insert(20, soft_word(
+                            500, 16'(1 + 50 * c + 20), generation[0][c], 0, c, SOFT_KIND_PILOT_POWER
+                            ));
+      end
+      streams.push_back(stream);
+    end
+    play(streams);
+    wait_idle();
+    for (int c = 0; c < 6; c++) begin
+      l1c_check_signs(c, generation[ML_BAND_L1][c], 15);
+      expect_status(ML_BAND_L1, c, 8'h01, "L1C channel tracking");
+    end
+
+    // channel 1 ended at epoch 210: a repeated value, a late one, a gap of nine
+    // epochs that resyncs, and a gap of exactly SYM_GAP_MAX
+    push_soft(soft_word(-700, 16'd211, generation[0][1], 0, 1, SOFT_KIND_PROMPT));
+    push_soft(soft_word(-700, 16'd211, generation[0][1], 0, 1, SOFT_KIND_PROMPT));
+    push_soft(soft_word(900, 16'd205, generation[0][1], 0, 1, SOFT_KIND_PROMPT));
+    push_soft(soft_word(-900, 16'd221, generation[0][1], 0, 1, SOFT_KIND_PROMPT));
+    push_soft(soft_word(-900, 16'd222, generation[0][1], 0, 1, SOFT_KIND_PROMPT));
+    for (int e = 231; e < 245; e++)
+      push_soft(soft_word(e[0] ? 1500 : -1500, 16'(e), generation[0][1], 0, 1, SOFT_KIND_PROMPT));
+    wait_idle();
+
+    // a new generation in the middle of a record: the partial record is lost,
+    // values of the old generation are stale, and the new track starts afresh
+    stream.words.delete();
+    streams.delete();
+    l1c_stream(stream, ML_BAND_L1, 6, 13, 2000, 200, 0, 40, 6);
+    channel_event(ML_BAND_L1, 6);
+    configure(ML_BAND_L1, 6, SYM_MODE_L1C, 1'b0, 6);
+    foreach (stream.words[i]) stream.words[i][SOFT_GENERATION_LSB+:4] = generation[0][6];
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+    old_generation = generation[0][6];
+    channel_event(ML_BAND_L1, 6);
+    push_soft(soft_word(1000, 16'd53, old_generation, 0, 6, SOFT_KIND_PROMPT));
+    push_soft(soft_word(1000, 16'd54, old_generation, 0, 6, SOFT_KIND_PROMPT));
+    wait_idle();
+    expect_status(ML_BAND_L1, 6, 8'h00, "L1C channel with state of an old generation");
+    stream.words.delete();
+    streams.delete();
+    l1c_stream(stream, ML_BAND_L1, 6, 40, 2000, 200, 100, 7, 6);
+    streams.push_back(stream);
+    play(streams);
+    wait_idle();
+    l1c_check_signs(l1c_sent.size() - 2, old_generation, 1);
+    l1c_check_signs(l1c_sent.size() - 1, generation[0][6], 4);
+    expect_status(ML_BAND_L1, 6, 8'h01, "L1C channel after the new generation");
+
+    // a value and an event for its channel in the same cycle, then the mode
+    // switched off and on again, which keeps the state
+    generation[0][6]++;
+    paired_events.push_back('{ML_BAND_L1, 6, generation[0][6]});
+    push_soft(soft_word(600, 16'd300, generation[0][6] - 4'd1, 0, 6, SOFT_KIND_PROMPT), 1'b1);
+    wait_idle();
+    for (int e = 0; e < 5; e++)
+      push_soft(soft_word(-3000, 16'(400 + e), generation[0][6], 0, 6, SOFT_KIND_PROMPT));
+    wait_idle();
+    configure(ML_BAND_L1, 6, SYM_MODE_OFF, 1'b0, 6);
+    push_soft(soft_word(-3000, 16'd405, generation[0][6], 0, 6, SOFT_KIND_PROMPT));
+    wait_idle();
+    configure(ML_BAND_L1, 6, SYM_MODE_L1C, 1'b0, 6);
+    for (int e = 406; e < 420; e++)
+      push_soft(soft_word(3000, 16'(e), generation[0][6], 0, 6, SOFT_KIND_PROMPT));
+    wait_idle();
+
+    $display("L1C: %0d symbols checked against the bits sent, %0d of them erasures",
+             l1c_symbols_checked, l1c_erasures_seen);
+    if (l1c_erasures_seen == 0) fail("no erasure was checked");
+  endtask
+
   // FINAL CHECKS
   task automatic finish_checks();
     bit [31:0] data;
     wait_idle();
     tick(10);
+    if (own_reference) begin
+      for (int k = 0; k < SYM_COUNTERS; k++) begin
+        reg_read(REG_SYM_COUNTER_BASE + 16'(4 * k), data);
+        if (data != 32'(l1c.count[k] > 65535 ? 65535 : l1c.count[k]))
+          fail($sformatf("counter %0d reads %0d, reference %0d", k, data, l1c.count[k]));
+      end
+      $display(
+          "L1C counters: accepted %0d, stale %0d, erased %0d, late %0d, resyncs %0d, ignored %0d, records %0d",
+          l1c.count[SYM_COUNT_ACCEPTED], l1c.count[SYM_COUNT_STALE], l1c.count[SYM_COUNT_ERASED],
+          l1c.count[SYM_COUNT_LATE], l1c.count[SYM_COUNT_RESYNCS], l1c.count[SYM_COUNT_IGNORED],
+          l1c.count[SYM_COUNT_RECORDS]);
+      if (l1c.records.size() != 0)
+        fail($sformatf("%0d reference records never sent", l1c.records.size()));
+      if (got.size() != 0) fail($sformatf("%0d from_design records not matched", got.size()));
+      if (irq_seen[0] != 0 || irq_seen[1] != 0) fail("interrupt event in L1C mode");
+      if (stale_seen != l1c.stale_events)
+        fail($sformatf("stale events %0d, reference %0d", stale_seen, l1c.stale_events));
+      if (compared == 0) fail("no record was compared");
+      return;
+    end
     for (int k = 0; k < SYM_COUNTERS; k++) reg_read(REG_SYM_COUNTER_BASE + 16'(4 * k), data);
     if (model.records.size() != 0)
       fail($sformatf("%0d model records never sent", model.records.size()));
@@ -1253,6 +1551,7 @@ module ml_sym_tb;
       "throughput": test_throughput();
       "unconfirmed": test_unconfirmed();
       "message_level": test_message_level();
+      "l1c": test_l1c();
       default: fail($sformatf("unknown test %s", test));
     endcase
     finish_checks();
