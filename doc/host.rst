@@ -49,9 +49,22 @@ The access then passes a fixed pipeline:
 
 The response is registered after s3. With a ready manager, ``bvalid`` or ``rvalid``
 rises five cycles after the request's valid. A partial strobe or an address outside the
-five decoded pages is answered with SLVERR from s2 and reaches no block. The blocks flag
-their own undefined offsets and refused writes. Channel windows answer through the
-channel path and can take longer.
+decoded pages is answered with SLVERR from s2 and reaches no block. The blocks flag
+their own undefined offsets and refused writes. Channel windows and unit pages answer
+through their own paths and can take longer.
+
+Unit pages and the table page
+-----------------------------
+
+An access to a unit page becomes one request on the unit register bus, and the answer
+comes back as done, error and read data from the unit. A unit that does not answer
+within ``ML_UREG_TIMEOUT`` cycles gets SLVERR, and its late answer is ignored.
+
+The table page (0x0A00) goes to the L1 band through ``table_reg_request``. Only
+TABLE_INDEX, TABLE_DATA and TABLE_STATUS are decoded. Every other offset of the page is
+refused in s2 like an undefined page, so the band sees only its three registers. The
+band refuses a TABLE_DATA write while a Weil channel runs, and its error answer becomes
+SLVERR. Bands 1 and 2 have no table, and their table ports are tied off at the top.
 
 Commit
 ------
@@ -64,13 +77,18 @@ shadows are copied at the next ``sched_pass_start`` of band 0, which may be the 
 cycle as the boundary. That copy clears the pending bit and sets interrupt bit 15.
 
 Only the defined fields are stored. A profile is held packed as on ``profile_bus``
-(216 bits), so the active copy is a plain register load.
+(289 bits), so the active copy is a plain register load. The WEIL, TMBOC and OVERLAY
+registers (profile registers 11 to 13) fill bits 216 to 288. The WEIL fields lie on the
+bus in register order with bit 15 dropped, and OVERLAY bit 0 (TMBOC slot 32) lands
+directly above the 32 slot bits of TMBOC, so each register is one contiguous store.
 
 Command path
 ------------
 
-A write to a configuration lane or a command register becomes one command word for the
-band's ``ml_sched``. Arguments 0 and 1 carry CMD_ARG0 and CMD_ARG1. Argument 2 carries
+A write to a configuration lane (0 to 11 and 40) or a command register becomes one
+command word for the band's ``ml_sched``. CH_OVERLAY at 0xE4 gives the OVERLAY opcode. A
+write to lanes 12 to 39 or to an offset between lane 40 and CH_STATUS is refused with
+SLVERR, and reads of lanes 0 to 40 become READ commands. Arguments 0 and 1 carry CMD_ARG0 and CMD_ARG1. Argument 2 carries
 CMD_ARG2 for INIT and the written data for every other command. A lane read becomes a
 READ command. The generation field and the source bit are zero.
 
@@ -182,13 +200,15 @@ Interrupts
 A status bit is set by its event and cleared by writing one to it, and an event in the
 cycle of the clear leaves the bit set. ``irq`` is the registered OR of status AND enable.
 The commit, dump-drop and ring events are registered once before they reach the status
-register.
+register. Bit 30 is the OR of the three bands' ``sched_entry_late_event``, so a late CL or
+overlay entry of any band sets it.
 
 Area
 ----
 
-Yosys after ``proc`` and ``flatten`` counts 4,080 flop bits and six
-``fakeregfile_64x64`` macros.
+``make elab`` (Yosys after ``proc`` and ``flatten``) counts 4,651 flop bits for
+``ml_host`` and fourteen SRAM macros. The profile fields of the Weil mode added 584 of
+them, 73 bits for each of four profiles in the shadow and in the active copy.
 
 .. list-table::
    :header-rows: 1
@@ -196,7 +216,7 @@ Yosys after ``proc`` and ``flatten`` counts 4,080 flop bits and six
    * - Group
      - Flop bits
    * - profile shadows and active profiles
-     - 1,728
+     - 2,312
    * - front-end shadows and active settings
      - 78
    * - three rings
@@ -252,8 +272,8 @@ Band ports are concatenated with band b in the b-th slice.
      - active front-end settings
    * - ``profile_bus``
      - out
-     - 864
-     - active profiles
+     - 1,156
+     - active profiles, 289 bits each
    * - ``sched_pass_start``
      - in
      - 1
@@ -278,6 +298,18 @@ Band ports are concatenated with band b in the b-th slice.
      - in
      - 3
      - scheduler interrupt events
+   * - ``sched_entry_late_event``
+     - in
+     - 3
+     - a band's CL or overlay entry was reported late (IRQ bit 30)
+   * - ``table_reg_request``
+     - out
+     - 1
+     - table page access for the L1 band, on the shared ``ureg_*`` lines
+   * - ``table_reg_done``, ``table_reg_error``, ``table_reg_read_data``
+     - in
+     - 1, 1, 32
+     - answer of the L1 band
    * - ``dump_valid``, ``dump_beat``, ``dump_data``, ``dump_raw_log``
      - in
      - 3, 6, 384, 3
@@ -314,3 +346,10 @@ The sections of the unit testbench (``host_seed1``, ``host_seed2``) are these.
   R_DROPS in rings 0 and 1 (3 and 1). All held records must then be written in order.
 - Unit pages, result crossings, random traffic, the software header, R_SIZE while
   records are in flight and a response in the cycle of a restart.
+- The Weil profile registers read back and reach ``profile_bus`` at the commit, lane 40
+  and CH_OVERLAY become WRITE and OVERLAY commands, and the offsets around them are
+  refused. The table page reaches only the L1 band's port, a band error and a band that
+  never answers both give SLVERR, and undefined table offsets never reach the band. Each
+  band's late entry sets IRQ bit 30.
+- The software header's Weil, overlay, code move, table and soft-symbol definitions are
+  compared with values written from the specification.

@@ -45,13 +45,13 @@ A value goes through the following states. The numbers are cycles.
      - histogram, secondary match or sum, one per zero value and one for the value
    * - SYMBOL, QUANT
      - 2
-     - magnitude and quantization of a finished symbol
+     - magnitude and quantization of a finished symbol, or of an L1C soft symbol
    * - PAIR, STEP
      - 1 + decoder
      - first symbol held, or a decoder step started and awaited
    * - APPEND
      - 1
-     - one decoded bit into the record buffer
+     - one decoded bit or one soft symbol into the record buffer
    * - WINDOW
      - 1
      - end of a message window
@@ -69,6 +69,20 @@ sampled in ``ml_sym_regs`` in the CHECK cycle, so a register write never changes
 halfway through a value. The magnitude sum a message window needs, ``MESSAGE_LEVEL`` x
 ``MESSAGE_STEPS``, is multiplied out as it is sampled, and the WINDOW cycle only compares
 it with the sum.
+
+L1C soft symbols
+----------------
+
+Mode 5 reuses the path of an L5 symbol with 10 ms dumps up to QUANT. QUANT then keeps a
+7-bit magnitude, min(\|S\| >> shift, 127), beside the sign, and goes straight to
+APPEND. APPEND negates the magnitude when the sign is set and writes the byte into word 2
+at the slot given by the record count, so the shift and the negation sit in different
+cycles. Word 2 carries the decoder fields in modes 2 and 3 and the histogram in mode 1,
+and in mode 5 it holds the eight symbols of the record being filled. The record count and
+record epoch in word 1 work as for bits, except that the count wraps at 8. Nothing else
+of the state is used. An L1C value raises ``soft_ready`` again 12 cycles after it was
+taken, or 16 when it fills a record, and every zero value placed before it adds 5 (PLACE
+to NEXT).
 
 Decoder step
 ------------
@@ -125,8 +139,8 @@ Memories
    * - state B
      - 256x64 single port
      - word (2, 3), channel index
-     - word 2: normalization, pointer, message window, result, unconfirmed count.
-       Words 2 and 3: C/A histogram. Word 3: L2 power sums
+     - word 2: normalization, pointer, message window, result, unconfirmed count, or the
+       L1C soft symbols. Words 2 and 3: C/A histogram. Word 3: L2 power sums
    * - metrics
      - 4 x 256x64 single port
      - bank and slot bit 5 select the macro, slot bits 4:0 and word
@@ -187,8 +201,8 @@ symbol and 63 cycles a decoder step with its two symbols. At 531.96 MHz that is
 Flip-flops
 ----------
 
-Yosys elaboration of ``ml_sym`` gives 1,272 flop bits and 28 bits in flop arrays, 1,300
-in all against the budget of 2,000.
+``make elab`` gives 1,295 flop bits for ``ml_sym`` and 28 bits in flop arrays, 1,323 in
+all against the budget of 2,000. The L1C mode added the 7-bit soft magnitude.
 
 .. list-table::
    :header-rows: 1
@@ -197,18 +211,19 @@ in all against the budget of 2,000.
      - Flop bits
    * - generation clear and read override
      - 13
-   * - sequencer (input, four work words, symbol, records)
-     - 414
+   * - sequencer (input, four work words, symbol, soft magnitude, records)
+     - 421
    * - decoder (read register, results, holds, decisions, minimum)
      - 485 + 28
    * - registers, sampled settings and counters
-     - 360
+     - 376
 
 Verification
 ------------
 
 ``ml_sym_tb`` drives soft values, generation events and register accesses, and checks
-every record against ``ml_sym_model`` in order. The model is written from the
+every record against ``ml_sym_model`` in order. The L1C test uses a reference of its
+own, written from the specification, because the model has no mode 5. The model is written from the
 specification with its own Viterbi decoder over all 64 states. The testbench also
 encodes its messages with an encoder of its own and checks the decoded bits against the
 message. The model counts the unconfirmed bits of decoded records and sets the passed
@@ -260,6 +275,14 @@ end of every test.
      - clean coded messages whose first window has no growth and a known magnitude sum:
        a sum of half the limit fails at level 4 and passes at level 0, a sum exactly at
        the limit passes and one below it fails, also for a window length of 0 (256 steps)
+   * - ``sym_l1c``
+     - mode 5 on seven L1 channels at shifts 0 to 12 with lost values, values at both
+       ends of the range, a repeated and a late value, a gap of nine epochs and one of
+       exactly eight, other kinds on an L1C channel, a generation change in the middle of
+       a record with stale values after it, a value and an event in one cycle, and the
+       mode switched off and on. Records and counters are checked against an L1C
+       reference in the testbench instead of the model, and every symbol also against
+       the value sent at its epoch, 0 where the value was lost
 
 The bound checker ``ml_sym_checker`` covers the register bus (one done a request within
 64 cycles), the soft value handshake, record beats in order with zero tails, and the
