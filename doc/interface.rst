@@ -3008,7 +3008,8 @@ complement number from -127 to 127, with the shift of the channel configuration.
 negative v gives a negative y, and a zero value gives y = 0, the erasure. Eight symbols
 fill a decoded record with source 3 (see *Records*). Symbols that do not yet fill a
 record are lost when the state is reset (new generation, mode or short flag, or a
-distance above ``SYM_GAP_MAX``).
+distance above ``SYM_GAP_MAX``). ``SYM_STATUS`` shows only the started bit
+in this mode.
 
 C/A against L2C on L2
 ~~~~~~~~~~~~~~~~~~~~~

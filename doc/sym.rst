@@ -82,7 +82,7 @@ and in mode 5 it holds the eight symbols of the record being filled. The record 
 record epoch in word 1 work as for bits, except that the count wraps at 8. Nothing else
 of the state is used. An L1C value raises ``soft_ready`` again 12 cycles after it was
 taken, or 16 when it fills a record, and every zero value placed before it adds 5 (PLACE
-to NEXT).
+to NEXT), or 9 when it fills a record.
 
 Decoder step
 ------------
