@@ -175,6 +175,14 @@
 #define ML_CHST_GENERATION(v)  (((uint32_t)(v) >> 4) & 0xFu)
 #define ML_CHST_NCO_PENDING    (1u << 8)
 #define ML_CHST_DISABLE_PENDING (1u << 9)
+/* State of the band's CL or overlay entry, for the channel that owns it */
+#define ML_CHST_ENTRY(v)       (((uint32_t)(v) >> 16) & 0x7u)
+#define ML_ENTRY_NONE          0u
+#define ML_ENTRY_COMPUTING     1u
+#define ML_ENTRY_WAITING       2u
+#define ML_ENTRY_INSTALLED     3u
+#define ML_ENTRY_LATE          4u
+#define ML_ENTRY_DISCARDED     5u
 
 #define ML_RUN_DISABLED        0u
 #define ML_RUN_PARKING         1u

@@ -80,13 +80,15 @@ unsigned header_register(const char *name, int first, int second) {
   if (strcmp(name, "OVERLAY_LFSR") == 0) return ML_OVERLAY_LFSR(first, second);
   if (strcmp(name, "CH_OVERLAY_DATA") == 0) return ML_CH_OVERLAY_DATA(first, second);
   if (strcmp(name, "NCO_DATA") == 0) return ML_NCO_DATA(first, second);
+  if (strcmp(name, "CHST_ENTRY") == 0) return ML_CHST_ENTRY((unsigned)first);
   if (strcmp(name, "CORR_BOC11") == 0) return ML_CORR_FIELD(first, second, 0) | ML_CORR_BOC11;
   if (strcmp(name, "CONSTANT") == 0) {
     static const unsigned constants[] = {
         ML_CMD_OVERLAY,   ML_LANE_WEIL,      ML_CH_LANES,     ML_MOD_BPSK,     ML_MOD_BOC11,
         ML_MOD_TMBOC,     ML_MOVE_NONE,      ML_MOVE_AHEAD,   ML_MOVE_BACK,    ML_TABLE_WORDS,
         ML_TABLE_BUSY,    ML_IRQ_ALL,        ML_SYM_MODE_L1C, ML_SOURCE_SOFT,  ML_SOFT_SYMBOLS,
-        ML_DECODED_SOURCE_LSB, ML_WEIL_LENGTH_MAX};
+        ML_DECODED_SOURCE_LSB, ML_WEIL_LENGTH_MAX, ML_ENTRY_NONE, ML_ENTRY_COMPUTING,
+        ML_ENTRY_WAITING, ML_ENTRY_INSTALLED, ML_ENTRY_LATE, ML_ENTRY_DISCARDED};
     return constants[first];
   }
   return 0xFFFFFFFFu;

@@ -1759,7 +1759,7 @@ module ml_host_tb;
     };
     int unsigned irq_lsb[9] = '{0, 3, 6, 9, 12, 15, 16, 17, 30};
     // Values of the specification, in the order of the header's CONSTANT list
-    int unsigned constants[17] = '{
+    int unsigned constants[23] = '{
         10,
         40,
         41,
@@ -1776,7 +1776,13 @@ module ml_host_tb;
         3,
         8,
         41,
-        16320
+        16320,
+        0,
+        1,
+        2,
+        3,
+        4,
+        5
     };
     int unsigned ring_offsets[8] = '{
         R_ADDR,
@@ -1838,6 +1844,12 @@ module ml_host_tb;
     foreach (constants[index]) begin
       check(header_register("CONSTANT", index, 0) == constants[index], $sformatf(
             "header constant %0d", index));
+    end
+    // the entry state of CH_STATUS in bits 18:16
+    for (int trial = 0; trial < 20; trial++) begin
+      logic [31:0] word = $urandom();
+      check(header_register("CHST_ENTRY", int'(word), 0) == 32'(word[18:16]),
+            "header CH_STATUS entry field");
     end
     for (int trial = 0; trial < 50; trial++) begin
       logic [31:0] a = $urandom();
