@@ -3049,9 +3049,10 @@ of the symbol or of the decoder step.
    * - 53:48
      - unconfirmed bits U (0 to 32), the last U bits of the record, 0 for soft symbols
    * - 95:64
-     - bits, the first at bit 64
+     - bits, the first at bit 64 (sources 0 to 2)
    * - 127:64
-     - soft symbols: symbol i (0 to 7) in bits 71 + 8i to 64 + 8i, two's complement
+     - soft symbols (source 3), symbol i (0 to 7) in bits 71 + 8i to 64 + 8i, two's
+       complement
 
 Detection records use type 7 (``REC_DETECTION``).
 
