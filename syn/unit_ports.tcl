@@ -60,6 +60,7 @@ set unit_ports(ml_fe_input,block) {
 }
 set unit_ports(ml_sched,own_logic) {
   eng_drained
+  eng_load_data
   eng_promoted
   eng_sample_data
   eng_sample_last
@@ -111,6 +112,7 @@ set unit_ports(ml_sched,neighbour_logic) {
   sched_pass_start
   sched_reject_count
   sched_stale_count
+  sched_weil_busy
   slew_args
   slew_channel
   slew_count
@@ -140,6 +142,11 @@ set unit_ports(ml_corr,own_logic) {
   eng_store_index
   latch_block
   profile_bus
+  table_busy
+  table_reg_request
+  ureg_address
+  ureg_write
+  ureg_write_data
 }
 set unit_ports(ml_corr,neighbour_logic) {
   capture_channel
@@ -149,12 +156,16 @@ set unit_ports(ml_corr,neighbour_logic) {
   dump_raw_log
   dump_valid
   eng_drained
+  eng_load_data
   eng_promoted
   eng_sample_data
   eng_sample_last
   eng_slot_start
   eng_store_data
   eng_store_index
+  table_reg_done
+  table_reg_error
+  table_reg_read_data
 }
 set unit_ports(ml_corr,block) {
   clk
@@ -388,6 +399,9 @@ set unit_ports(ml_host,own_logic) {
   sym_reg_error
   sym_reg_read_data
   sym_stale_event
+  table_reg_done
+  table_reg_error
+  table_reg_read_data
   time_reg_done
   time_reg_error
   time_reg_read_data
@@ -411,6 +425,7 @@ set unit_ports(ml_host,neighbour_logic) {
   status_channel
   sym_record_data
   sym_reg_request
+  table_reg_request
   time_reg_request
   ureg_address
   ureg_write
