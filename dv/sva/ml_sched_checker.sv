@@ -511,8 +511,8 @@ module ml_sched_cl_checker (
         end
       end
       if (code_pending) begin
-        tag_lfsr  <= slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS];
-        tag_count <= slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
+        tag_lfsr   <= slew_store_data[CTX_LFSR0_LSB+:ML_LFSR_BITS];
+        tag_count  <= slew_store_data[CTX_COUNT0_LSB+:CTX_COUNT0_BITS];
         tag_state1 <= tag_overlay ? slew_store_data[CTX_OVERLAY1_LSB+:11] : 11'd0;
       end
     end
@@ -542,8 +542,9 @@ module ml_sched_cl_checker (
       !(installed && ready);
 
   entry_late_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ##1 sched_entry_late_event == $past(late_report));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 sched_entry_late_event == $past(
+      late_report
+  ));
 
 endmodule
 

@@ -274,60 +274,60 @@ module ml_cgen_slew #(
 
   // The count and the schedule are 0 outside the step state, so they drive the step ungated.
   ml_cgen_slew_step u_step (
-      .step_profile         (profile),
-      .step_init            (slew_initial_s1),
-      .step_chips           (slew_chips_s1),
-      .step_chip_on         (slew_chip_on_s1),
-      .step_ms_end          (slew_ms_end_s1),
-      .step_clocked         (slew_clocked_s1),
-      .step_reload          (slew_reload_s1),
-      .step_advance         (!slew_fill_s1),
-      .step_dump_period     (slew_dump_period_s1),
-      .step_lfsr_in         (slew_code_s1[CTX_LFSR0_LSB+:INIT_BITS]),
-      .step_distance0_in    (slew_distance0_s1),
-      .step_distance1_in    (slew_distance1_s1),
-      .step_distance2_in    (slew_distance2_s1),
-      .step_ms_distance_in  (slew_ms_distance_s1),
-      .step_ms_chip_in      (ms_chip),
-      .step_parity_in       (slew_acc0_s1[PARITY_BIT]),
-      .step_sec_index0_in   (slew_acc0_s1[SEC0_LSB+:ML_SEC_INDEX_BITS]),
-      .step_sec_index1_in   (slew_acc3_s1[SEC1_LSB+:ML_SEC_INDEX_BITS]),
-      .step_window_in       (slew_rate_s1[WINDOW_LSB+:ML_WINDOW_BITS]),
-      .step_dump_ms_in      (slew_rate_s1[DUMP_MS_LSB+:ML_DUMP_MS_BITS]),
-      .step_plan_chips      (chips_next),
-      .step_plan_parity     (parity_next),
-      .step_plan_distance0  (distance0_next),
-      .step_plan_distance1  (distance1_next),
-      .step_plan_distance2  (distance2_next),
-      .step_plan_ms_distance(ms_distance_next),
-      .step_weil            (slew_weil_s1),
-      .step_weil_length     (slew_weil_length_s1),
-      .step_weil_index_in   (slew_weil_index_s1),
-      .step_weil_distance_in(slew_weil_distance_s1),
-      .step_weil_slot_in    (slew_code_s1[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS]),
-      .step_overlay_init    (overlay_init),
-      .step_overlay_taps    (overlay_taps),
-      .step_overlay_in      (overlay_now),
-      .step_overlay_count_in(overlay_count_now),
-      .step_lfsr_out        (step_lfsr),
-      .step_distance0_out   (step_distance0),
-      .step_distance1_out   (step_distance1),
-      .step_distance2_out   (step_distance2),
-      .step_ms_distance_out (step_ms_distance),
-      .step_ms_chip_out     (step_ms_chip),
-      .step_parity_out      (step_parity),
-      .step_sec_index0_out  (step_sec_index0),
-      .step_sec_index1_out  (step_sec_index1),
-      .step_window_out      (step_window),
-      .step_dump_ms_out     (step_dump_ms),
-      .step_plan_chip_on    (plan_chip_on),
-      .step_plan_ms_end     (plan_ms_end),
-      .step_plan_clocked    (plan_clocked),
-      .step_plan_reload     (plan_reload),
-      .step_weil_index_out  (step_weil_index),
+      .step_profile          (profile),
+      .step_init             (slew_initial_s1),
+      .step_chips            (slew_chips_s1),
+      .step_chip_on          (slew_chip_on_s1),
+      .step_ms_end           (slew_ms_end_s1),
+      .step_clocked          (slew_clocked_s1),
+      .step_reload           (slew_reload_s1),
+      .step_advance          (!slew_fill_s1),
+      .step_dump_period      (slew_dump_period_s1),
+      .step_lfsr_in          (slew_code_s1[CTX_LFSR0_LSB+:INIT_BITS]),
+      .step_distance0_in     (slew_distance0_s1),
+      .step_distance1_in     (slew_distance1_s1),
+      .step_distance2_in     (slew_distance2_s1),
+      .step_ms_distance_in   (slew_ms_distance_s1),
+      .step_ms_chip_in       (ms_chip),
+      .step_parity_in        (slew_acc0_s1[PARITY_BIT]),
+      .step_sec_index0_in    (slew_acc0_s1[SEC0_LSB+:ML_SEC_INDEX_BITS]),
+      .step_sec_index1_in    (slew_acc3_s1[SEC1_LSB+:ML_SEC_INDEX_BITS]),
+      .step_window_in        (slew_rate_s1[WINDOW_LSB+:ML_WINDOW_BITS]),
+      .step_dump_ms_in       (slew_rate_s1[DUMP_MS_LSB+:ML_DUMP_MS_BITS]),
+      .step_plan_chips       (chips_next),
+      .step_plan_parity      (parity_next),
+      .step_plan_distance0   (distance0_next),
+      .step_plan_distance1   (distance1_next),
+      .step_plan_distance2   (distance2_next),
+      .step_plan_ms_distance (ms_distance_next),
+      .step_weil             (slew_weil_s1),
+      .step_weil_length      (slew_weil_length_s1),
+      .step_weil_index_in    (slew_weil_index_s1),
+      .step_weil_distance_in (slew_weil_distance_s1),
+      .step_weil_slot_in     (slew_code_s1[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS]),
+      .step_overlay_init     (overlay_init),
+      .step_overlay_taps     (overlay_taps),
+      .step_overlay_in       (overlay_now),
+      .step_overlay_count_in (overlay_count_now),
+      .step_lfsr_out         (step_lfsr),
+      .step_distance0_out    (step_distance0),
+      .step_distance1_out    (step_distance1),
+      .step_distance2_out    (step_distance2),
+      .step_ms_distance_out  (step_ms_distance),
+      .step_ms_chip_out      (step_ms_chip),
+      .step_parity_out       (step_parity),
+      .step_sec_index0_out   (step_sec_index0),
+      .step_sec_index1_out   (step_sec_index1),
+      .step_window_out       (step_window),
+      .step_dump_ms_out      (step_dump_ms),
+      .step_plan_chip_on     (plan_chip_on),
+      .step_plan_ms_end      (plan_ms_end),
+      .step_plan_clocked     (plan_clocked),
+      .step_plan_reload      (plan_reload),
+      .step_weil_index_out   (step_weil_index),
       .step_weil_distance_out(step_weil_distance),
-      .step_weil_slot_out   (step_weil_slot),
-      .step_overlay_out     (step_overlay),
+      .step_weil_slot_out    (step_weil_slot),
+      .step_overlay_out      (step_overlay),
       .step_overlay_count_out(step_overlay_count)
   );
 
@@ -339,15 +339,13 @@ module ml_cgen_slew #(
   wire weil_selected = profile_selected[PBUS_WEIL_ARMS_LSB+:2] != 2'b00;
   wire [WEIL_LENGTH_BITS-1:0] weil_n = profile_selected[PBUS_WEIL_LENGTH_LSB+:WEIL_LENGTH_BITS];
   wire [WEIL_LENGTH_BITS-1:0] weil_t = slew_code_s1[CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS];
-  wire [WEIL_LENGTH_BITS+1:0] weil_ahead = {2'b00, weil_t} +
-      FILL_CHIPS[WEIL_LENGTH_BITS+1:0];
+  wire [WEIL_LENGTH_BITS+1:0] weil_ahead = {2'b00, weil_t} + FILL_CHIPS[WEIL_LENGTH_BITS+1:0];
   wire [WEIL_LENGTH_BITS+1:0] weil_folded = {2'b00, weil_t} + {2'b11, ~weil_n} -
       (WEIL_PAD_CHIPS[WEIL_LENGTH_BITS+1:0] - FILL_CHIPS[WEIL_LENGTH_BITS+1:0] - 1'b1);
   wire [WEIL_INDEX_WIDTH-1:0] weil_index_start = slew_init ? {WEIL_INDEX_WIDTH{1'b0}} :
       !weil_folded[WEIL_LENGTH_BITS+1] ? weil_folded[WEIL_INDEX_WIDTH-1:0] :
       weil_ahead[WEIL_INDEX_WIDTH-1:0];
-  wire [WEIL_LENGTH_BITS:0] weil_distance_start = slew_weil_length_s1 +
-      {1'b1, ~slew_weil_index_s1};
+  wire [WEIL_LENGTH_BITS:0] weil_distance_start = slew_weil_length_s1 + {1'b1, ~slew_weil_index_s1};
 
   always @(posedge clk) begin
     if (slew_accept) begin
@@ -397,7 +395,9 @@ module ml_cgen_slew #(
     overlay_run_next = overlay_now;
     for (overlay_step = 0; overlay_step < STEPS; overlay_step = overlay_step + 1) begin
       overlay_run_step = {
-        galois(overlay_run_next[OVERLAY_BITS+:OVERLAY_BITS], overlay_taps[OVERLAY_BITS+:OVERLAY_BITS]),
+        galois(
+          overlay_run_next[OVERLAY_BITS+:OVERLAY_BITS], overlay_taps[OVERLAY_BITS+:OVERLAY_BITS]
+        ),
         galois(overlay_run_next[0+:OVERLAY_BITS], overlay_taps[0+:OVERLAY_BITS])
       };
       if (slew_chip_on_s1[overlay_step]) overlay_run_next = overlay_run_step;
@@ -520,7 +520,9 @@ module ml_cgen_slew #(
   // In Weil mode and for the overlay computation word 5 holds the overlay
   // states and count, T and the TMBOC slot, and every other bit is 0.
   wire [WORD-1:0] weil_code_start = weil_code(
-      overlay_init, {OVERLAY_COUNT_BITS{1'b0}}, WEIL_FILL_SLOT[TMBOC_SLOT_BITS-1:0],
+      overlay_init,
+      {OVERLAY_COUNT_BITS{1'b0}},
+      WEIL_FILL_SLOT[TMBOC_SLOT_BITS-1:0],
       {WEIL_LENGTH_BITS{1'b0}}
   );
 
@@ -547,13 +549,11 @@ module ml_cgen_slew #(
     end else if (slew_accept && slew_init) begin
       slew_code_s1 <= weil_start ? weil_code_start : {{(WORD - INIT_BITS) {1'b0}}, slew_initial_s1};
     end else if (slew_state_s1 == STATE_STEP && slew_overlay_run_s1) begin
-      slew_code_s1 <= weil_code(
-          overlay_run_next, overlay_run_count, {TMBOC_SLOT_BITS{1'b0}}, {WEIL_LENGTH_BITS{1'b0}}
-      );
+      slew_code_s1 <= weil_code(overlay_run_next, overlay_run_count, {TMBOC_SLOT_BITS{1'b0}},
+                                {WEIL_LENGTH_BITS{1'b0}});
     end else if (slew_state_s1 == STATE_STEP && slew_weil_s1) begin
-      slew_code_s1 <= weil_code(
-          step_overlay, step_overlay_count, step_weil_slot, {WEIL_LENGTH_BITS{1'b0}}
-      );
+      slew_code_s1 <=
+          weil_code(step_overlay, step_overlay_count, step_weil_slot, {WEIL_LENGTH_BITS{1'b0}});
     end else if (slew_state_s1 == STATE_STEP) begin
       slew_code_s1[CTX_LFSR0_LSB+:INIT_BITS] <= step_lfsr;
     end else if (slew_state_s1 == STATE_FINISH && slew_weil_s1) begin

@@ -347,9 +347,12 @@ module ml_cgen_slew_step (
   wire [STEP_COUNT_BITS-1:0] weil_after = weil_back - 1'b1;
 
   wire [WEIL_LENGTH_BITS:0] weil_distance_reload = minus_small_weil(step_weil_length, weil_back);
-  wire [WEIL_LENGTH_BITS:0] weil_distance_run =
-      minus_small_weil({1'b0, step_weil_distance_in}, step_chips);
-  wire [WEIL_LENGTH_BITS:0] weil_index_run = plus_small_weil({1'b0, step_weil_index_in}, step_chips);
+  wire [WEIL_LENGTH_BITS:0] weil_distance_run = minus_small_weil(
+      {1'b0, step_weil_distance_in}, step_chips
+  );
+  wire [WEIL_LENGTH_BITS:0] weil_index_run = plus_small_weil(
+      {1'b0, step_weil_index_in}, step_chips
+  );
 
   assign step_weil_index_out = weil_wrapped ?
       {{(WEIL_LENGTH_BITS - STEP_COUNT_BITS) {1'b0}}, weil_after} :
@@ -430,8 +433,8 @@ module ml_cgen_slew_step (
   assign step_overlay_count_out = !overlay_clock ? step_overlay_count_in :
       overlay_cut ? {OVERLAY_COUNT_BITS{1'b0}} : overlay_count_next;
 
-  wire overlay_bit_old = ^(overlay_select & {overlay1[0], overlay0[0]});
-  wire overlay_bit_new = ^(overlay_select & {overlay_clocked[OVERLAY_BITS], overlay_clocked[0]});
+  wire overlay_bit_old = ^(overlay_select &{overlay1[0], overlay0[0]});
+  wire overlay_bit_new = ^(overlay_select &{overlay_clocked[OVERLAY_BITS], overlay_clocked[0]});
 
   wire unused_weil = &{
     1'b0,

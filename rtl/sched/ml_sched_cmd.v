@@ -337,7 +337,7 @@ module ml_sched_cmd (
   wire sched_cmd_profile_change = sched_cmd_head_lane == LANE_CFG &&
       sched_cmd_profile != sched_cmd_chan_profile;
   wire sched_cmd_parked = sched_chan_state == RUN_PARKED;
-  reg  sched_cmd_state_legal;
+  reg sched_cmd_state_legal;
   always @(*) begin
     case (sched_cmd_head_op)
       CMD_WRITE:
@@ -518,8 +518,7 @@ module ml_sched_cmd (
         sched_cmd_merged[LANE_BITS*(CTX_LANE_PEND_CARRIER-NCO_LANE_BASE)+:LANE_BITS] = sched_cmd_head_arg0;
         sched_cmd_merged[LANE_BITS*(CTX_LANE_PEND_CODE-NCO_LANE_BASE)+:LANE_BITS] = sched_cmd_head_arg1;
         sched_cmd_merged[LANE_BITS*(CTX_LANE_PEND_BLOCK-NCO_LANE_BASE)+:LANE_BITS] = {
-          {(LANE_BITS - NCO_BLOCK_LANE_BITS) {1'b0}},
-          sched_cmd_head_data[NCO_BLOCK_LANE_BITS-1:0]
+          {(LANE_BITS - NCO_BLOCK_LANE_BITS) {1'b0}}, sched_cmd_head_data[NCO_BLOCK_LANE_BITS-1:0]
         };
       end
       default: begin
