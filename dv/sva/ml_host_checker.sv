@@ -251,9 +251,9 @@ endmodule
 module ml_host_irq_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic [29:0] irq_status,
-    input logic [29:0] irq_clear,
-    input logic [29:0] irq_event
+    input logic [30:0] irq_status,
+    input logic [30:0] irq_clear,
+    input logic [30:0] irq_event
 );
 
   default clocking @(posedge clk);

@@ -18,7 +18,10 @@ function automatic void rw_registers(ref ml_rw_register_t table_out[$]);
       32'h0000_1F1F,
       32'h001F_3FFF,
       32'h1F0F_FFFF,
-      32'h1F0F_FFFF
+      32'h1F0F_FFFF,
+      32'h3FFF_7FFF,
+      32'hFFFF_FFFF,
+      32'h07FF_0001
   };
   table_out.delete();
   table_out.push_back('{REG_IRQ_ENABLE, 0, (32'(1) << IRQ_BITS) - 1, "IRQ_ENABLE"});
