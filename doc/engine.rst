@@ -583,8 +583,8 @@ The Weil test (``engine_weil1`` and ``engine_weil2``, ``dv/unit/engine/ml_corr_w
 runs the L1 engine with the scheduler's slot timeline and compares every stored phase,
 rate, window sign, word 5 and accumulator with a model written in the testbench from
 the interface specification. The model computes the Legendre sequence of N itself,
-forms Weil chips, pads, subcarrier signs, overlay steps and entries, and accumulates
-random samples. The table is loaded and read back through the table page, and a write
+forms Weil chips, pads, subcarrier signs at each correlator's position with a random
+dither shift, overlay steps and entries, and accumulates random samples. The table is loaded and read back through the table page, and a write
 while busy must be refused with the index and the word unchanged. The cases are:
 
 - N = 10,223 and N = 1,031 with insertion indices 1 and N on both arms, across the code

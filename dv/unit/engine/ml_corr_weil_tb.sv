@@ -148,6 +148,7 @@ module ml_corr_weil_tb;
     bit [31:0] chip_count;
     bit [31:0] code_rate;
     bit [31:0] dither;
+    int dither_shift;
     int ms_chip;
     longint acc_i[Lanes];
     longint acc_q[Lanes];
@@ -249,9 +250,16 @@ module ml_corr_weil_tb;
       int wiped_i = 2 * level_i + level_q;
       int wiped_q = 2 * level_q - level_i;
       int f = int'(ch.fraction[31:24]);
+      int d = 0;
       bit [32:0] sum;
+      ch.dither = ch.dither ^ (ch.dither << 13);
+      ch.dither = ch.dither ^ (ch.dither >> 17);
+      ch.dither = ch.dither ^ (ch.dither << 5);
+      if (ch.dither_shift != 0)
+        d = 2 * (int'(ch.dither[31:24]) >> (9 - ch.dither_shift)) -
+            ((1 << (ch.dither_shift - 1)) - 1);
       for (int lane = 0; lane < Lanes; lane++) begin
-        int p = f + ch.offset[lane];
+        int p = f + ch.offset[lane] + d;
         int chip = p >= 0 ? p / 256 : -((-p + 255) / 256);
         int entry = (chip < -2 ? -2 : (chip > 2 ? 2 : chip)) + 2;
         int q = p & 255;
@@ -307,6 +315,7 @@ module ml_corr_weil_tb;
       ch.chip_count = $urandom;
       ch.code_rate = rate;
       ch.dither = $urandom | 1;
+      ch.dither_shift = $urandom_range(8);
       ch.ms_chip = $urandom_range(1022);
       return ch;
     endfunction
@@ -429,6 +438,7 @@ module ml_corr_weil_tb;
     case (index)
       CTX_W_CONFIG: begin
         word[CFG_DUMP_MS_LSB+:5] = 5'd20;
+        word[CFG_DITHER_LSB+:4] = 4'(ch.dither_shift);
         word[32*CTX_LANE_INIT0+OVL_INIT_LSB+:11] = ch.overlay_init[0];
         word[32*CTX_LANE_INIT0+OVL_TAPS_LSB+:11] = ch.overlay_taps[0];
         word[32*CTX_LANE_INIT1+OVL_INIT_LSB+:11] = ch.overlay_init[1];
