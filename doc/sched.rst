@@ -57,8 +57,9 @@ pass running, ``sched_pass_start`` comes four cycles after the ``track_valid`` o
 ``sched_pass_start`` activates every ready channel whose start block S satisfies
 (b - S) mod 2^16 < 2^15. In the ``sched_pass_start`` cycle the priority
 encoder picks the lowest active channel and computes its context base 10c as
-(c << 3) + (c << 1). The same selection runs in the last cycle of each slot for the
-lowest active channel above the current one.
+(c << 3) + (c << 1) and the address of its Weil lane word, 240 + c / 4. The same
+selection runs in the last cycle of each slot for the lowest active channel above the
+current one.
 
 .. list-table:: Slot timeline, cycle 0 is ``eng_slot_start``
    :header-rows: 1
