@@ -389,7 +389,7 @@ bind ml_cgen_weil_stream ml_cgen_weil_stream_checker u_stream_checker (
     .rst_n                (rst_n),
     .stream_load          (stream_load),
     .stream_step          (stream_step),
-    .crossing                (crossing),
+    .crossing             (crossing),
     .wrap                 (wrap),
     .stream_need_current_q(stream_need_current_q),
     .stream_need_next_q   (stream_need_next_q),
@@ -411,15 +411,15 @@ module ml_corr_table_checker (
 
   localparam int TimeoutCycles = 64;
 
-  int waited;
+  int   waited;
   logic open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open <= 1'b0;
+      open   <= 1'b0;
       waited <= 0;
     end else if (table_reg_request) begin
-      open <= 1'b1;
+      open   <= 1'b1;
       waited <= 0;
     end else if (table_reg_done) begin
       open <= 1'b0;

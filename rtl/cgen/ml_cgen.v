@@ -195,11 +195,9 @@ module ml_cgen #(
       window_flip = window;
       for (entry = 0; entry < ML_WINDOW_CHIPS; entry = entry + 1) begin
         window_flip[entry*ML_WINDOW_ENTRY_BITS+WIN_ARM0_LSB+:ENTRY_CODE_BITS] = chip_flip(
-            window[entry*ML_WINDOW_ENTRY_BITS+WIN_ARM0_LSB+:ENTRY_CODE_BITS], chips[2*entry]
-        );
+            window[entry*ML_WINDOW_ENTRY_BITS+WIN_ARM0_LSB+:ENTRY_CODE_BITS], chips[2*entry]);
         window_flip[entry*ML_WINDOW_ENTRY_BITS+WIN_ARM1_LSB+:ENTRY_CODE_BITS] = chip_flip(
-            window[entry*ML_WINDOW_ENTRY_BITS+WIN_ARM1_LSB+:ENTRY_CODE_BITS], chips[2*entry+1]
-        );
+            window[entry*ML_WINDOW_ENTRY_BITS+WIN_ARM1_LSB+:ENTRY_CODE_BITS], chips[2*entry+1]);
       end
     end
   endfunction
@@ -291,8 +289,8 @@ module ml_cgen #(
   // Weil mode names only the overlay, the index and slot of entry 0 and the
   // overlay count in word 5. Every other bit is stored as 0.
   wire [WEIL_LENGTH_BITS-1:0] weil_index;
-  wire [TMBOC_SLOT_BITS-1:0] weil_slot;
-  reg [ML_CTX_WORD_BITS-1:0] weil_code_word;
+  wire [ TMBOC_SLOT_BITS-1:0] weil_slot;
+  reg  [ML_CTX_WORD_BITS-1:0] weil_code_word;
 
   always @(*) begin
     weil_code_word = {ML_CTX_WORD_BITS{1'b0}};
@@ -343,30 +341,30 @@ module ml_cgen #(
       assign cgen_modulation = weil_profile[PBUS_MOD0_LSB+:2*MODULATION_BITS];
 
       ml_cgen_weil_step u_weil_step (
-          .step_profile          (cgen_profile),
-          .step_weil_arms        (weil_arms),
-          .step_overlay_select   (weil_profile[PBUS_OVERLAY_LSB+:2]),
-          .step_overlay_setup    ({
+          .step_profile(cgen_profile),
+          .step_weil_arms(weil_arms),
+          .step_overlay_select(weil_profile[PBUS_OVERLAY_LSB+:2]),
+          .step_overlay_setup({
             cgen_init[1*ML_LFSR_BITS+:OVERLAY_SETUP_BITS],
             cgen_init[0*ML_LFSR_BITS+:OVERLAY_SETUP_BITS]
           }),
-          .step_overlay_last     (cgen_overlay_last),
-          .step_overlay_cut      (cgen_overlay_cut),
-          .step_ms_chip_in       (cgen_ms_chip_q),
-          .step_parity_in        (cgen_parity_q),
-          .step_sec_index0_in    (cgen_sec_index0_q),
-          .step_sec_index1_in    (cgen_sec_index1_q),
-          .step_weil_chip        (weil_chip),
-          .step_weil_zero        (weil_zero),
-          .step_overlay_in       ({
+          .step_overlay_last(cgen_overlay_last),
+          .step_overlay_cut(cgen_overlay_cut),
+          .step_ms_chip_in(cgen_ms_chip_q),
+          .step_parity_in(cgen_parity_q),
+          .step_sec_index0_in(cgen_sec_index0_q),
+          .step_sec_index1_in(cgen_sec_index1_q),
+          .step_weil_chip(weil_chip),
+          .step_weil_zero(weil_zero),
+          .step_overlay_in({
             cgen_lfsr_q[1*ML_LFSR_BITS+:OVERLAY_BITS], cgen_lfsr_q[0*ML_LFSR_BITS+:OVERLAY_BITS]
           }),
-          .step_overlay_count_in (cgen_count0_q[OVERLAY_COUNT_BITS-1:0]),
-          .step_entry_take       (weil_take),
-          .step_entry_state      ({cgen_cl_state1, cgen_cl_state[OVERLAY_BITS-1:0]}),
-          .step_entry_count      (cgen_cl_count[OVERLAY_COUNT_BITS-1:0]),
-          .step_entry            (weil_entry),
-          .step_overlay_out      (weil_overlay),
+          .step_overlay_count_in(cgen_count0_q[OVERLAY_COUNT_BITS-1:0]),
+          .step_entry_take(weil_take),
+          .step_entry_state({cgen_cl_state1, cgen_cl_state[OVERLAY_BITS-1:0]}),
+          .step_entry_count(cgen_cl_count[OVERLAY_COUNT_BITS-1:0]),
+          .step_entry(weil_entry),
+          .step_overlay_out(weil_overlay),
           .step_overlay_count_out(weil_overlay_count)
       );
 

@@ -168,12 +168,12 @@ module ml_cgen_weil (
 
   // ENTRY 0 AT THE LOAD
   reg [WEIL_LENGTH_BITS-1:0] weil_load_entry;
-  reg [TMBOC_SLOT_BITS-1:0] weil_load_slot;
+  reg [ TMBOC_SLOT_BITS-1:0] weil_load_slot;
 
   always @(posedge clk) begin
     if (prime_start) begin
       weil_load_entry <= weil_load_data[CTX_WEIL_INDEX_LSB+:WEIL_LENGTH_BITS];
-      weil_load_slot <= weil_load_data[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS];
+      weil_load_slot  <= weil_load_data[CTX_WEIL_SLOT_LSB+:TMBOC_SLOT_BITS];
     end
   end
 
@@ -388,12 +388,12 @@ module ml_cgen_weil (
 
   always @(posedge clk) begin
     weil_fill_stream <= grant_stream;
-    weil_fill_next <= grant_is_next;
-    weil_fill_half <= grant_word[0];
+    weil_fill_next   <= grant_is_next;
+    weil_fill_half   <= grant_word[0];
   end
 
   assign weil_table_read = grant_any;
-  assign weil_table_row = grant_word[WORD_INDEX_BITS-1:1];
+  assign weil_table_row  = grant_word[WORD_INDEX_BITS-1:1];
 
   // CHIPS
   wire [ARMS-1:0] chips;

@@ -76,7 +76,7 @@ module ml_corr_table (
     if (!rst_n) begin
       table_state <= PAGE_IDLE;
       table_index <= {TABLE_INDEX_BITS{1'b0}};
-      table_done <= 1'b0;
+      table_done  <= 1'b0;
       table_error <= 1'b0;
     end else begin
       table_done  <= 1'b0;
@@ -138,8 +138,7 @@ module ml_corr_table (
         table_word <= {WORD_BITS{1'b0}};
       end
     end else if (table_state == PAGE_READ_DATA) begin
-      table_word <= word_half ? ram_read_data[WORD_BITS+:WORD_BITS] :
-          ram_read_data[0+:WORD_BITS];
+      table_word <= word_half ? ram_read_data[WORD_BITS+:WORD_BITS] : ram_read_data[0+:WORD_BITS];
     end
     if (table_state == PAGE_MERGE_DATA) begin
       table_other_half <= word_half ? ram_read_data[0+:WORD_BITS] :
@@ -170,8 +169,7 @@ module ml_corr_table (
       .clk           (clk),
       .ram_enable    (table_engine_read || page_read || page_write),
       .ram_write     (!table_engine_read && page_write),
-      .ram_address   (table_engine_read ? table_engine_row :
-          table_index[TABLE_INDEX_BITS-1:1]),
+      .ram_address   (table_engine_read ? table_engine_row : table_index[TABLE_INDEX_BITS-1:1]),
       .ram_write_data(merged_row),
       .ram_read_data (ram_read_data)
   );

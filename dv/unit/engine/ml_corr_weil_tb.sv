@@ -125,7 +125,7 @@ module ml_corr_weil_tb;
   typedef struct {
     int t;
     int slot;
-    int sign[2];  // +1, -1 or 0
+    int sign[2];   // +1, -1 or 0
     bit chip[2];
     bit ms_start;
   } entry_t;
@@ -161,7 +161,7 @@ module ml_corr_weil_tb;
 
     function void make_legendre(int length);
       for (int k = 0; k < length; k++) legendre[k] = 1'b0;
-      for (longint x = 1; x < longint'(length); x++) legendre[int'((x * x) % longint'(length))] = 1'b1;
+      for (longint x = 1; x < longint'(length); x++) legendre[int'((x*x)%longint'(length))] = 1'b1;
     endfunction
 
 
@@ -209,7 +209,7 @@ module ml_corr_weil_tb;
         ch.overlay_count = 0;
       end else begin
         for (int a = 0; a < 2; a++)
-          ch.overlay[a] = (ch.overlay[a] >> 1) ^ (ch.overlay[a][0] ? ch.overlay_taps[a] : 11'd0);
+        ch.overlay[a] = (ch.overlay[a] >> 1) ^ (ch.overlay[a][0] ? ch.overlay_taps[a] : 11'd0);
         ch.overlay_count = (ch.overlay_count + 1) % 2048;
       end
     endfunction
@@ -278,8 +278,7 @@ module ml_corr_weil_tb;
     endfunction
 
     // CHANNEL SETUP
-    function channel_t new_channel(int t, int slot, arm_t data, arm_t pilot,
-                                             bit [31:0] rate);
+    function channel_t new_channel(int t, int slot, arm_t data, arm_t pilot, bit [31:0] rate);
       channel_t ch;
       ch.arm[0] = data;
       ch.arm[1] = pilot;
@@ -377,7 +376,8 @@ module ml_corr_weil_tb;
     bit [31:0] read_data;
     bit [31:0] words[TableWords];
     for (int j = 0; j < TableWords; j++) words[j] = '0;
-    for (int k = 0; k < reference.length + WEIL_EXTENSION; k++) words[k/32][k%32] = reference.legendre[k%reference.length];
+    for (int k = 0; k < reference.length + WEIL_EXTENSION; k++)
+      words[k/32][k%32] = reference.legendre[k%reference.length];
     page_access(1'b1, TABLE_INDEX_OFFSET[7:0], 0, error, read_data);
     for (int j = 0; j < TableWords; j++) begin
       page_access(1'b1, TABLE_DATA_OFFSET[7:0], words[j], error, read_data);
@@ -466,8 +466,8 @@ module ml_corr_weil_tb;
         word[CTX_CODE_RATE_LSB+:32] = ch.code_rate;
         word[CTX_DITHER_STATE_LSB+:32] = ch.dither;
         for (int k = 0; k < 5; k++) begin
-          word[CTX_WINDOW_LSB+5*k+WIN_ARM0_LSB+:2] = sign_code(ch.window[k].sign[0]);
-          word[CTX_WINDOW_LSB+5*k+WIN_ARM1_LSB+:2] = sign_code(ch.window[k].sign[1]);
+          word[CTX_WINDOW_LSB+5*k+WIN_ARM0_LSB+:2]  = sign_code(ch.window[k].sign[0]);
+          word[CTX_WINDOW_LSB+5*k+WIN_ARM1_LSB+:2]  = sign_code(ch.window[k].sign[1]);
           word[CTX_WINDOW_LSB+5*k+WIN_MS_START_BIT] = ch.window[k].ms_start;
         end
       end
@@ -541,63 +541,73 @@ module ml_corr_weil_tb;
     for (int cycle = 0; cycle < SampleFirstCycle + Samples; cycle++) begin
       int load = cycle - (LoadFirstCycle - 1);
       @(posedge clk);
-      eng_slot_start <= 1'b0;
-      eng_load_valid <= 1'b0;
+      eng_slot_start   <= 1'b0;
+      eng_load_valid   <= 1'b0;
       eng_sample_valid <= 1'b0;
-      eng_sample_last <= 1'b0;
+      eng_sample_last  <= 1'b0;
       if (cycle == 0 && cl_entry) begin
         bit [127:0] entry = '0;
-        entry[CL_WORD_STATE_LSB+:11] = reference.entry_state[0];
-        entry[CL_WORD_COUNT_LSB+:11] = 11'(reference.entry_count);
-        entry[CL_WORD_EPOCH_LSB+:16] = 16'd7;
+        entry[CL_WORD_STATE_LSB+:11]  = reference.entry_state[0];
+        entry[CL_WORD_COUNT_LSB+:11]  = 11'(reference.entry_count);
+        entry[CL_WORD_EPOCH_LSB+:16]  = 16'd7;
         entry[CL_WORD_STATE1_LSB+:11] = reference.entry_state[1];
         eng_load_valid <= 1'b1;
         eng_load_index <= 4'(CTX_W_CL);
-        eng_load_data <= entry;
+        eng_load_data  <= entry;
       end
       if (load >= 0 && load <= ML_CTX_WORDS) begin
         int index = load == 0 ? CTX_W_WEIL : load - 1;
         eng_load_valid <= 1'b1;
         eng_load_index <= 4'(index);
-        eng_load_data <= context_word(start, index, pending_code, 16'd100, move);
+        eng_load_data  <= context_word(start, index, pending_code, 16'd100, move);
       end
       if (cycle >= SampleFirstCycle - 1 && cycle < SampleFirstCycle - 1 + Samples) begin
         int n = cycle - (SampleFirstCycle - 1);
         eng_sample_valid <= 1'b1;
-        eng_sample_data <= samples[n];
+        eng_sample_data  <= samples[n];
         eng_sample_index <= 9'(n);
-        eng_sample_last <= n == Samples - 1;
+        eng_sample_last  <= n == Samples - 1;
       end
     end
     @(posedge clk);
     eng_sample_valid <= 1'b0;
-    eng_sample_last <= 1'b0;
+    eng_sample_last  <= 1'b0;
     while (!eng_drained) @(posedge clk);
     @(negedge clk);
     eng_store_request <= 1'b1;
-    eng_store_index <= 4'(CTX_FIRST_DYNAMIC);
+    eng_store_index   <= 4'(CTX_FIRST_DYNAMIC);
     for (int w = CTX_FIRST_DYNAMIC; w < ML_CTX_WORDS; w++) begin
       @(negedge clk);
       stored[w] = eng_store_data;
       eng_store_request <= w + 1 < ML_CTX_WORDS;
-      eng_store_index <= 4'(w + 1);
+      eng_store_index   <= 4'(w + 1);
     end
 
     // Checks
     checks++;
     if (stored[CTX_W_PHASE][CTX_CHIP_COUNT_LSB+:32] != ch.chip_count ||
         stored[CTX_W_PHASE][CTX_CODE_FRACTION_LSB+:32] != ch.fraction)
-      fail($sformatf("%s: chip count %0d fraction %h, model %0d %h", name,
-                     stored[CTX_W_PHASE][CTX_CHIP_COUNT_LSB+:32],
-                     stored[CTX_W_PHASE][CTX_CODE_FRACTION_LSB+:32], ch.chip_count, ch.fraction));
+      fail($sformatf(
+           "%s: chip count %0d fraction %h, model %0d %h",
+           name,
+           stored[CTX_W_PHASE][CTX_CHIP_COUNT_LSB+:32],
+           stored[CTX_W_PHASE][CTX_CODE_FRACTION_LSB+:32],
+           ch.chip_count,
+           ch.fraction
+           ));
     checks++;
     if (stored[CTX_W_RATE][CTX_CODE_RATE_LSB+:32] != rate_stored)
-      fail($sformatf("%s: stored code rate %h, model %h", name,
-                     stored[CTX_W_RATE][CTX_CODE_RATE_LSB+:32], rate_stored));
+      fail($sformatf(
+           "%s: stored code rate %h, model %h",
+           name,
+           stored[CTX_W_RATE][CTX_CODE_RATE_LSB+:32],
+           rate_stored
+           ));
     for (int k = 0; k < 5; k++) begin
       bit [4:0] seen = stored[CTX_W_RATE][CTX_WINDOW_LSB+5*k+:5];
-      bit [4:0] due = {ch.window[k].ms_start, sign_code(ch.window[k].sign[1]),
-                       sign_code(ch.window[k].sign[0])};
+      bit [4:0] due = {
+        ch.window[k].ms_start, sign_code(ch.window[k].sign[1]), sign_code(ch.window[k].sign[0])
+      };
       checks++;
       if (seen != due)
         fail($sformatf("%s: window entry %0d stored %b, model %b", name, k, seen, due));
@@ -606,24 +616,46 @@ module ml_corr_weil_tb;
       bit [127:0] due = context_word(ch, CTX_W_CODE, 0, 0, 0);
       checks++;
       if (stored[CTX_W_CODE] != due)
-        fail($sformatf("%s: word 5 %h, model %h (T %0d slot %0d)", name, stored[CTX_W_CODE], due,
-                       ch.window[0].t, ch.window[0].slot));
+        fail($sformatf(
+             "%s: word 5 %h, model %h (T %0d slot %0d)",
+             name,
+             stored[CTX_W_CODE],
+             due,
+             ch.window[0].t,
+             ch.window[0].slot
+             ));
     end
     for (int lane = 0; lane < Lanes; lane++) begin
       bit [127:0] word = stored[CTX_W_ACC0+lane/2];
-      bit [26:0] seen_i = word[54*(lane%2)+:27];
-      bit [26:0] seen_q = word[54*(lane%2)+27+:27];
+      bit [ 26:0] seen_i = word[54*(lane%2)+:27];
+      bit [ 26:0] seen_q = word[54*(lane%2)+27+:27];
       checks++;
       if (seen_i != 27'(ch.acc_i[lane]) || seen_q != 27'(ch.acc_q[lane]))
-        fail($sformatf("%s: correlator %0d (offset %0d arm %0d) I %0d Q %0d, model %0d %0d",
-                       name, lane, ch.offset[lane], ch.lane_arm[lane], $signed(seen_i),
-                       $signed(seen_q), ch.acc_i[lane], ch.acc_q[lane]));
+        fail($sformatf(
+             "%s: correlator %0d (offset %0d arm %0d) I %0d Q %0d, model %0d %0d",
+             name,
+             lane,
+             ch.offset[lane],
+             ch.lane_arm[lane],
+             $signed(
+                 seen_i
+             ),
+             $signed(
+                 seen_q
+             ),
+             ch.acc_i[lane],
+             ch.acc_q[lane]
+             ));
     end
     if (cl_entry) begin
       checks++;
       if (stored[CTX_W_ACC2][CTX_FLAG_CL_BIT] != reference.entry_installed)
-        fail($sformatf("%s: overlay entry flag %0d, model %0d", name,
-                       stored[CTX_W_ACC2][CTX_FLAG_CL_BIT], reference.entry_installed));
+        fail($sformatf(
+             "%s: overlay entry flag %0d, model %0d",
+             name,
+             stored[CTX_W_ACC2][CTX_FLAG_CL_BIT],
+             reference.entry_installed
+             ));
     end
     $display("%s: %0d chips, T %0d to %0d", name, produced, start.window[0].t, ch.window[0].t);
   endtask
@@ -637,27 +669,83 @@ module ml_corr_weil_tb;
     load_table();
 
     // Insertion indices at both code ends, across the code end at 0.9 chip a sample
-    ch = reference.new_channel(reference.length + 7 - 200, 3, reference.arm_at(1), reference.arm_at(reference.length), 32'hE666_6666);
+    ch = reference.new_channel(
+        reference.length + 7 - 200,
+        3,
+        reference.arm_at(
+            1
+        ),
+        reference.arm_at(
+            reference.length
+        ),
+        32'hE666_6666
+    );
     for (int s = 0; s < 3; s++) run_slot(ch, $sformatf("N %0d ends slot %0d", reference.length, s));
-    ch = reference.new_channel(reference.length - 250, 30, reference.arm_at(reference.length), reference.arm_at(1), 32'hF000_0000);
-    for (int s = 0; s < 2; s++) run_slot(ch, $sformatf("N %0d ends swapped slot %0d", reference.length, s));
+    ch = reference.new_channel(
+        reference.length - 250,
+        30,
+        reference.arm_at(
+            reference.length
+        ),
+        reference.arm_at(
+            1
+        ),
+        32'hF000_0000
+    );
+    for (int s = 0; s < 2; s++)
+      run_slot(ch, $sformatf("N %0d ends swapped slot %0d", reference.length, s));
 
     // Entry 0 at every place around the reference.pad when the context is loaded
     for (int d = -6; d <= 8; d++) begin
       int p_data = $urandom_range(reference.length - 20, 20);
-      ch = reference.new_channel(p_data - 1 + d, $urandom_range(32), reference.arm_at(p_data),
-                       reference.arm_at($urandom_range(reference.length, 1)), 32'h0200_0000);
+      ch = reference.new_channel(
+          p_data - 1 + d,
+          $urandom_range(
+              32
+          ),
+          reference.arm_at(
+              p_data
+          ),
+          reference.arm_at(
+              $urandom_range(reference.length, 1)
+          ),
+          32'h0200_0000
+      );
       run_slot(ch, $sformatf("N %0d entry 0 at pad %0d", reference.length, d));
     end
 
     // Slow code: every position inside the chip, random offsets
-    ch = reference.new_channel($urandom_range(reference.length + 6), $urandom_range(32), reference.arm_at($urandom_range(reference.length, 1)),
-                     reference.arm_at($urandom_range(reference.length, 1)), 32'h0100_0F00);
+    ch = reference.new_channel(
+        $urandom_range(
+            reference.length + 6
+        ),
+        $urandom_range(
+            32
+        ),
+        reference.arm_at(
+            $urandom_range(reference.length, 1)
+        ),
+        reference.arm_at(
+            $urandom_range(reference.length, 1)
+        ),
+        32'h0100_0F00
+    );
     for (int s = 0; s < 3; s++) run_slot(ch, $sformatf("N %0d slow slot %0d", reference.length, s));
 
     // Code moves ahead and back with a promoted update
-    ch = reference.new_channel($urandom_range(reference.length + 6), 0, reference.arm_at($urandom_range(reference.length, 1)),
-                     reference.arm_at($urandom_range(reference.length, 1)), 32'h0CCC_CCCD);
+    ch = reference.new_channel(
+        $urandom_range(
+            reference.length + 6
+        ),
+        0,
+        reference.arm_at(
+            $urandom_range(reference.length, 1)
+        ),
+        reference.arm_at(
+            $urandom_range(reference.length, 1)
+        ),
+        32'h0CCC_CCCD
+    );
     run_slot(ch, $sformatf("N %0d move ahead", reference.length), 32'h0CCC_0000, 1'b1, MOVE_AHEAD);
     run_slot(ch, $sformatf("N %0d move back", reference.length), 32'h0CCD_0000, 1'b1, MOVE_BACK);
     run_slot(ch, $sformatf("N %0d after moves", reference.length));
@@ -733,10 +821,11 @@ module ml_corr_weil_tb;
     run_overlay();
 
     for (int k = 0; k < 3; k++)
-      for (int q = 0; q < 256; q++) begin
-        checks++;
-        if (reference.coverage_q[k][q] == 0) fail($sformatf("subcarrier kind %0d never at q %0d", k, q));
-      end
+    for (int q = 0; q < 256; q++) begin
+      checks++;
+      if (reference.coverage_q[k][q] == 0)
+        fail($sformatf("subcarrier kind %0d never at q %0d", k, q));
+    end
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) $display("TEST PASSED");
