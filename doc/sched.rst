@@ -102,9 +102,11 @@ Context SRAM and arbiter
 Channel c occupies words 10c to 10c + 9, and its lane 40 (the pilot arm's Weil
 parameters) is lane c mod 4 of word 240 + c / 4. Words 240 to 245 are written only by
 commands, with the same read, merge and write as any lane, so a write to one channel's lane
-40 rewrites the three neighbours in that word with the values just read. For the load of
-index 11 the scheduler puts lane eng_channel mod 4 of the word read into bits 31:0 of
-``eng_load_data`` and zeros above. The port has three users with fixed priority:
+40 rewrites the three neighbours in that word with the values just read. When the sequencer
+reads one of these words, the read data register takes lane c mod 4 of it, c being
+``eng_channel``, in bits 31:0 and zeros above. The engine then gets the lane as load
+index 11 without a lane select behind the register. The port has three users with fixed
+priority:
 
 1. the sequencer (slot loads and stores),
 2. the slew write-back (words 3 to 9 of the channel owned by the slew engine),

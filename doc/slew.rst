@@ -74,7 +74,7 @@ The engine has four states (idle, setup, step and finish).
   the initial states of LFSRs 0 and 1, and word 2 gives the initial state of LFSR 2 and the
   pending rates.
 - In the ``slew_start`` cycle the selected profile is copied, so a profile commit during a
-  long slew changes nothing. SLEW adds N to the integrated chip count in this cycle. INIT
+  long slew changes nothing. SLEW adds N to the integrated chip count in the setup cycle, from the registered count. INIT
   writes every engine-owned word from the arguments, the pending rates and the dither
   seed, with the generator reset (LFSRs at their initial states, and counters, millisecond
   count, parity, secondary indices, window and flags at 0).

@@ -486,6 +486,8 @@ module ml_cgen_slew #(
   end
 
   // WORD 3: PHASES AND CHIP COUNT
+  // SLEW adds N in the setup cycle, from the registered count, so the
+  // 32-bit add does not hang off the start port.
   always @(posedge clk) begin
     if (load_word[CTX_W_PHASE]) begin
       slew_phase_s1 <= slew_load_data;
@@ -493,9 +495,9 @@ module ml_cgen_slew #(
       slew_phase_s1 <= {
         slew_args[2*LANE+:LANE], slew_args[1*LANE+:LANE], {LANE{1'b0}}, slew_args[0+:LANE]
       };
-    end else if (slew_accept) begin
+    end else if (slew_setup && !slew_fill_s1) begin
       slew_phase_s1[CTX_CHIP_COUNT_LSB+:LANE] <= slew_phase_s1[CTX_CHIP_COUNT_LSB+:LANE] +
-          {{(LANE - ML_SLEW_BITS) {1'b0}}, slew_count};
+          {{(LANE - ML_SLEW_BITS) {1'b0}}, slew_remaining_s1};
     end
   end
 

@@ -139,7 +139,7 @@ module ml_sched #(
   output wire [ML_GENERATION_BITS-1:0] chan_event_generation;
 
   localparam [3:0] WORD_CL = CTX_W_CL[3:0];
-  localparam [3:0] WORD_WEIL = CTX_W_WEIL[3:0];
+  localparam [ML_CTX_ADDR_BITS-1:0] WEIL_BASE = CTX_WEIL_BASE[ML_CTX_ADDR_BITS-1:0];
 
   // SAMPLE BUFFER
   wire [31:0] sched_buf_word;
@@ -457,28 +457,34 @@ module ml_sched #(
       .ram_read_data (sched_ctx_read_data)
   );
 
+  // WEIL LANE LOAD
+  // A sequencer read of words 240 to 245 is the Weil lane load of the slot's
+  // channel. Its lane c mod 4 is moved to bits 31:0 as the word is registered,
+  // so no lane select sits between the register and the engine.
+  reg sched_weil_read_s1;
+  wire sched_weil_read = sched_seq_ctx_read && sched_seq_ctx_address >= WEIL_BASE;
+  wire [ML_CTX_LANE_BITS-1:0] sched_weil_lane =
+      sched_ctx_read_data[ML_CTX_LANE_BITS*eng_channel[1:0]+:ML_CTX_LANE_BITS];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_ctx_read_s1 <= 1'b0;
+      sched_ctx_read_s1  <= 1'b0;
+      sched_weil_read_s1 <= 1'b0;
     end else begin
-      sched_ctx_read_s1 <= sched_ctx_enable && !sched_ctx_write;
+      sched_ctx_read_s1  <= sched_ctx_enable && !sched_ctx_write;
+      sched_weil_read_s1 <= sched_weil_read;
     end
   end
 
   always @(posedge clk) begin
     if (sched_ctx_read_s1) begin
-      sched_ctx_data_s2 <= sched_ctx_read_data;
+      sched_ctx_data_s2 <= sched_weil_read_s1 ? {
+        {(ML_CTX_WORD_BITS - ML_CTX_LANE_BITS) {1'b0}}, sched_weil_lane
+      } : sched_ctx_read_data;
     end
   end
 
-  // The Weil lane load carries lane c mod 4 of word 240 + c / 4 in bits 31:0.
-  wire sched_weil_load = sched_seq_load_index == WORD_WEIL;
-  wire [ML_CTX_LANE_BITS-1:0] sched_weil_lane =
-      sched_ctx_data_s2[ML_CTX_LANE_BITS*eng_channel[1:0]+:ML_CTX_LANE_BITS];
-
-  assign eng_load_data = sched_cl_load_valid ? sched_cl_load_data : sched_weil_load ? {
-    {(ML_CTX_WORD_BITS - ML_CTX_LANE_BITS) {1'b0}}, sched_weil_lane
-  } : sched_ctx_data_s2;
+  assign eng_load_data  = sched_cl_load_valid ? sched_cl_load_data : sched_ctx_data_s2;
   assign slew_load_data = sched_ctx_data_s2;
 
 endmodule
