@@ -74,12 +74,13 @@ The engine has four states (idle, setup, step and finish).
   the initial states of LFSRs 0 and 1, and word 2 gives the initial state of LFSR 2 and the
   pending rates.
 - In the ``slew_start`` cycle the selected profile is copied, so a profile commit during a
-  long slew changes nothing. SLEW adds N to the integrated chip count in the setup cycle, from the registered count. INIT
-  writes every engine-owned word from the arguments, the pending rates and the dither
-  seed, with the generator reset (LFSRs at their initial states, and counters, millisecond
-  count, parity, secondary indices, window and flags at 0).
+  long slew changes nothing. INIT writes every engine-owned word from the arguments, the
+  pending rates and the dither seed, with the generator reset (LFSRs at their initial
+  states, and counters, millisecond count, parity, secondary indices, window and flags at
+  0).
 - In setup the distances below are formed from the counters and the profile, and the rate
-  is chosen.
+  is chosen. SLEW adds N to the integrated chip count here, from the registered count,
+  so the 32-bit add starts at a flop and not at the ``slew_count`` port.
 - Each step cycle takes min(8, remaining) chips. INIT takes five chips without prompt
   checks, which leaves the prompt on chip 2 and the millisecond count at 5. The CL
   computation takes its 20,460 j chips in the same way, from the same reset.
