@@ -303,6 +303,14 @@ through the popcount and the small subtraction to the near test of the next dist
 If placement and wires need more, the near test can be formed from the borrow and the
 upper bits before the subtraction finishes.
 
+For Weil mode we ran only the synthesis step of the same flow (``syn/config.mk`` with
+``UNIT=cgen_slew``, the first step of ``make pnr-cgen_slew``) and ``syn/report_timing.tcl``
+on it, ideal clocks and no wires. The worst setup slack is +252.3 ps against +257.8 ps
+for the unit before Weil mode under the same step, both on the next reload decision of
+LFSR 0, with 1,490 flip-flops against 1,503. With the integrated chip count still added in
+the start cycle, the input path from ``slew_count`` through that 32-bit add fell to
++120.2 ps, which is why the add now sits in the setup cycle. Layout was not rerun.
+
 Verification
 ------------
 
