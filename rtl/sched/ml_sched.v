@@ -468,10 +468,16 @@ module ml_sched #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_ctx_read_s1  <= 1'b0;
+      sched_ctx_read_s1 <= 1'b0;
+    end else begin
+      sched_ctx_read_s1 <= sched_ctx_enable && !sched_ctx_write;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       sched_weil_read_s1 <= 1'b0;
     end else begin
-      sched_ctx_read_s1  <= sched_ctx_enable && !sched_ctx_write;
       sched_weil_read_s1 <= sched_weil_read;
     end
   end
