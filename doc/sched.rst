@@ -443,7 +443,8 @@ The reset hold adds a 6-bit counter to ``ml_sched_cmd``. Elaboration with
 than without the hold.
 
 The channel profiles (48), the table lock (1), overlay LFSR 1 of the entry (11), its
-overlay flag and the late pulse (2) bring the same count to 1,560 flop bits, 62 more.
+overlay flag, the late pulse and the Weil read flag (3) bring the same count to 1,561 flop
+bits, 63 more.
 
 The synthesis step of the OpenROAD flow with ``UNIT=sched`` (the first step of
 ``make pnr-sched``), timed with ``syn/report_timing.tcl``, gives 1,482 flip-flops against
