@@ -369,7 +369,9 @@ The Weil test of ``ml_sched_tb`` (``+test=weil``) sets an L1C-like Weil profile,
 Weil profile without an overlay cut and two profiles with modulations 3 and TMBOC. It
 writes lane 40 of all 24 channels in a random order and checks every value by READ and in
 the array word itself, rewrites one lane in every word and checks its neighbours, and
-compares words 0 to 2 of every channel with the shadow. It then runs every new WRITE rule
+compares words 0 to 2 of every channel with the shadow. Because the sequencer does not
+read the Weil words in this test, it forces one sequencer read of each channel's word and
+checks that the read data register holds that channel's lane in bits 31:0. It then runs every new WRITE rule
 with each status it can give (the profile change in parked, w and p at and past their
 limits on both Weil profiles and on a BPSK one, each subcarrier case on both arms), the
 code move with values 1, 2 and 3 and with the upper data bits set, and OVERLAY in every

@@ -124,6 +124,27 @@
     end
   endtask
 
+  // The sequencer's read of a Weil word, forced here because no slot reads it
+  // yet: the read data register must hold lane c mod 4 in bits 31:0.
+  task automatic weil_load_register();
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      @(negedge clk);
+      force dut.sched_seq_ctx_read = 1'b1;
+      force dut.sched_seq_ctx_address = 8'(CTX_WEIL_BASE + channel / 4);
+      force dut.eng_channel = 5'(channel);
+      @(negedge clk);
+      release dut.sched_seq_ctx_read;
+      release dut.sched_seq_ctx_address;
+      @(negedge clk);
+      @(negedge clk);
+      release dut.eng_channel;
+      checks_weil++;
+      if (dut.sched_ctx_data_s2 !== {96'd0, shadow_weil[channel]})
+        fail($sformatf("Weil load register of channel %0d is %h, expected %h", channel,
+                       dut.sched_ctx_data_s2, shadow_weil[channel]));
+    end
+  endtask
+
   task automatic write_checks();
     // lane 40 and the lanes around it
     host(CMD_WRITE, 3, CTX_LANE_WEIL, 32'h0800_0000, 0, 0, CMD_BAD_VALUE);  // bit 27
@@ -367,6 +388,7 @@
     check_weil_busy("after reset");
 
     lane40_storage();
+    weil_load_register();
     $display("%0d: lane 40 of 24 channels stored and read back", cycle);
     write_checks();
     check_weil_array("after the write checks");
