@@ -190,7 +190,7 @@ status.
    * - WRITE to lane 1, 9 to 39, or 41 and above, READ of lane 41 and above
      - BAD_VALUE
    * - run state not accepted by the command table, and a CFG WRITE in parked that
-       changes the channel's profile
+       changes the profile of a channel active since its last ENABLE
      - BAD_STATE
    * - INIT or SLEW while the slew engine works, CL_PHASE or OVERLAY while it works or
        while the band's entry computes or waits
@@ -255,8 +255,11 @@ Channel profiles
 
 ``ml_sched_cmd`` keeps the profile index of every channel in flops (24 x 2). An accepted
 CFG WRITE sets it, and a core reset sets every channel to profile 0. It is the channel's
-present profile for the CFG rule above: a CFG WRITE that changes it is accepted only in
-the disabled state, so firmware writes CFG before ENABLE.
+present profile for the CFG rule above. ``ml_sched_chan`` keeps one more flag a channel,
+set when the channel becomes active and cleared by ENABLE. A CFG WRITE that changes the
+profile is accepted in disabled, and in parked only while that flag is clear, so the usual
+ENABLE, CFG, INIT, START order still works and a channel that has tracked goes through
+DISABLE and ENABLE first.
 
 The table lock ``sched_weil_busy`` is registered. It is high when a channel that is not
 disabled has a profile index whose profile is in Weil mode on the profile bus. A profile
@@ -372,7 +375,8 @@ the array word itself, rewrites one lane in every word and checks its neighbours
 compares words 0 to 2 of every channel with the shadow. Because the sequencer does not
 read the Weil words in this test, it forces one sequencer read of each channel's word and
 checks that the read data register holds that channel's lane in bits 31:0. It then runs every new WRITE rule
-with each status it can give (the profile change in parked, w and p at and past their
+with each status it can give (the profile change in parked before and after an
+activation and after a new ENABLE, w and p at and past their
 limits on both Weil profiles and on a BPSK one, each subcarrier case on both arms), the
 code move with values 1, 2 and 3 and with the upper data bits set, and OVERLAY in every
 state with stale, unsupported, busy and value cases in the order of the table. The entry
@@ -444,9 +448,9 @@ The reset hold adds a 6-bit counter to ``ml_sched_cmd``. Elaboration with
 ``scripts/elab.sh`` (no ``opt_dff``) counts 1,498 flop bits in one ``ml_sched``, 6 more
 than without the hold.
 
-The channel profiles (48), the table lock (1), overlay LFSR 1 of the entry (11), its
-overlay flag, the late pulse and the Weil read flag (3) bring the same count to 1,561 flop
-bits, 63 more.
+The channel profiles (48), the active-since-ENABLE flags (24), the table lock (1),
+overlay LFSR 1 of the entry (11), its overlay flag, the late pulse and the Weil read flag
+(3) bring the same count to 1,585 flop bits, 87 more.
 
 The synthesis step of the OpenROAD flow with ``UNIT=sched`` (the first step of
 ``make pnr-sched``), timed with ``syn/report_timing.tcl``, gives 1,482 flip-flops against

@@ -251,6 +251,7 @@ module ml_sched #(
   wire [ 4:0] sched_slew_channel;
   wire [ 2:0] sched_chan_state;
   wire [ 3:0] sched_chan_generation;
+  wire        sched_chan_tracked;
   wire [31:0] sched_chan_status_word;
 
   ml_sched_chan u_chan (
@@ -281,6 +282,7 @@ module ml_sched #(
       .sched_chan_select_generation(sched_chan_select_generation),
       .sched_chan_state            (sched_chan_state),
       .sched_chan_generation       (sched_chan_generation),
+      .sched_chan_tracked          (sched_chan_tracked),
       .status_word                 (sched_chan_status_word),
       .chan_event_valid            (chan_event_valid),
       .chan_event_channel          (chan_event_channel),
@@ -328,6 +330,7 @@ module ml_sched #(
       .profile_bus             (profile_bus),
       .sched_chan_state        (sched_chan_state),
       .sched_chan_generation   (sched_chan_generation),
+      .sched_chan_tracked      (sched_chan_tracked),
       .sched_chan_enabled      (sched_chan_enabled),
       .sched_cmd_commit        (sched_cmd_commit),
       .sched_cmd_channel       (sched_cmd_channel),

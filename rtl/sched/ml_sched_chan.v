@@ -27,6 +27,7 @@ module ml_sched_chan (
     sched_chan_select_generation,
     sched_chan_state,
     sched_chan_generation,
+    sched_chan_tracked,
     status_word,
     chan_event_valid,
     chan_event_channel,
@@ -63,6 +64,7 @@ module ml_sched_chan (
   output wire [ML_GENERATION_BITS-1:0] sched_chan_select_generation;
   output wire [RUN_STATE_BITS-1:0] sched_chan_state;
   output wire [ML_GENERATION_BITS-1:0] sched_chan_generation;
+  output wire sched_chan_tracked;  // active since the last ENABLE
   output wire [ML_AXIL_DATA_BITS-1:0] status_word;
   output reg chan_event_valid;
   output reg [ML_CHANNEL_BITS-1:0] chan_event_channel;
@@ -85,6 +87,7 @@ module ml_sched_chan (
   reg [ML_CHANNELS-1:0] sched_chan_overrun;
   reg [ML_CHANNELS-1:0] sched_chan_disable_pending;
   reg [ML_CHANNELS-1:0] sched_chan_activated;
+  reg [ML_CHANNELS-1:0] sched_chan_active_since;  // active since the last ENABLE
   reg [START_VECTOR_BITS-1:0] sched_chan_start;
   reg sched_chan_nco_in_slot;  // NCO update for the engine's channel since its load
   reg [31:0] sched_chan_status_r;
@@ -96,6 +99,7 @@ module ml_sched_chan (
   reg [ML_CHANNELS-1:0] sched_chan_overrun_next;
   reg [ML_CHANNELS-1:0] sched_chan_disable_pending_next;
   reg [ML_CHANNELS-1:0] sched_chan_activated_next;
+  reg [ML_CHANNELS-1:0] sched_chan_active_since_next;
   reg [ML_CHANNELS-1:0] sched_chan_active_r;
   reg [ML_CHANNELS-1:0] sched_chan_enabled_r;
 
@@ -116,6 +120,7 @@ module ml_sched_chan (
     sched_chan_overrun_next = sched_chan_overrun;
     sched_chan_disable_pending_next = sched_chan_disable_pending;
     sched_chan_activated_next = sched_chan_activated;
+    sched_chan_active_since_next = sched_chan_active_since;
 
     for (channel = 0; channel < ML_CHANNELS; channel = channel + 1) begin
       state = sched_chan_states[RUN_STATE_BITS*channel+:RUN_STATE_BITS];
@@ -141,6 +146,7 @@ module ml_sched_chan (
       if (sched_seq_activate && state == RUN_READY && !start_distance[ML_BLOCK_TAG_BITS-1]) begin
         sched_chan_states_next[RUN_STATE_BITS*channel+:RUN_STATE_BITS] = RUN_ACTIVE;
         sched_chan_activated_next[channel] = 1'b1;
+        sched_chan_active_since_next[channel] = 1'b1;
       end
 
       // end of the slot store
@@ -176,6 +182,7 @@ module ml_sched_chan (
             sched_chan_overrun_next[channel] = 1'b0;
             sched_chan_disable_pending_next[channel] = 1'b0;
             sched_chan_activated_next[channel] = 1'b0;
+            sched_chan_active_since_next[channel] = 1'b0;
           end
           CMD_DISABLE: begin
             if (state == RUN_INITIALIZING || state == RUN_SLEWING) begin
@@ -240,6 +247,7 @@ module ml_sched_chan (
       sched_chan_overrun <= {ML_CHANNELS{1'b0}};
       sched_chan_disable_pending <= {ML_CHANNELS{1'b0}};
       sched_chan_activated <= {ML_CHANNELS{1'b0}};
+      sched_chan_active_since <= {ML_CHANNELS{1'b0}};
       sched_chan_nco_in_slot <= 1'b0;
     end else begin
       sched_chan_states <= sched_chan_states_next;
@@ -249,6 +257,7 @@ module ml_sched_chan (
       sched_chan_overrun <= sched_chan_overrun_next;
       sched_chan_disable_pending <= sched_chan_disable_pending_next;
       sched_chan_activated <= sched_chan_activated_next;
+      sched_chan_active_since <= sched_chan_active_since_next;
       if (sched_seq_select) begin
         sched_chan_nco_in_slot <= 1'b0;
       end else if (sched_cmd_commit && sched_cmd_op == CMD_NCO && sched_seq_in_engine &&
@@ -322,6 +331,7 @@ module ml_sched_chan (
   assign sched_chan_generation = sched_chan_query_valid ?
       sched_chan_generations[ML_GENERATION_BITS*sched_cmd_channel+:ML_GENERATION_BITS] :
       {ML_GENERATION_BITS{1'b0}};
+  assign sched_chan_tracked = sched_chan_query_valid && sched_chan_active_since[sched_cmd_channel];
   assign status_word = sched_chan_status_r;
 
   // GENERATION EVENTS

@@ -8,6 +8,7 @@ module ml_sched_cmd (
     profile_bus,
     sched_chan_state,
     sched_chan_generation,
+    sched_chan_tracked,
     sched_chan_enabled,
     sched_cmd_commit,
     sched_cmd_channel,
@@ -58,6 +59,7 @@ module ml_sched_cmd (
   input wire [ML_PROFILES*PBUS_BITS-1:0] profile_bus;
   input wire [RUN_STATE_BITS-1:0] sched_chan_state;
   input wire [ML_GENERATION_BITS-1:0] sched_chan_generation;
+  input wire sched_chan_tracked;
   input wire [ML_CHANNELS-1:0] sched_chan_enabled;
   output wire sched_cmd_commit;
   output wire [ML_CHANNEL_BITS-1:0] sched_cmd_channel;
@@ -342,7 +344,7 @@ module ml_sched_cmd (
     case (sched_cmd_head_op)
       CMD_WRITE:
       sched_cmd_state_legal = sched_cmd_lane_corr || sched_cmd_disabled ||
-          (sched_cmd_parked && !sched_cmd_profile_change);
+          (sched_cmd_parked && !(sched_cmd_profile_change && sched_chan_tracked));
       CMD_ENABLE: sched_cmd_state_legal = sched_cmd_disabled;
       CMD_DISABLE, CMD_NCO: sched_cmd_state_legal = !sched_cmd_disabled;
       CMD_PARK:

@@ -191,14 +191,12 @@
   // After an INIT only commands whose status does not depend on the end of the
   // slew go to its channel, because the model finishes the slew at the end of
   // the bench's write-back and the design may see it a few cycles apart.
-  // CFG keeps profile 0, the profile of every channel after reset, because
-  // the plans enable a channel before they configure it.
   function automatic logic [31:0] hold_cfg();
     int dump_choices[6] = '{1, 2, 4, 5, 10, 20};
     int profile;
     int dump_ms;
     int dither;
-    profile = 0;
+    profile = $urandom_range(0, 3);
     dump_ms = dump_choices[$urandom_range(0, 5)];
     dither  = $urandom_range(0, 8);
     return cfg_value(profile, dump_ms, dither);
@@ -283,6 +281,7 @@
       m_overrun[channel] = 0;
       m_activated[channel] = 0;
       m_profile[channel] = 0;
+      m_tracked[channel] = 0;
       hold_changes[channel] = 0;
       for (int word = 0; word < WORDS; word++) shadow_known[channel][word] = '0;
       for (int lane = 0; lane < CTX_LANES; lane++) hold_lane_known[channel][lane] = 0;

@@ -271,6 +271,7 @@ module ml_sched_tb;
   bit m_activated[CHANNELS];
   int m_start[CHANNELS];
   int m_profile[CHANNELS];
+  bit m_tracked[CHANNELS];  // active since the last ENABLE
   bit m_slew_owner_valid = 0;
   int m_slew_owner = 0;
 
@@ -388,6 +389,7 @@ module ml_sched_tb;
         begin
           m_state[channel] = M_ACTIVE;
           m_activated[channel] = 1;
+          m_tracked[channel] = 1;
         end
       end
     end
@@ -796,7 +798,8 @@ module ml_sched_tb;
         if (!(lane inside {0, 2, 3, 4, 5, 6, 7, 8, 40})) return int'(CMD_BAD_VALUE);
         if (!(lane inside {[4 : 7]}) && !(state inside {M_DISABLED, M_PARKED}))
           return int'(CMD_BAD_STATE);
-        if (lane == 0 && state == M_PARKED && int'(command.data[1:0]) != m_profile[command.channel])
+        if (lane == 0 && state == M_PARKED && int'(command.data[1:0]) != m_profile[command.channel]
+            && m_tracked[command.channel])
           return int'(CMD_BAD_STATE);
         if (lane == 0) begin
           if (command.data[31:20] != 0 || command.data[10:7] > 8) return int'(CMD_BAD_VALUE);
@@ -904,6 +907,7 @@ module ml_sched_tb;
         m_slew_owner = channel;
       end
       CMD_ENABLE: begin
+        m_tracked[channel] = 0;
         m_state[channel] = M_PARKED;
         m_generation[channel] = (m_generation[channel] + 1) % 16;
         m_pending[channel] = 0;
@@ -1077,8 +1081,8 @@ module ml_sched_tb;
   // SEQUENCES
   task automatic bring_up(input int first, input int last, input int start_offset);
     for (int channel = first; channel <= last; channel++) begin
-      host(CMD_WRITE, channel, CTX_LANE_CFG, cfg_value(channel % 4, 20, 8), 0, 0, CMD_OK);
       host(CMD_ENABLE, channel, 0, 0, 0, 0, CMD_OK);
+      host(CMD_WRITE, channel, CTX_LANE_CFG, cfg_value(channel % 4, 20, 8), 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_INIT0, 32'h07FF_FFFF - channel, 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_INIT1, 32'h0000_1234 + channel, 0, 0, CMD_OK);
       host(CMD_WRITE, channel, CTX_LANE_INIT2, 32'h0000_0001, 0, 0, CMD_OK);
@@ -1318,6 +1322,7 @@ module ml_sched_tb;
       m_state[channel] = M_DISABLED;
       m_generation[channel] = 0;
       m_profile[channel] = 0;
+      m_tracked[channel] = 0;
       for (int word = 0; word < WORDS; word++) shadow_known[channel][word] = '0;
     end
 

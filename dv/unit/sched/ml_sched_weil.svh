@@ -157,8 +157,9 @@
     host(CMD_WRITE, 3, CTX_LANE_WEIL, 32'h07FF_FFFF, 0, 0, CMD_OK);  // not a Weil profile
     host(CMD_WRITE, 3, CTX_LANE_INIT2, 32'h0000_0000, 0, 0, CMD_OK);
 
-    // profile change only while disabled
-    host(CMD_WRITE, 5, CTX_LANE_CFG, cfg_value(2, 10, 0), 0, 0, CMD_BAD_STATE);
+    // profile change in parked only before the first activation since ENABLE
+    host(CMD_WRITE, 5, CTX_LANE_CFG, cfg_value(2, 10, 0), 0, 0, CMD_OK);
+    host(CMD_WRITE, 5, CTX_LANE_CFG, cfg_value(1, 20, 0), 0, 0, CMD_OK);
     host(CMD_WRITE, 5, CTX_LANE_CFG, cfg_value(1, 20, 0), 0, 0, CMD_OK);  // same profile
     host(CMD_WRITE, 5, CTX_LANE_CFG, cfg_value(1, 3, 0), 0, 0, CMD_BAD_VALUE);
     host(CMD_DISABLE, 5, 0, 0, 0, 0, CMD_OK);
@@ -377,6 +378,29 @@
     wait_blocks(2);
     entry_epoch[1] = 16'd10;
     wait_entry_state(int'(CL_LATE), "CL late");
+
+    // a channel that has tracked changes its profile only under a new generation
+    host(CMD_PARK, 9, 0, 0, 0, 0, CMD_OK);
+    settle();
+    wait_parked(9);
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(0, 20, 0), 0, 0, CMD_BAD_STATE);
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(2, 10, 0), 0, 0, CMD_BAD_STATE);
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(1, 3, 0), 0, 0, CMD_BAD_VALUE);  // same profile
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(1, 10, 0), 0, 0, CMD_OK);
+    host(CMD_START, 9, 0, (last_complete_block + 2) & 32'hFFFF, 0, 0, CMD_OK);
+    settle();
+    wait_blocks(3);
+    host(CMD_PARK, 9, 0, 0, 0, 0, CMD_OK);
+    settle();
+    wait_parked(9);
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(2, 10, 0), 0, 0, CMD_BAD_STATE);
+    host(CMD_DISABLE, 9, 0, 0, 0, 0, CMD_OK);
+    host(CMD_ENABLE, 9, 0, 0, 0, 0, CMD_OK);
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(2, 10, 0), 0, 0, CMD_OK);
+    host(CMD_WRITE, 9, CTX_LANE_CFG, cfg_value(0, 7, 0), 0, 0, CMD_OK);
+    settle();
+    check_weil_busy("profile changes after a new ENABLE");
+    check_status_words();
   endtask
 
   task automatic run_weil();
