@@ -453,7 +453,7 @@ overlay LFSR 1 of the entry (11), its overlay flag, the late pulse and the Weil 
 (3) bring the same count to 1,585 flop bits, 87 more.
 
 The synthesis step of the OpenROAD flow with ``UNIT=sched`` (the first step of
-``make pnr-sched``), timed with ``syn/report_timing.tcl``, gives 1,482 flip-flops against
+``make pnr-sched``), timed with ``syn/report_timing.tcl``, gives 1,506 flip-flops against
 1,419 before, and a worst setup slack of +194.2 ps against +181.0 ps, ideal clocks and no
 wires. A first version that selected the Weil lane between the read data register and
 ``eng_load_data`` missed the output budget by 43.7 ps, so the lane is now selected in
