@@ -74,12 +74,13 @@ The engine has four states (idle, setup, step and finish).
   the initial states of LFSRs 0 and 1, and word 2 gives the initial state of LFSR 2 and the
   pending rates.
 - In the ``slew_start`` cycle the selected profile is copied, so a profile commit during a
-  long slew changes nothing. SLEW adds N to the integrated chip count in this cycle. INIT
-  writes every engine-owned word from the arguments, the pending rates and the dither
-  seed, with the generator reset (LFSRs at their initial states, and counters, millisecond
-  count, parity, secondary indices, window and flags at 0).
+  long slew changes nothing. INIT writes every engine-owned word from the arguments, the
+  pending rates and the dither seed, with the generator reset (LFSRs at their initial
+  states, and counters, millisecond count, parity, secondary indices, window and flags at
+  0).
 - In setup the distances below are formed from the counters and the profile, and the rate
-  is chosen.
+  is chosen. SLEW adds N to the integrated chip count here, from the registered count,
+  so the 32-bit add starts at a flop and not at the ``slew_count`` port.
 - Each step cycle takes min(8, remaining) chips. INIT takes five chips without prompt
   checks, which leaves the prompt on chip 2 and the millisecond count at 5. The CL
   computation takes its 20,460 j chips in the same way, from the same reset.
@@ -301,6 +302,14 @@ more margin than the distance loop. The distance loop runs from the registered c
 through the popcount and the small subtraction to the near test of the next distance.
 If placement and wires need more, the near test can be formed from the borrow and the
 upper bits before the subtraction finishes.
+
+For Weil mode we ran only the synthesis step of the same flow (``syn/config.mk`` with
+``UNIT=cgen_slew``, the first step of ``make pnr-cgen_slew``) and ``syn/report_timing.tcl``
+on it, ideal clocks and no wires. The worst setup slack is +252.3 ps against +257.8 ps
+for the unit before Weil mode under the same step, both on the next reload decision of
+LFSR 0, with 1,490 flip-flops against 1,503. With the integrated chip count still added in
+the start cycle, the input path from ``slew_count`` through that 32-bit add fell to
++120.2 ps, which is why the add now sits in the setup cycle. Layout was not rerun.
 
 Verification
 ------------
