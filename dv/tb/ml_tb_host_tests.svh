@@ -222,7 +222,9 @@ task automatic test_host_regs(int seed);
   end
   expect_slverr(REG_FE_UNIT_BASE + 16'(ML_BANDS * FE_UNIT_STRIDE));
   expect_slverr(REG_FE_UNIT_BASE + 16'h00FC);
-  expect_slverr(16'h0A00);
+  expect_slverr(REG_TABLE_BASE + 16'h000C);
+  expect_slverr(REG_TABLE_BASE + 16'h00FC);
+  expect_slverr(16'h0B00);
   expect_slverr(16'h7FFC);
 
   // CHANNELS 24 TO 31 AND BAND 3
@@ -233,19 +235,19 @@ task automatic test_host_regs(int seed);
   expect_slverr(channel_address(3, 0, 0));
   expect_slverr(channel_address(3, 5, CH_STATUS_OFFSET));
   expect_slverr(channel_address(3, 23, CH_ENABLE_OFFSET));
-  expect_slverr(channel_address(1, 3, 16'h00A0));
-  expect_slverr(channel_address(1, 3, 16'h00E4));
+  expect_slverr(channel_address(1, 3, 16'h00A4));
+  expect_slverr(channel_address(1, 3, 16'h00E8));
   expect_slverr(channel_address(1, 3, 16'h00FC));
 
   // DYNAMIC LANES
   command_count(1, count_before);
-  for (int lane = CTX_CONFIG_LANES; lane < CTX_LANES; lane += random.range(1, 5))
+  for (int lane = CTX_CONFIG_LANES; lane < CTX_LANE_WEIL; lane += random.range(1, 5))
     expect_response(1, channel_address(1, 7, 4 * lane), ML_AXI_RESP_SLVERR);
   command_count(1, count_after);
   check_equal("commands after dynamic-lane writes", count_after, count_before);
 
   // WRITE-ONLY CHANNEL REGISTERS READ AS ZERO
-  for (int offset = CH_ENABLE_OFFSET; offset <= CH_CL_PHASE_OFFSET; offset += 4)
+  for (int offset = CH_ENABLE_OFFSET; offset <= CH_OVERLAY_OFFSET; offset += 4)
     firmware.expect_read(channel_address(2, 11, offset), 0, "write-only channel register");
   command_count(2, count_after);
   firmware.expect_read(channel_address(2, 11, CH_STATUS_OFFSET), 0, "CH_STATUS after reads");
