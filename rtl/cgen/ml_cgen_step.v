@@ -110,7 +110,8 @@ module ml_cgen_step (
   wire unused_step = &{
     1'b0,
     step_window_in[ML_WINDOW_ENTRY_BITS-1:0],
-    step_profile[PBUS_MS_CHIPS_LSB+:ML_MS_CHIP_BITS+ML_DUMP_MS_BITS]
+    step_profile[PBUS_MS_CHIPS_LSB+:ML_MS_CHIP_BITS+ML_DUMP_MS_BITS],
+    step_profile[PBUS_BITS-1:PBUS_WEIL_ARMS_LSB]
   };
 
   // MILLISECOND COUNT

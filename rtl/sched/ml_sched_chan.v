@@ -19,6 +19,7 @@ module ml_sched_chan (
     sched_slew_channel,
     status_channel,
     sched_chan_active,
+    sched_chan_enabled,
     sched_chan_select_pending,
     sched_chan_select_replaced,
     sched_chan_select_overrun,
@@ -26,6 +27,7 @@ module ml_sched_chan (
     sched_chan_select_generation,
     sched_chan_state,
     sched_chan_generation,
+    sched_chan_tracked,
     status_word,
     chan_event_valid,
     chan_event_channel,
@@ -54,6 +56,7 @@ module ml_sched_chan (
   input wire [ML_CHANNEL_BITS-1:0] sched_slew_channel;
   input wire [ML_CHANNEL_BITS-1:0] status_channel;
   output wire [ML_CHANNELS-1:0] sched_chan_active;
+  output wire [ML_CHANNELS-1:0] sched_chan_enabled;
   output wire sched_chan_select_pending;
   output wire sched_chan_select_replaced;
   output wire sched_chan_select_overrun;
@@ -61,6 +64,7 @@ module ml_sched_chan (
   output wire [ML_GENERATION_BITS-1:0] sched_chan_select_generation;
   output wire [RUN_STATE_BITS-1:0] sched_chan_state;
   output wire [ML_GENERATION_BITS-1:0] sched_chan_generation;
+  output wire sched_chan_tracked;  // active since the last ENABLE
   output wire [ML_AXIL_DATA_BITS-1:0] status_word;
   output reg chan_event_valid;
   output reg [ML_CHANNEL_BITS-1:0] chan_event_channel;
@@ -83,6 +87,7 @@ module ml_sched_chan (
   reg [ML_CHANNELS-1:0] sched_chan_overrun;
   reg [ML_CHANNELS-1:0] sched_chan_disable_pending;
   reg [ML_CHANNELS-1:0] sched_chan_activated;
+  reg [ML_CHANNELS-1:0] sched_chan_active_since;  // active since the last ENABLE
   reg [START_VECTOR_BITS-1:0] sched_chan_start;
   reg sched_chan_nco_in_slot;  // NCO update for the engine's channel since its load
   reg [31:0] sched_chan_status_r;
@@ -94,7 +99,9 @@ module ml_sched_chan (
   reg [ML_CHANNELS-1:0] sched_chan_overrun_next;
   reg [ML_CHANNELS-1:0] sched_chan_disable_pending_next;
   reg [ML_CHANNELS-1:0] sched_chan_activated_next;
+  reg [ML_CHANNELS-1:0] sched_chan_active_since_next;
   reg [ML_CHANNELS-1:0] sched_chan_active_r;
+  reg [ML_CHANNELS-1:0] sched_chan_enabled_r;
 
   // NEXT STATE
   integer channel;
@@ -113,6 +120,7 @@ module ml_sched_chan (
     sched_chan_overrun_next = sched_chan_overrun;
     sched_chan_disable_pending_next = sched_chan_disable_pending;
     sched_chan_activated_next = sched_chan_activated;
+    sched_chan_active_since_next = sched_chan_active_since;
 
     for (channel = 0; channel < ML_CHANNELS; channel = channel + 1) begin
       state = sched_chan_states[RUN_STATE_BITS*channel+:RUN_STATE_BITS];
@@ -138,6 +146,7 @@ module ml_sched_chan (
       if (sched_seq_activate && state == RUN_READY && !start_distance[ML_BLOCK_TAG_BITS-1]) begin
         sched_chan_states_next[RUN_STATE_BITS*channel+:RUN_STATE_BITS] = RUN_ACTIVE;
         sched_chan_activated_next[channel] = 1'b1;
+        sched_chan_active_since_next[channel] = 1'b1;
       end
 
       // end of the slot store
@@ -173,6 +182,7 @@ module ml_sched_chan (
             sched_chan_overrun_next[channel] = 1'b0;
             sched_chan_disable_pending_next[channel] = 1'b0;
             sched_chan_activated_next[channel] = 1'b0;
+            sched_chan_active_since_next[channel] = 1'b0;
           end
           CMD_DISABLE: begin
             if (state == RUN_INITIALIZING || state == RUN_SLEWING) begin
@@ -237,6 +247,7 @@ module ml_sched_chan (
       sched_chan_overrun <= {ML_CHANNELS{1'b0}};
       sched_chan_disable_pending <= {ML_CHANNELS{1'b0}};
       sched_chan_activated <= {ML_CHANNELS{1'b0}};
+      sched_chan_active_since <= {ML_CHANNELS{1'b0}};
       sched_chan_nco_in_slot <= 1'b0;
     end else begin
       sched_chan_states <= sched_chan_states_next;
@@ -246,6 +257,7 @@ module ml_sched_chan (
       sched_chan_overrun <= sched_chan_overrun_next;
       sched_chan_disable_pending <= sched_chan_disable_pending_next;
       sched_chan_activated <= sched_chan_activated_next;
+      sched_chan_active_since <= sched_chan_active_since_next;
       if (sched_seq_select) begin
         sched_chan_nco_in_slot <= 1'b0;
       end else if (sched_cmd_commit && sched_cmd_op == CMD_NCO && sched_seq_in_engine &&
@@ -275,6 +287,8 @@ module ml_sched_chan (
     ) begin
       sched_chan_active_r[active_channel] =
           sched_chan_states[RUN_STATE_BITS*active_channel+:RUN_STATE_BITS] == RUN_ACTIVE;
+      sched_chan_enabled_r[active_channel] =
+          sched_chan_states[RUN_STATE_BITS*active_channel+:RUN_STATE_BITS] != RUN_DISABLED;
     end
   end
 
@@ -305,6 +319,7 @@ module ml_sched_chan (
   end
 
   assign sched_chan_active = sched_chan_active_r;
+  assign sched_chan_enabled = sched_chan_enabled_r;
   assign sched_chan_select_pending = sched_chan_pending[sched_seq_select_channel];
   assign sched_chan_select_replaced = sched_chan_replaced[sched_seq_select_channel];
   assign sched_chan_select_overrun = sched_chan_overrun[sched_seq_select_channel];
@@ -316,6 +331,7 @@ module ml_sched_chan (
   assign sched_chan_generation = sched_chan_query_valid ?
       sched_chan_generations[ML_GENERATION_BITS*sched_cmd_channel+:ML_GENERATION_BITS] :
       {ML_GENERATION_BITS{1'b0}};
+  assign sched_chan_tracked = sched_chan_query_valid && sched_chan_active_since[sched_cmd_channel];
   assign status_word = sched_chan_status_r;
 
   // GENERATION EVENTS
