@@ -71,6 +71,17 @@ class ml_corr_l1c_test extends ml_corr_test;
     return field;
   endfunction
 
+  // Channels 0 and 1 sweep every offset from -512 to 512, eight a block,
+  // on the data and pilot arms of the L1C profile.
+  function void sweep_offsets(ml_corr_channel ch, int step);
+    ml_profile p = profiles[ch.ctx.profile()];
+    int arm = ch.index;
+    for (int j = 0; j < ML_CORRELATORS; j++) begin
+      int offset = (step * ML_CORRELATORS + j) % (2 * ML_OFFSET_LIMIT + 1) - ML_OFFSET_LIMIT;
+      ch.ctx.set_corr(j, offset, arm, 1'b0, p.tmboc(arm) && j % 2 != 0);
+    end
+  endfunction
+
   // CHANNELS
   function int random_profile();
     int roll = $urandom_range(99);
@@ -230,7 +241,7 @@ class ml_corr_l1c_test extends ml_corr_test;
     ml_code_table::load_words(ml_test_profiles::L1cLength, image);
     l1c_driver.load_table(image);
 
-    foreach (channels[c]) weil_channel(channels[c], random_profile());
+    foreach (channels[c]) weil_channel(channels[c], c < 2 ? ProfileL1c : random_profile());
 
     for (int b = 0; b < blocks; b++) begin
       if ($urandom_range(49) == 0) begin
@@ -244,8 +255,9 @@ class ml_corr_l1c_test extends ml_corr_test;
         ml_corr_channel ch = channels[c];
         if (!ch.active) begin
           if (--ch.idle_blocks > 0) continue;
-          weil_channel(ch, random_profile());
+          weil_channel(ch, c < 2 ? ProfileL1c : random_profile());
         end
+        if (c < 2) sweep_offsets(ch, b);
         if ($urandom_range(99) < 8) random_nco(ch, block);
         if ($urandom_range(99) < 3)
           ch.ctx.lane[4+$urandom_range(3)] = {
