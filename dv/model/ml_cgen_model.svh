@@ -136,6 +136,11 @@ class ml_cgen_model;
     int length = p.code_length();
     int t = (c.code_index() + ML_WINDOW_CHIPS) % length;
 
+    // Word 5 keeps only the Weil fields.
+    c.set_overlay_state(c.overlay_state(0), c.overlay_state(1), c.overlay_count());
+    c.count[1] = '0;
+    c.count[2] = '0;
+
     if (t == 0 && !fill) begin
       if (c.cl_armed) begin
         c.set_overlay_state(OVERLAY_BITS'(c.cl_state), c.cl_state1, int'(c.cl_count));
@@ -177,8 +182,6 @@ class ml_cgen_model;
   static function void weil_reset(ml_ctx c, ml_profile p);
     int length = p.code_length();
     c.set_overlay_state(c.overlay_init(0), c.overlay_init(1), 0);
-    c.count[1] = '0;
-    c.count[2] = '0;
     c.set_code_index((length - ML_WINDOW_CHIPS % length) % length,
                      TMBOC_SLOTS - ML_WINDOW_CHIPS);
     c.gen_ms = '0;

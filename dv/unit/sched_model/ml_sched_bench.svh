@@ -6,6 +6,7 @@ class ml_sched_status_check;
 endclass
 
 class ml_sched_bench;
+  localparam int OverlayFlagBit = 22;  // slew count bit of an overlay state run
   virtual ml_sched_model_if vif;
   ml_band_model model;
   int band;
@@ -706,11 +707,11 @@ class ml_sched_bench;
     slew_result = new();
     for (int w = 0; w < ML_CTX_WORDS; w++) slew_result.unpack(w, slew_loaded[w]);
     p = model.engine.profiles[slew_result.profile()];
-    if (slew_cl && p.weil_mode()) begin
+    if (slew_cl && vif.slew_count[OverlayFlagBit]) begin
       bit [OVERLAY_BITS-1:0] state0;
       bit [OVERLAY_BITS-1:0] state1;
       int count;
-      slew_n = slew_n & ((1 << CL_SLEW_FLAG_BIT) - 1);
+      slew_n = slew_n & ((1 << OverlayFlagBit) - 1);
       ml_cgen_model::overlay_phase_state(slew_result, p, int'(slew_n), state0, state1, count);
       slew_result.set_overlay_state(state0, state1, count);
       slew_timer = int'(slew_n / ML_SLEW_CHIPS_PER_CYCLE) + $urandom_range(slew_extra_max, 2);

@@ -3,6 +3,7 @@ class ml_slew_l1c_test extends ml_slew_model_test;
   localparam int ProfileShortCut = 2;  // two overlays, a cut of a few bits
   localparam int ProfilePilotOnly = 3;
   localparam int CodeChips = 10230;
+  localparam int OverlayFlagBit = 22;  // with the CL flag, k overlay clocks instead of chips
 
   int overlay_checks;
   int code_ends;
@@ -58,8 +59,8 @@ class ml_slew_l1c_test extends ml_slew_model_test;
   endfunction
 
   // OVERLAY PHASE
-  // INIT with the CL flag on a Weil profile computes the overlay after k
-  // clocks from the initial states into word 5.
+  // INIT with the CL and overlay flags computes the overlay after k clocks
+  // from the initial states into word 5.
   task overlay_phase(int channel, int k);
     ml_ctx c = contexts[channel];
     ml_profile p = profiles[c.profile()];
@@ -83,7 +84,7 @@ class ml_slew_l1c_test extends ml_slew_model_test;
     vif.slew_start <= 1'b1;
     vif.slew_init <= 1'b1;
     vif.slew_channel <= 5'(channel);
-    vif.slew_count <= 24'(k) | (24'd1 << CL_SLEW_FLAG_BIT);
+    vif.slew_count <= 24'(k) | (24'd1 << CL_SLEW_FLAG_BIT) | (24'd1 << OverlayFlagBit);
     vif.slew_args <= {args[2], args[1], args[0]};
     @(posedge vif.clk);
     vif.slew_start <= 1'b0;
