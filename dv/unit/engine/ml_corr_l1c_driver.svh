@@ -7,11 +7,79 @@ class ml_corr_l1c_driver extends ml_corr_driver;
     super.new(eng_if, band_index, board);
   endfunction
 
-  // TABLE
-  // The model takes the same words, so a wrong load shows as wrong chips.
+  // TABLE PAGE
+  // One access on the unit register bus, answered within ML_UREG_TIMEOUT
+  // cycles and compared with the model's table page.
+  int table_accesses;
+  int table_refusals;
+  int table_slowest;
+  semaphore table_port = new(1);
+
+  task table_access(bit write, bit [15:0] offset, bit [31:0] data, bit busy);
+    bit [31:0] want_data;
+    bit want_okay;
+    int cycles = 0;
+    table_port.get(1);
+    vif.table_busy <= busy;
+    @(posedge vif.clk);
+    want_okay = model.code_table.access(write, offset, data, busy, want_data);
+    vif.table_reg_request <= 1'b1;
+    vif.ureg_write <= write;
+    vif.ureg_address <= REG_TABLE_BASE + offset;
+    vif.ureg_write_data <= write ? data : $urandom;
+    @(posedge vif.clk);
+    vif.table_reg_request <= 1'b0;
+    vif.ureg_write <= 1'($urandom);
+    vif.ureg_address <= 16'($urandom);
+    vif.ureg_write_data <= $urandom;
+    while (!vif.table_reg_done && cycles < ML_UREG_TIMEOUT + 8) begin
+      @(posedge vif.clk);
+      cycles++;
+    end
+    table_accesses++;
+    if (cycles > table_slowest) table_slowest = cycles;
+    if (!want_okay) table_refusals++;
+    if (!vif.table_reg_done || cycles > ML_UREG_TIMEOUT)
+      scoreboard.error($sformatf("table %s at +%h: no answer within %0d cycles",
+                                 write ? "write" : "read", offset, ML_UREG_TIMEOUT));
+    else if (vif.table_reg_error != !want_okay ||
+             (!write && want_okay && vif.table_reg_read_data != want_data))
+      scoreboard.error($sformatf(
+                       "table %s at +%h busy %0d: error %0d data %h, model error %0d data %h",
+                       write ? "write" : "read",
+                       offset,
+                       busy,
+                       vif.table_reg_error,
+                       vif.table_reg_read_data,
+                       !want_okay,
+                       want_data
+                       ));
+    @(posedge vif.clk);
+    table_port.put(1);
+  endtask
+
+  // Loads the whole table as firmware does, then reads it back
   task load_table(bit [31:0] image[TABLE_WORDS]);
-    foreach (image[i]) model.code_table.words[i] = image[i];
-    scoreboard.error("the engine bench has no table port to load the Legendre table");
+    table_access(1'b1, TABLE_INDEX_OFFSET, 32'h0, 1'b0);
+    for (int i = 0; i < TABLE_WORDS; i++) table_access(1'b1, TABLE_DATA_OFFSET, image[i], 1'b0);
+    for (int i = 0; i < TABLE_WORDS; i++) table_access(1'b0, TABLE_DATA_OFFSET, 0, 1'b0);
+    foreach (image[i])
+    if (model.code_table.words[i] != image[i]) scoreboard.error("model table differs from the image");
+  endtask
+
+  // Random page accesses while Weil channels run, so every write is refused
+  task table_traffic(int accesses);
+    bit [15:0] offsets[5] = '{
+        TABLE_INDEX_OFFSET, TABLE_DATA_OFFSET, TABLE_DATA_OFFSET, TABLE_STATUS_OFFSET, 16'h000C
+    };
+    for (int n = 0; n < accesses; n++) begin
+      bit [15:0] offset = offsets[$urandom_range(4)];
+      bit write = $urandom_range(3) == 0;
+      bit [31:0] data = $urandom;
+      if (offset == TABLE_INDEX_OFFSET && write) data = $urandom_range(TABLE_WORDS - 1);
+      table_access(write, offset, data, 1'b1);
+      repeat ($urandom_range(300)) @(posedge vif.clk);
+    end
   endtask
 
   // ONE SLOT

@@ -6,6 +6,7 @@ class ml_corr_l1c_test extends ml_corr_test;
 
   ml_corr_l1c_driver l1c_driver;
   int blocks = 100;
+  int table_accesses = 60;  // page accesses while the channels run
   int entry_channel = -1;
   int entry_offset;
   bit [OVERLAY_BITS-1:0] entry_state0;
@@ -237,9 +238,17 @@ class ml_corr_l1c_test extends ml_corr_test;
     bit [7:0] samples[ML_BLOCK_SAMPLES];
     bit [31:0] image[TABLE_WORDS];
 
+    bit traffic_done = 1'b0;
+
     if (band != ML_BAND_L1) scoreboard.error($sformatf("L1C test on band %0d", band));
     ml_code_table::load_words(ml_test_profiles::L1cLength, image);
     l1c_driver.load_table(image);
+    fork
+      begin
+        l1c_driver.table_traffic(table_accesses);
+        traffic_done = 1'b1;
+      end
+    join_none
 
     foreach (channels[c]) weil_channel(channels[c], c < 2 ? ProfileL1c : random_profile());
 
@@ -272,10 +281,14 @@ class ml_corr_l1c_test extends ml_corr_test;
       end
       block++;
     end
+    wait (traffic_done);
     driver.finish();
   endtask
 
   virtual function bit passed();
+    $display("l1c: %0d table page accesses, %0d refused, slowest answer %0d cycles",
+             l1c_driver.table_accesses, l1c_driver.table_refusals, l1c_driver.table_slowest);
+    if (l1c_driver.table_refusals == 0) scoreboard.error("no table access was refused");
     $display(
         "l1c: %0d Weil slots, %0d code ends, %0d pads crossed, %0d overlay cuts, %0d moves, %0d installs, %0d entries not installed",
         weil_slots, code_ends, pads_crossed, overlay_cuts, moves, installs, entries_missed);

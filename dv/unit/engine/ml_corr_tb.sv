@@ -66,6 +66,11 @@ module ml_corr_tb #(
     void'($urandom(seed));
 
     rst_n = 1'b0;
+    eng_if.table_reg_request = 1'b0;
+    eng_if.ureg_write = 1'b0;
+    eng_if.ureg_address = '0;
+    eng_if.ureg_write_data = '0;
+    eng_if.table_busy = 1'b0;
     case (test_name)
       "random": begin
         ml_corr_random_test random_test;

@@ -36,6 +36,16 @@ interface ml_eng_if (
 
   logic        [ml_model_pkg::ML_PROFILES*ml_model_pkg::PBUS_BITS-1:0] profile_bus;
 
+  // TABLE PAGE OF THE L1 ENGINE
+  logic                                                                table_reg_request;
+  logic                                                                ureg_write;
+  logic        [                                                 15:0] ureg_address;
+  logic        [                                                 31:0] ureg_write_data;
+  logic                                                                table_reg_done;
+  logic                                                                table_reg_error;
+  logic        [                                                 31:0] table_reg_read_data;
+  logic                                                                table_busy;
+
   // MEASUREMENT LATCH
   logic                                                                latch_armed;
   logic        [                                                 31:0] latch_block;
