@@ -30,6 +30,9 @@ localparam int RefModeCa = 1;
 localparam int RefModeCm = 2;
 localparam int RefModeL5 = 3;
 localparam int RefModeDetect = 4;
+localparam int RefModeL1c = 5;
+localparam int RefSoftSymbols = 8;  // soft symbols a decoded record
+localparam int RefSoftMax = 127;
 
 localparam int RefMessageUnknown = 0;
 localparam int RefMessageCoded = 1;
@@ -42,6 +45,7 @@ localparam int RefL2Undecided = 3;
 localparam int RefSourceCa = 0;
 localparam int RefSourceSigns = 1;
 localparam int RefSourceViterbi = 2;
+localparam int RefSourceSoft = 3;
 
 // Channel state as the specification describes it, one object a channel index.
 class ml_sym_ref_state;
@@ -89,6 +93,10 @@ class ml_sym_ref_state;
   int message;
   bit fail;
   bit pair;
+
+  // L1C soft symbols waiting for a record
+  int soft_symbols[$];
+  int soft_epoch;
 
   // L2 detection
   longint power_data;
@@ -143,6 +151,8 @@ class ml_sym_ref_state;
     power_pilot = 0;
     power_count = 0;
     l2_result = RefL2None;
+    soft_symbols.delete();
+    soft_epoch = 0;
   endfunction
 endclass
 
@@ -254,6 +264,7 @@ class ml_sym_ref;
       RefModeCm: return band == 1 && !short_dumps;
       RefModeL5: return band == 2;
       RefModeDetect: return band == 1 && !short_dumps;
+      RefModeL1c: return band == 0 && !short_dumps;
       default: return 0;
     endcase
   endfunction
@@ -280,6 +291,7 @@ class ml_sym_ref;
     if (!st.short_dumps || !(st.mode == RefModeCa || st.mode == RefModeL5)) compare_mask[1] = 1'b0;
     if (st.mode != RefModeDetect) compare_mask[3:2] = 2'b00;
     if (st.mode != RefModeCm && st.mode != RefModeL5) compare_mask[7:4] = 4'b0000;
+    if (st.mode == RefModeL1c) compare_mask = 32'hFFFF_FFFF;
     return word;
   endfunction
 
@@ -522,6 +534,29 @@ class ml_sym_ref;
     if (st.window_steps >= window) window_end(st, epoch);
   endfunction
 
+  // L1C SOFT SYMBOLS
+  function int soft_symbol(int value, bit zero);
+    int size = value < 0 ? -value : value;
+    int magnitude = size >> value_shift;
+    if (zero) return 0;
+    if (magnitude > RefSoftMax) magnitude = RefSoftMax;
+    return value < 0 ? -magnitude : magnitude;
+  endfunction
+
+  function void soft_done(ml_sym_ref_state st, int symbol, int epoch);
+    if (st.soft_symbols.size() == 0) st.soft_epoch = epoch & 'hFFFF;
+    st.soft_symbols.push_back(symbol);
+    if (st.soft_symbols.size() == RefSoftSymbols) begin
+      bit [511:0] record = header(3);
+      record[31:16] = st.soft_epoch[15:0];
+      record[40:32] = 9'(RefSoftSymbols);
+      record[42:41] = 2'(RefSourceSoft);
+      foreach (st.soft_symbols[i]) record[64+8*i+:8] = 8'(st.soft_symbols[i]);
+      send(record);
+      st.soft_symbols.delete();
+    end
+  endfunction
+
   // PLACEMENT
   function void place(ml_sym_ref_state st, int value, bit zero);
     int epoch = st.expected_epoch;
@@ -557,6 +592,7 @@ class ml_sym_ref;
         end
       end
       RefModeCm: symbol_done(st, value, 1, epoch);
+      RefModeL1c: soft_done(st, soft_symbol(value, zero), epoch);
       RefModeL5:
       if (!st.short_dumps) symbol_done(st, value, 1, epoch);
       else if (!st.sync) secondary_search(st, value, zero);

@@ -96,6 +96,18 @@ module ml_sym_ref_tb;
   endfunction
 
   function automatic string describe(bit [511:0] record);
+    if (record[3:0] == 4'd3 && record[42:41] == 2'd3)
+      return $sformatf(
+          "soft b%0d c%0d g%0d epoch %0d count %0d unconfirmed %0d symbols %016h tail %0d",
+          record[5:4],
+          record[10:6],
+          record[14:11],
+          record[31:16],
+          record[40:32],
+          record[53:48],
+          record[127:64],
+          |record[511:128] || |record[63:54] || |record[47:43] || record[15]
+      );
     if (record[3:0] == 4'd3)
       return $sformatf(
           "decoded b%0d c%0d g%0d epoch %0d count %0d source %0d bits %08h tail %0d",
@@ -837,6 +849,42 @@ module ml_sym_ref_tb;
     end
   endtask
 
+  // L1C soft symbols on band 0: shifts from 0 to 15, values that saturate at
+  // 127 and values that shift to 0, lost, repeated, stale and jumped epochs,
+  // refused configurations, and mode changes that drop a part-filled record
+  task automatic test_l1c();
+    sym_stream stream;
+    int shifts[6] = '{0, 3, 5, 8, 12, 15};
+    for (int c = 0; c < 12; c++) begin
+      stream = add_stream(0, 2 * c, 5, 0);
+      stream.shift = shifts[c%6];
+      stream.amplitude = c % 3 == 0 ? 20000 : c % 3 == 1 ? 3000 : 150;
+      stream.sigma = c % 3 == 2 ? 200 : 1500;
+      stream.lost_rate = c % 4 == 1 ? 60 : 0;
+      stream.jump_rate = c == 7 ? 4 : 0;
+      stream.repeat_rate = c == 5 ? 30 : 0;
+      stream.stale_rate = c == 9 ? 30 : 0;
+    end
+    stream = add_stream(0, 1, 1, 1);
+    setup_streams();
+    configure(1, 3, 5 | (4 << 4));
+    configure(2, 3, 5);
+    configure(0, 3, 5 | 8);
+    configure(0, 5, 5 | (7 << 4));
+    run_ticks(2000, 10);
+    junk_values(30);
+    quiet_check(1'b1);
+
+    // Mode changes part-way through a record, then back to soft symbols
+    for (int i = 0; i < 4; i++) begin
+      configure(streams[i].band, streams[i].channel, 1);
+      run_ticks(15 + 10 * i, 0);
+      configure(streams[i].band, streams[i].channel, streams[i].config_word());
+    end
+    run_ticks(1500, 20);
+    quiet_check(1'b1);
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -857,6 +905,7 @@ module ml_sym_ref_tb;
       "bit_sync": test_bit_sync();
       "detect": test_detect();
       "level": test_level();
+      "l1c": test_l1c();
       default: fail({"unknown test ", test_name});
     endcase
 

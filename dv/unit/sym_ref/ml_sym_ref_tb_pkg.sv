@@ -85,6 +85,7 @@ package ml_sym_ref_tb_pkg;
         1: period = short_dumps ? 1 : 20;
         2: period = 20;
         3: period = short_dumps ? 1 : 10;
+        5: period = 10;
         default: period = 1;
       endcase
       epoch = $urandom_range(65535);
@@ -167,6 +168,7 @@ package ml_sym_ref_tb_pkg;
             return negative ? -amplitude : amplitude;
           end
         end
+        5: return $urandom_range(1) != 0 ? -amplitude : amplitude;
         default: return 0;
       endcase
     endfunction
