@@ -1,4 +1,5 @@
 class ml_corr_l1c_driver extends ml_corr_driver;
+  localparam int WeilPrimeCycles = 14;
   bit [OVERLAY_BITS-1:0] cl_state1;  // overlay LFSR 1 of the entry sent with the next slot
   ml_ctx last_expected;  // the model's context after the last slot
   bit follow_model;  // keep the model's words after a mismatch, so one error does not spread
@@ -93,6 +94,7 @@ class ml_corr_l1c_driver extends ml_corr_driver;
     int unsigned pulses_before;
     int unsigned stores_before;
     int wait_cycles;
+    int since_code_word;  // cycle on the load port, counted from the cycle of word 5
 
     slot.channel = ch.index;
     slot.block = block;
@@ -141,13 +143,24 @@ class ml_corr_l1c_driver extends ml_corr_driver;
     @(posedge vif.clk);
     for (int w = 0; w < ML_CTX_WORDS; w++) begin
       vif.eng_load_valid <= 1'b0;
-      idle();
+      if (w > CTX_W_CODE) since_code_word++;
+      while ($urandom_range(99) < idle_percent) begin
+        @(posedge vif.clk);
+        if (w > CTX_W_CODE) since_code_word++;
+      end
       vif.eng_load_valid <= 1'b1;
       vif.eng_load_index <= 4'(w);
       vif.eng_load_data  <= ch.ctx.pack(w);
       @(posedge vif.clk);
     end
     vif.eng_load_valid <= 1'b0;
+
+    // The Weil prime needs the first sample 14 cycles after word 5 at the earliest.
+    since_code_word++;
+    while (since_code_word < WeilPrimeCycles || $urandom_range(99) < idle_percent) begin
+      @(posedge vif.clk);
+      since_code_word++;
+    end
 
     // Samples
     for (int n = 0; n < ML_BLOCK_SAMPLES; n++) begin
