@@ -168,7 +168,8 @@ class ml_ctx;
                                   int overlay_count_value);
     lfsr[0]  = ML_LFSR_BITS'(state0);
     lfsr[1]  = ML_LFSR_BITS'(state1);
-    count[0] = 20'(OVERLAY_COUNT_BITS'(overlay_count_value));
+    count[0] = '0;
+    count[0][OVERLAY_COUNT_BITS-1:0] = OVERLAY_COUNT_BITS'(overlay_count_value);
   endfunction
 
   function void set_cfg(int profile_index, int dump_ms_period, int dither_k, int gate_half,

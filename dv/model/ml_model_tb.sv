@@ -453,6 +453,7 @@ module ml_model_tb;
     check(overlay_count == 1799, "overlay phase count");
     for (int k = 0; k < 1799; k++) ml_cgen_model::overlay_clock(c, p);
     check(c.overlay_state(0) == state0 && c.overlay_state(1) == state1, "overlay phase state");
+    check(c.count[0] == 20'd1799 && c.lfsr[0][26:11] == 0, "overlay count field zero-extended");
 
     // SLEW: k code periods clock the overlay k times, and T stays at chip 0
     c = l1c_channel(7, 9, 11, 13, 11'h4F3, 11'h2C9);
