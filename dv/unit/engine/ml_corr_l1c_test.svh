@@ -172,14 +172,25 @@ class ml_corr_l1c_test extends ml_corr_test;
   // OVERLAY ENTRIES
   // One channel at a time gets an entry with every slot, for its own epoch
   // count or one next to it, as the scheduler sends the band's one entry.
+  // The channel whose next chip 0 comes soonest gets the entry.
   function void choose_entry_channel();
-    int candidates[$];
-    foreach (channels[c])
-    if (channels[c].active && profiles[channels[c].ctx.profile()].weil_mode()) candidates.push_back(c);
+    real soonest = 1.0e9;
     entry_channel = -1;
-    if (candidates.size() == 0) return;
-    entry_channel = candidates[$urandom_range(candidates.size() - 1)];
-    entry_offset  = $urandom_range(3) == 0 ? int'($urandom_range(2)) * 2 - 2 : 0;
+    foreach (channels[c]) begin
+      ml_ctx ctx = channels[c].ctx;
+      ml_profile p = profiles[ctx.profile()];
+      if (channels[c].active && p.weil_mode() && ctx.code_rate != 0) begin
+        int length = p.code_length();
+        int chips = ((length - ML_WINDOW_CHIPS - ctx.code_index()) % length + length) % length;
+        real blocks = real'(chips) / (real'(ctx.code_rate) / 4294967296.0 * ML_BLOCK_SAMPLES);
+        if (blocks < soonest) begin
+          soonest = blocks;
+          entry_channel = c;
+        end
+      end
+    end
+    if (entry_channel < 0) return;
+    entry_offset = $urandom_range(3) == 0 ? int'($urandom_range(1)) * 2 - 1 : 0;
     begin
       ml_ctx c = channels[entry_channel].ctx;
       ml_profile p = profiles[c.profile()];
