@@ -104,13 +104,21 @@ class ml_sched_test;
     return value;
   endfunction
 
-  function bit [31:0] legal_corr();
+  // Without a profile any kind is drawn. With one, gated only on BPSK arms and
+  // BOC(1,1)-only only on TMBOC arms, as the subcarrier rules allow.
+  function bit [31:0] legal_corr(int profile = -1);
     bit [31:0] value = '0;
     for (int half = 0; half < 2; half++) begin
       int offset = $urandom_range(2 * ML_OFFSET_LIMIT) - ML_OFFSET_LIMIT;
+      int arm = $urandom_range(1);
       value[16*half+CORR_OFFSET_LSB+:ML_OFFSET_BITS] = ML_OFFSET_BITS'(offset);
-      value[16*half+CORR_ARM_BIT] = 1'($urandom);
+      value[16*half+CORR_ARM_BIT] = 1'(arm);
       value[16*half+CORR_KIND_BIT] = 1'($urandom);
+      if (profile >= 0) begin
+        ml_profile p = model.engine.profiles[profile];
+        if (p.boc(arm)) value[16*half+CORR_KIND_BIT] = 1'b0;
+        if (p.tmboc(arm)) value[16*half+CORR_BOC11_BIT] = 1'($urandom);
+      end
     end
     return value;
   endfunction
@@ -146,7 +154,7 @@ class ml_sched_test;
       ml_test_profiles::random_l1c_channel(weil);
     end
     host(word(CMD_WRITE, c, CTX_LANE_WEIL, weil.weil_lane));
-    for (int l = 4; l < 8; l++) host(word(CMD_WRITE, c, l, legal_corr()));
+    for (int l = 4; l < 8; l++) host(word(CMD_WRITE, c, l, legal_corr(profile)));
     host(word(CMD_NCO, c, 0, 32'(bench.filling_block()), carrier_rate(), code_rate()));
     host(word(CMD_START, c, 0, 32'(bench.filling_block() + 16'h4000)));
     host(word(CMD_PARK, c));
@@ -215,7 +223,7 @@ class ml_sched_test;
       return value;
     end
     if (lane >= 4 && lane < 8) begin
-      bit [31:0] value = legal_corr();
+      bit [31:0] value = legal_corr(pick > 5 ? model.ctx[c].profile() : -1);
       if (pick == 0) value[13+:3] = 3'($urandom_range(7, 1));
       if (pick == 1) value[16+:11] = 11'(ML_OFFSET_LIMIT + $urandom_range(500, 1));
       if (pick == 2) value[0+:11] = 11'(-ML_OFFSET_LIMIT - 1);
@@ -524,6 +532,7 @@ class ml_sched_test;
   task weil_track(int c);
     int chips = ml_test_profiles::L1cLength + WEIL_PAD_CHIPS - ML_WINDOW_CHIPS - 640;
     host(word(CMD_SLEW, c, 0, 32'(chips)));
+    wait_idle();
     host(word(CMD_NCO, c, 0, 32'(bench.filling_block() + 1), carrier_rate(), 32'h4000_0000));
     host(word(CMD_START, c, 0, 32'(bench.filling_block() + 2)));
   endtask
@@ -583,7 +592,9 @@ class ml_sched_test;
       epoch = model.ctx[c].epoch;
       if (i == 1) epoch = epoch - 16'd1;
       if (i == 2) epoch = epoch + 16'd50;
-      host(word(CMD_OVERLAY, c, 0, {epoch, 16'($urandom_range(1799))}));
+      host(word(CMD_OVERLAY, c, 0, {
+                epoch, 16'($urandom_range(model.engine.profiles[model.ctx[c].profile()].overlay_length - 1))
+                }));
       wait_idle();
       if (i == 2) host(word(CMD_DISABLE, c));
       wait_passes(i == 0 ? 8 : 2);
