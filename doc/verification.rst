@@ -167,6 +167,9 @@ We read the specification as follows where it leaves room.
   the state check, ahead of the value checks.
 - Lane 11 keeps bits 17:0 of the NCO data, so the move reads back in bits 17:16.
 - An overlay entry installs only its 11-bit states, so bits 26:11 of word 5 stay zero.
+  Word 5 of a Weil channel keeps only the Weil fields, and every other bit is stored as 0.
+- The soft symbol of mode 5 follows the formula y = sign(v) x min(\|v\| >> shift, 127)
+  as written, so a value that shifts to 0 gives 0 whatever its sign.
 
 .. list-table::
    :header-rows: 1
@@ -192,6 +195,39 @@ We read the specification as follows where it leaves room.
        cycles.
    * - ``sched_l1c1`` (``sched_l1c2`` in ``extended.list``)
      - ``ml_sched`` of band 0 with two Weil profiles. See *Scheduler unit tests*.
+   * - ``sym_ref_l1c``
+     - ``ml_sym`` against ``ml_sym_ref`` in mode 5 on twelve L1 channels: shifts from 0 to
+       15, values that saturate at 127 and values that shift to 0, lost, repeated, stale
+       and jumped epochs, generation events, configurations refused on L2, L5 and with
+       the short flag, and mode changes in the middle of a record.
+
+The engine test also loads the whole table through the table page and reads it back,
+and during the run makes 60 random page accesses with ``table_busy`` high: refused
+writes that keep the index, reads served between the engine's fetches within
+``ML_UREG_TIMEOUT``, and an undefined offset. A change to the model's BOC(6,1) sign or
+pad order makes ``engine_l1c1`` fail with about 900 and 100 mismatches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run time
+     - Result
+   * - ``engine_l1c1``, ``engine_l1c2``
+     - 10 s each
+     - pass, about 16,700 words and 400 to 500 dumps each, 8 to 15 installs
+   * - ``slew_l1c1``
+     - 30 s
+     - pass, 251 operations, 58 code ends, 17 overlay cuts, 72 overlay phases
+   * - ``sched_l1c1``
+     - 20 s
+     - pass, worst slot overhead 36 cycles
+   * - ``sym_ref_l1c``
+     - 2 s
+     - pass, 539 records
+
+The run times and results are those of ``make test TESTS="..."`` on this RTL. Further
+seeds 40 to 79 of the engine test pass as well.
 
 Top-level environment and tests
 -------------------------------
@@ -885,9 +921,11 @@ receive an entry that ends installed, late and discarded, and 1,500 random comma
 OVERLAY and moves into the usual set. The engine stub also checks that a Weil channel's
 slot loads its lane 40 once before the samples, and the CL entry's state 1 field.
 
-With the engine's drain of six cycles the slot overhead is 26 cycles and a full pass
-takes 12,912 cycles. The overhead is 20 cycles plus the drain, so a drain of 20 cycles
-reaches exactly 40 and 13,248.
+With the engine's drain of six cycles the slot overhead is 36 cycles and a full pass
+takes 13,152 cycles (``make test TESTS=sched_full_load``). The Weil prime moved the first
+sample to slot cycle 22, so the overhead is now 30 cycles plus the drain, and a drain of
+10 cycles reaches exactly 40 and 13,248 (``sched_l1c2``). A drain of 20 cycles no longer
+fits, and ``sched_drain20`` of the scheduler's own testbench fails its overhead assertion.
 
 The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
 the undefined opcodes 10 to 15, and the model answers BAD_VALUE
