@@ -214,20 +214,19 @@ pad order makes ``engine_l1c1`` fail with about 900 and 100 mismatches.
      - Run time
      - Result
    * - ``engine_l1c1``, ``engine_l1c2``
-     - 10 s each
+     - 9 s each
      - pass, about 16,700 words and 400 to 500 dumps each, 8 to 15 installs
    * - ``slew_l1c1``
-     - 30 s
+     - 27 s
      - pass, 251 operations, 58 code ends, 17 overlay cuts, 72 overlay phases
    * - ``sched_l1c1``
-     - 20 s
+     - 2 s
      - pass, worst slot overhead 36 cycles
    * - ``sym_ref_l1c``
-     - 2 s
+     - 1 s
      - pass, 539 records
 
-The run times and results are those of ``make test TESTS="..."`` on this RTL. Further
-seeds 40 to 79 of the engine test pass as well.
+The run times and results are those of ``make test TESTS="..."`` on this RTL.
 
 Top-level environment and tests
 -------------------------------
