@@ -20,6 +20,8 @@ class ml_corr_l1c_test extends ml_corr_test;
   int installs;
   int entries_missed;
   int moves;
+  int late_moves;
+  int replaced_moves;
   int overlay_cuts;
 
   function new(virtual ml_eng_if vif, int band_index, int unsigned seed);
@@ -226,6 +228,8 @@ class ml_corr_l1c_test extends ml_corr_test;
     if (!p.weil_mode()) return;
     weil_slots++;
     if (move) moves++;
+    if (move && distance != 0) late_moves++;
+    if (move && ch.replaced) replaced_moves++;
     begin
       ml_ctx after = l1c_driver.last_expected;
       if (after.code_index() < index_before) code_ends++;
@@ -303,9 +307,11 @@ class ml_corr_l1c_test extends ml_corr_test;
     if (l1c_driver.table_refusals == 0 && table_accesses > 0)
       scoreboard.error("no table access was refused");
     $display(
-        "l1c: %0d Weil slots, %0d code ends, %0d pads crossed, %0d overlay cuts, %0d moves, %0d installs, %0d entries not installed",
-        weil_slots, code_ends, pads_crossed, overlay_cuts, moves, installs, entries_missed);
-    if (weil_slots == 0 || code_ends == 0 || pads_crossed == 0 || moves == 0 || installs == 0)
+        "l1c: %0d Weil slots, %0d code ends, %0d pads crossed, %0d overlay cuts, %0d moves (%0d late, %0d replacing), %0d installs, %0d entries not installed",
+        weil_slots, code_ends, pads_crossed, overlay_cuts, moves, late_moves, replaced_moves,
+        installs, entries_missed);
+    if (weil_slots == 0 || code_ends == 0 || pads_crossed == 0 || moves == 0 || installs == 0 ||
+        late_moves == 0 || replaced_moves == 0)
       scoreboard.error("a Weil case was never reached");
     return super.passed();
   endfunction
