@@ -222,6 +222,7 @@ class ml_corr_l1c_test extends ml_corr_test;
     bit [15:0] distance = block[15:0] - ch.ctx.lane[CTX_LANE_PEND_BLOCK][15:0];
     bit move = ch.pending && !distance[15] &&
         ch.ctx.lane[CTX_LANE_PEND_BLOCK][NCO_MOVE_LSB+:2] != MOVE_NONE;
+    bit replacing = ch.replaced;
     set_entry(ch, block);
     l1c_driver.run_weil_slot(ch, block, samples);
     repeat ($urandom_range(slot_gap_max)) @(posedge driver.vif.clk);
@@ -229,7 +230,7 @@ class ml_corr_l1c_test extends ml_corr_test;
     weil_slots++;
     if (move) moves++;
     if (move && distance != 0) late_moves++;
-    if (move && ch.replaced) replaced_moves++;
+    if (move && replacing) replaced_moves++;
     begin
       ml_ctx after = l1c_driver.last_expected;
       if (after.code_index() < index_before) code_ends++;
