@@ -31,6 +31,8 @@ class ml_corr_l1c_test extends ml_corr_test;
     void'($value$plusargs("blocks=%d", blocks));
     void'($value$plusargs("table_accesses=%d", table_accesses));
     l1c_driver.follow_model = $test$plusargs("follow_model");
+    // C/A with a TMBOC data arm: no slots outside Weil mode, so it acts as BOC(1,1)
+    profiles[ml_test_profiles::ProfileCa].modulation[ML_ARM_DATA] = MOD_TMBOC;
     profiles[ProfileL1c] = ml_test_profiles::l1c();
     profiles[ProfileL1cSwapped] = swapped_profile();
     profiles[ProfilePilotOnly] = pilot_only_profile();
