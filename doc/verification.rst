@@ -178,15 +178,18 @@ We read the specification as follows where it leaves room.
      - Content
    * - ``engine_l1c1``, ``engine_l1c2`` (``engine_l1c3`` in ``extended.list``)
      - ``ml_corr`` of band 0 with the table loaded. 24 channels over 100 blocks on C/A
-       and three Weil profiles: L1C, L1C with the modulations swapped, two overlays, a
+       with a TMBOC data arm (which acts as BOC(1,1) outside Weil mode) and three Weil
+       profiles: L1C, L1C with the modulations swapped, two overlays, a
        random pad and mask and a short cut, and a profile whose only Weil arm is the
        pilot with a secondary code. Random w and p with p = 1, 2, N - 1 and N favoured
        and pads placed just ahead of the prompt, overlays at any bit and just before
        their cut, contexts slewed near the code end, dither shifts 0 to 8, offsets at
        every position, BOC(1,1)-only references on TMBOC arms and gated correlators on
-       BPSK arms. NCO updates carry moves ahead and back, on time and late, and one
-       channel at a time receives an overlay entry for its epoch count or a neighbour.
-       The test fails unless code ends, pads, moves and installs were all reached.
+       BPSK arms. NCO updates carry moves ahead and back, on time, late and replacing
+       another, and the channel whose chip 0 comes next receives an overlay entry for
+       its epoch count or a neighbour. Two channels sweep every offset from -512 to 512.
+       The test fails unless code ends, pads, each kind of move and installs were all
+       reached.
    * - ``slew_l1c1`` (``slew_l1c2`` in ``extended.list``)
      - ``ml_cgen_slew`` of band 0. INIT over garbage words on the three Weil profiles,
        SLEW to each window entry around the code end, whole periods, the overlay cut
