@@ -87,7 +87,7 @@ module ml_model_tb;
       end
       check(data_errors == 0 && pilot_errors == 0, $sformatf("L5 secondary code, ms %0d", ms));
     end
-    // XA short cycle: chip 8190 repeats chip 0 of the XA symbols
+    // XA short cycle: chip 8190 repeats chip 0 of the XA sequence
     begin
       ml_ctx xa = new_channel(ml_test_profiles::ProfileL5, init_states);
       bit [ML_LFSR_BITS-1:0] seen[$];
@@ -206,7 +206,7 @@ module ml_model_tb;
     check(c.gap_count == 1 && c.blank_count == 1 && int'(signed'(c.acc_i[0])) == -4,
           "marked samples");
 
-    // Dither symbols are odd, span 255 symbols and average near zero
+    // Dither values are odd, span 255 values and average near zero
     for (int n = 0; n < 100000; n++) begin
       x = ml_engine_model::dither_step(x);
       dither_seen[ml_engine_model::dither_value(x, 8)]++;
