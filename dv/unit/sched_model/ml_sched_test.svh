@@ -620,6 +620,20 @@ class ml_sched_test;
     read_all_lanes();
     wait_idle();
 
+    // Every Weil channel disabled, then one enabled again: the table lock follows
+    begin
+      int low_before = bench.weil_busy_compared - bench.weil_busy_seen;
+      foreach (weil[i]) if (model.state[weil[i]] != RUN_DISABLED) host(word(CMD_DISABLE, weil[i]));
+      wait_idle();
+      wait_passes(1);
+      wait_cycles(300);
+      coverage_check("sched_weil_busy low", bench.weil_busy_compared - bench.weil_busy_seen -
+                     low_before, 100);
+      host(word(CMD_ENABLE, weil[0]));
+      wait_idle();
+      wait_cycles(300);
+    end
+
     coverage_check("status OK", bench.cover_status[CMD_OK]);
     coverage_check("status BAD_STATE", bench.cover_status[CMD_BAD_STATE]);
     coverage_check("status BAD_VALUE", bench.cover_status[CMD_BAD_VALUE]);
