@@ -920,8 +920,12 @@ arms, and CFG with another profile. NCO updates carry each move value and lane 1
 back. OVERLAY is sent to a C/A channel, with bit 1,800 and 20 against the two cuts, with a
 nonzero bit 15:11, and twice in a row, followed by CL_PHASE. Three tracking channels then
 receive an entry that ends installed, late and discarded, and 1,500 random commands mix
-OVERLAY and moves into the usual set. The engine stub also checks that a Weil channel's
-slot loads its lane 40 once before the samples, and the CL entry's state 1 field.
+OVERLAY and moves into the usual set. At the end every Weil channel is disabled and one
+is enabled again. The engine stub also checks that a Weil channel's slot loads its lane
+40 once before the samples, and the CL entry's state 1 field. In every test
+``sched_weil_busy`` is compared with the model's table lock wherever the counters are,
+and the pulses of ``sched_entry_late_event`` are counted against the model's late
+entries.
 
 With the engine's drain of six cycles the slot overhead is 36 cycles and a full pass
 takes 13,152 cycles (``make test TESTS=sched_full_load``). The Weil prime moved the first
