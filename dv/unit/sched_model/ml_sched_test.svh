@@ -475,11 +475,13 @@ class ml_sched_test;
 
   // L1C
   // Profiles 2 and 3 become Weil profiles, one with the 1,800-bit overlay cut
-  // and one with two overlays and a cut of 20.
+  // and one with two overlays, a cut of 20 and the reserved modulation 3 on
+  // the data arm.
   task use_l1c_profiles();
     ml_profile one = ml_test_profiles::l1c();
     ml_profile two = ml_test_profiles::l1c(1'b1);
     two.overlay_length = OVERLAY_COUNT_BITS'(20);
+    two.modulation[ML_ARM_DATA] = 2'd3;
     bench.profiles[PBUS_BITS*2+:PBUS_BITS] = one.to_bus();
     bench.profiles[PBUS_BITS*3+:PBUS_BITS] = two.to_bus();
     bench.vif.profile_bus <= bench.profiles;
