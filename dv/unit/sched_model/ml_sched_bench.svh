@@ -7,6 +7,7 @@ endclass
 
 class ml_sched_bench;
   localparam int OverlayFlagBit = 22;  // slew count bit of an overlay state run
+  localparam int WeilPrimeCycles = 14;  // word 5 to the first sample, at least
   virtual ml_sched_model_if vif;
   ml_band_model model;
   int band;
@@ -84,6 +85,7 @@ class ml_sched_bench;
   bit slot_cl_seen;
   bit slot_weil_seen;
   bit [31:0] slot_weil_lane;
+  int slot_code_word_cycle;
   bit [95:0] slew_arguments;
   int unsigned slew_n;
   ml_ctx slew_result;
@@ -527,6 +529,12 @@ class ml_sched_bench;
             )
             ));
     loaded[load_next] = vif.eng_load_data;
+    if (load_next == CTX_W_CODE) begin
+      slot_code_word_cycle = cycle;
+      if (c < ML_CHANNELS && !slot_weil_seen &&
+          model.engine.profiles[model.ctx[c].profile()].weil_mode())
+        error($sformatf("word 5 of Weil channel %0d loaded before its Weil lane", c));
+    end
     load_next++;
 
     if (load_next == CTX_W_NCO_PENDING + 1) begin
@@ -565,6 +573,9 @@ class ml_sched_bench;
     if (sample_next == 0 && slot_channel < ML_CHANNELS && !slot_weil_seen &&
         model.engine.profiles[model.ctx[slot_channel].profile()].weil_mode())
       error($sformatf("Weil lane of channel %0d not loaded before the samples", slot_channel));
+    if (sample_next == 0 && cycle - slot_code_word_cycle < WeilPrimeCycles)
+      error($sformatf("first sample of channel %0d %0d cycles after word 5", slot_channel,
+                      cycle - slot_code_word_cycle));
     if (!slot_busy || load_next != ML_CTX_WORDS || sample_next >= ML_BLOCK_SAMPLES) begin
       error($sformatf(
             "sample outside the stream of a slot (loads %0d, samples %0d)", load_next, sample_next
