@@ -625,13 +625,16 @@ class ml_sched_test;
     // Every Weil channel disabled, then one enabled again: the table lock follows
     begin
       int low_before = bench.weil_busy_compared - bench.weil_busy_seen;
-      foreach (weil[i]) if (model.state[weil[i]] != RUN_DISABLED) host(word(CMD_DISABLE, weil[i]));
+      for (int c = 0; c < ML_CHANNELS; c++)
+      if (model.state[c] != RUN_DISABLED && model.engine.profiles[model.ctx[c].profile()].weil_mode())
+        host(word(CMD_DISABLE, c));
       wait_idle();
       wait_passes(1);
       wait_cycles(300);
       coverage_check("sched_weil_busy low", bench.weil_busy_compared - bench.weil_busy_seen -
                      low_before, 100);
-      host(word(CMD_ENABLE, weil[0]));
+      if (model.engine.profiles[model.ctx[weil[0]].profile()].weil_mode())
+        host(word(CMD_ENABLE, weil[0]));
       wait_idle();
       wait_cycles(300);
     end
