@@ -974,6 +974,15 @@ class ml_sched_bench;
     vif.status_channel <= 5'(next);
   endfunction
 
+  // The lock is registered, so it is compared only away from every state change.
+  function void weil_lock_check();
+    foreach (last_event[c]) if (cycle - last_event[c] <= guard) return;
+    weil_busy_compared++;
+    if (vif.sched_weil_busy) weil_busy_seen++;
+    if (vif.sched_weil_busy != model.weil_busy())
+      error($sformatf("sched_weil_busy %0d, model %0d", vif.sched_weil_busy, model.weil_busy()));
+  endfunction
+
   function void counters();
     if (vif.sched_reject_event) reject_pulses++;
     if (vif.sched_overrun_event) overrun_pulses++;
