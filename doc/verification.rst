@@ -163,8 +163,8 @@ We read the specification as follows where it leaves room.
 - A TMBOC arm on a profile that is not in Weil mode has no slot, so it acts as BOC(1,1).
 - Modulation 3 acts as BPSK everywhere, so a gated correlator on such an arm is accepted.
 - The LFSR restart bits have no effect in Weil mode.
-- A CFG write that changes the profile of a parked channel is refused with BAD_STATE at
-  the state check, ahead of the value checks.
+- A CFG write that changes the profile of a parked channel that has been active since its
+  ENABLE is refused with BAD_STATE at the state check, ahead of the value checks.
 - Lane 11 keeps bits 17:0 of the NCO data, so the move reads back in bits 17:16.
 - An overlay entry installs only its 11-bit states, so bits 26:11 of word 5 stay zero.
   Word 5 of a Weil channel keeps only the Weil fields, and every other bit is stored as 0.

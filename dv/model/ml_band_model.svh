@@ -34,6 +34,7 @@ class ml_band_model;
   bit activate_due[ML_CHANNELS];
   bit overrun_due[ML_CHANNELS];
   bit in_engine[ML_CHANNELS];
+  bit activated[ML_CHANNELS];  // active at some time since the last ENABLE
 
   // Slew engine, finished at once unless defer_slew is set
   bit defer_slew;
@@ -101,8 +102,8 @@ class ml_band_model;
     ml_profile active = engine.profiles[ctx[c].profile()];
     if (!configuration && !correlator) return CMD_BAD_VALUE;
     if (configuration && state[c] != RUN_DISABLED && state[c] != RUN_PARKED) return CMD_BAD_STATE;
-    if (l == CTX_LANE_CFG && state[c] != RUN_DISABLED &&
-        int'(value[CFG_PROFILE_LSB+:ML_PROFILE_BITS]) != ctx[c].profile())
+    if (l == CTX_LANE_CFG && int'(value[CFG_PROFILE_LSB+:ML_PROFILE_BITS]) != ctx[c].profile() &&
+        !(state[c] == RUN_DISABLED || state[c] == RUN_PARKED && !activated[c]))
       return CMD_BAD_STATE;
     if (l == CTX_LANE_CFG) begin
       ml_profile p = engine.profiles[value[CFG_PROFILE_LSB+:ML_PROFILE_BITS]];
@@ -171,6 +172,7 @@ class ml_band_model;
           else begin
             state[c] = RUN_PARKED;
             generation[c]++;
+            activated[c] = 1'b0;
             clear_events(c);
           end
         end
@@ -385,6 +387,7 @@ class ml_band_model;
       if (state[c] == RUN_READY && !distance[15]) begin
         state[c] = RUN_ACTIVE;
         activate_due[c] = 1'b1;
+        activated[c] = 1'b1;
       end
     end
   endfunction

@@ -269,7 +269,10 @@ module ml_model_tb;
     check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "dump period 4 on L2C");
     cmd.data = 32'h0000_0000 | (4 << 2);
     result   = band.command(cmd);
-    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE, "profile change while parked");
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "profile change while parked, never active");
+    cmd.data = 32'h0000_0001 | (4 << 2);
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "back to L2C");
     cmd.lane = CTX_LANE_PEND_CODE;
     result   = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "WRITE to lane 10");
@@ -300,6 +303,19 @@ module ml_model_tb;
     band.pass(32'h0002_0000, samples, dumps);
     check(band.state[5] == RUN_ACTIVE && band.ctx[5].started && band.ctx[5].epoch == 0,
           "activation past the start block");
+    cmd.op = CMD_PARK;
+    result = band.command(cmd);
+    cmd.op = CMD_WRITE;
+    cmd.lane = CTX_LANE_CFG;
+    cmd.data = 32'h0000_0000 | (4 << 2);
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE && band.state[5] == RUN_PARKED,
+          "profile change while parked after activation");
+    cmd.op   = CMD_START;
+    cmd.data = 32'h0000_0000;
+    result   = band.command(cmd);
+    band.pass(32'h0002_0001, samples, dumps);
+    check(band.state[5] == RUN_ACTIVE, "started again");
     cmd.op = CMD_INIT;
     result = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE, "INIT of an active channel");
@@ -320,7 +336,7 @@ module ml_model_tb;
     check(band.state[5] == RUN_PARKING, "DISABLE inside the slot");
     band.slot_stored(5);
     check(band.state[5] == RUN_DISABLED && band.generation[5] == 2, "DISABLE after the store");
-    check(band.rejects == 8 && band.executed == 17, "reject and command counts");
+    check(band.rejects == 8 && band.executed == 21, "reject and command counts");
   endtask
 
 
@@ -698,10 +714,16 @@ module ml_model_tb;
     cmd.lane = CTX_LANE_CFG;
     cmd.data = 32'h0000_0000 | (10 << 2);
     result   = band.command(cmd);
-    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE, "profile change while parked");
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK && !band.weil_busy(),
+          "profile change while parked, never active");
     cmd.data = 32'h0000_0001 | (5 << 2);
     result   = band.command(cmd);
-    check(result[RESULT_STATUS_LSB+:3] == CMD_OK, "CFG write on the same profile");
+    check(result[RESULT_STATUS_LSB+:3] == CMD_OK && band.weil_busy(), "back on the Weil profile");
+    band.activated[2] = 1'b1;
+    cmd.data = 32'h0000_0000 | (10 << 2);
+    result   = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_STATE, "profile change after an activation");
+    band.activated[2] = 1'b0;
 
     // OVERLAY and NCO moves
     cmd.op   = CMD_OVERLAY;
