@@ -14,7 +14,8 @@ module ml_corr_tb #(
   );
 
   ml_corr #(
-      .BAND(Band)
+      .BAND (Band),
+      .TABLE(Band == 0 ? 1 : 0)
   ) u_corr (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -50,14 +51,14 @@ module ml_corr_tb #(
       .capture_channel    (eng_if.capture_channel),
       .capture_generation (eng_if.capture_generation),
       .capture_data       (eng_if.capture_data),
-      .table_reg_request  (1'b0),
-      .ureg_write         (1'b0),
-      .ureg_address       ('0),
-      .ureg_write_data    ('0),
-      .table_reg_done     (),
-      .table_reg_error    (),
-      .table_reg_read_data(),
-      .table_busy         (1'b0)
+      .table_reg_request  (eng_if.table_reg_request),
+      .ureg_write         (eng_if.ureg_write),
+      .ureg_address       (eng_if.ureg_address),
+      .ureg_write_data    (eng_if.ureg_write_data),
+      .table_reg_done     (eng_if.table_reg_done),
+      .table_reg_error    (eng_if.table_reg_error),
+      .table_reg_read_data(eng_if.table_reg_read_data),
+      .table_busy         (eng_if.table_busy)
   );
 
   initial begin
