@@ -28,6 +28,8 @@ module ml_sched #(
     sched_overrun_event,
     sched_pass_start,
     sched_hold,
+    sched_weil_busy,
+    sched_entry_late_event,
     eng_slot_start,
     eng_channel,
     eng_block,
@@ -97,6 +99,8 @@ module ml_sched #(
   output wire sched_overrun_event;
   output wire sched_pass_start;
   input wire sched_hold;
+  output wire sched_weil_busy;
+  output wire sched_entry_late_event;
   output wire eng_slot_start;
   output wire [ML_CHANNEL_BITS-1:0] eng_channel;
   output wire [ML_INDEX_BITS-1:0] eng_block;
@@ -135,6 +139,7 @@ module ml_sched #(
   output wire [ML_GENERATION_BITS-1:0] chan_event_generation;
 
   localparam [3:0] WORD_CL = CTX_W_CL[3:0];
+  localparam [ML_CTX_ADDR_BITS-1:0] WEIL_BASE = CTX_WEIL_BASE[ML_CTX_ADDR_BITS-1:0];
 
   // SAMPLE BUFFER
   wire [31:0] sched_buf_word;
@@ -168,6 +173,7 @@ module ml_sched #(
 
   // SEQUENCER
   wire [23:0] sched_chan_active;
+  wire [23:0] sched_chan_enabled;
   wire        sched_chan_select_pending;
   wire        sched_chan_select_replaced;
   wire        sched_chan_select_overrun;
@@ -245,6 +251,7 @@ module ml_sched #(
   wire [ 4:0] sched_slew_channel;
   wire [ 2:0] sched_chan_state;
   wire [ 3:0] sched_chan_generation;
+  wire        sched_chan_tracked;
   wire [31:0] sched_chan_status_word;
 
   ml_sched_chan u_chan (
@@ -267,6 +274,7 @@ module ml_sched #(
       .sched_slew_channel          (sched_slew_channel),
       .status_channel              (status_channel),
       .sched_chan_active           (sched_chan_active),
+      .sched_chan_enabled          (sched_chan_enabled),
       .sched_chan_select_pending   (sched_chan_select_pending),
       .sched_chan_select_replaced  (sched_chan_select_replaced),
       .sched_chan_select_overrun   (sched_chan_select_overrun),
@@ -274,6 +282,7 @@ module ml_sched #(
       .sched_chan_select_generation(sched_chan_select_generation),
       .sched_chan_state            (sched_chan_state),
       .sched_chan_generation       (sched_chan_generation),
+      .sched_chan_tracked          (sched_chan_tracked),
       .status_word                 (sched_chan_status_word),
       .chan_event_valid            (chan_event_valid),
       .chan_event_channel          (chan_event_channel),
@@ -303,6 +312,7 @@ module ml_sched #(
   wire [  1:0] sched_slew_state;
   wire         sched_cmd_slew_begin;
   wire         sched_cmd_cl;
+  wire         sched_cmd_overlay;
   wire         sched_slew_cl_busy;
   wire         sched_cmd_inflight;
   wire         sched_cmd_ctx_read;
@@ -320,6 +330,8 @@ module ml_sched #(
       .profile_bus             (profile_bus),
       .sched_chan_state        (sched_chan_state),
       .sched_chan_generation   (sched_chan_generation),
+      .sched_chan_tracked      (sched_chan_tracked),
+      .sched_chan_enabled      (sched_chan_enabled),
       .sched_cmd_commit        (sched_cmd_commit),
       .sched_cmd_channel       (sched_cmd_channel),
       .sched_cmd_op            (sched_cmd_op),
@@ -330,6 +342,7 @@ module ml_sched #(
       .sched_slew_cl_busy      (sched_slew_cl_busy),
       .sched_cmd_slew_begin    (sched_cmd_slew_begin),
       .sched_cmd_cl            (sched_cmd_cl),
+      .sched_cmd_overlay       (sched_cmd_overlay),
       .sched_cmd_inflight      (sched_cmd_inflight),
       .sched_cmd_ctx_read      (sched_cmd_ctx_read),
       .sched_cmd_ctx_write     (sched_cmd_ctx_write),
@@ -350,7 +363,8 @@ module ml_sched #(
       .sched_cmd_status        (sched_cmd_status),
       .sched_reject_count      (sched_reject_count),
       .sched_stale_count       (sched_stale_count),
-      .sched_reject_event      (sched_reject_event)
+      .sched_reject_event      (sched_reject_event),
+      .sched_weil_busy         (sched_weil_busy)
   );
 
   // SLEW ENGINE CONTROL
@@ -366,6 +380,7 @@ module ml_sched #(
       .rst_n                 (rst_n),
       .sched_cmd_slew_begin  (sched_cmd_slew_begin),
       .sched_cmd_cl          (sched_cmd_cl),
+      .sched_cmd_overlay     (sched_cmd_overlay),
       .sched_cmd_channel     (sched_cmd_channel),
       .sched_cmd_generation  (sched_chan_generation),
       .sched_cmd_cl_epoch    (sched_queue_head[CMD_DATA_LSB+CL_EPOCH_LSB+:ML_BLOCK_TAG_BITS]),
@@ -393,7 +408,8 @@ module ml_sched #(
       .sched_slew_cl_busy    (sched_slew_cl_busy),
       .sched_cl_load_valid   (sched_cl_load_valid),
       .sched_cl_load_data    (sched_cl_load_data),
-      .sched_cl_status       (sched_cl_status)
+      .sched_cl_status       (sched_cl_status),
+      .sched_entry_late_event(sched_entry_late_event)
   );
 
   // The CL entry uses the free load cycle after the slot start.
@@ -444,6 +460,15 @@ module ml_sched #(
       .ram_read_data (sched_ctx_read_data)
   );
 
+  // WEIL LANE LOAD
+  // A sequencer read of words 240 to 245 is the Weil lane load of the slot's
+  // channel. Its lane c mod 4 is moved to bits 31:0 as the word is registered,
+  // so no lane select sits between the register and the engine.
+  reg sched_weil_read_s1;
+  wire sched_weil_read = sched_seq_ctx_read && sched_seq_ctx_address >= WEIL_BASE;
+  wire [ML_CTX_LANE_BITS-1:0] sched_weil_lane =
+      sched_ctx_read_data[ML_CTX_LANE_BITS*eng_channel[1:0]+:ML_CTX_LANE_BITS];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_ctx_read_s1 <= 1'b0;
@@ -452,9 +477,19 @@ module ml_sched #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_weil_read_s1 <= 1'b0;
+    end else begin
+      sched_weil_read_s1 <= sched_weil_read;
+    end
+  end
+
   always @(posedge clk) begin
     if (sched_ctx_read_s1) begin
-      sched_ctx_data_s2 <= sched_ctx_read_data;
+      sched_ctx_data_s2 <= sched_weil_read_s1 ? {
+        {(ML_CTX_WORD_BITS - ML_CTX_LANE_BITS) {1'b0}}, sched_weil_lane
+      } : sched_ctx_read_data;
     end
   end
 

@@ -280,6 +280,8 @@
       m_disable_pending[channel] = 0;
       m_overrun[channel] = 0;
       m_activated[channel] = 0;
+      m_profile[channel] = 0;
+      m_tracked[channel] = 0;
       hold_changes[channel] = 0;
       for (int word = 0; word < WORDS; word++) shadow_known[channel][word] = '0;
       for (int lane = 0; lane < CTX_LANES; lane++) hold_lane_known[channel][lane] = 0;
