@@ -125,6 +125,9 @@ class ml_sched_bench;
 
   // COUNTS AND COVERAGE
   int reject_pulses;
+  int late_pulses;
+  int weil_busy_compared;
+  int weil_busy_seen;
   int status_compared;
   int counters_compared;
   int overrun_pulses;
@@ -986,7 +989,10 @@ class ml_sched_bench;
   function void counters();
     if (vif.sched_reject_event) reject_pulses++;
     if (vif.sched_overrun_event) overrun_pulses++;
+    if (vif.sched_entry_late_event) late_pulses++;
     if (cycle - last_result_cycle <= guard || cycle - last_drop_cycle <= guard) return;
+    weil_lock_check();
+
     counters_compared++;
     if (vif.sched_cmd_status != model.last_status)
       error($sformatf("CMD_STATUS %h, model %h", vif.sched_cmd_status, model.last_status));
@@ -1034,6 +1040,8 @@ class ml_sched_bench;
     $display("sched: %0d generation events", generation_events);
     if (expected.size() != 0)
       error($sformatf("%0d commands without a result at the end", expected.size()));
+    if (late_pulses != int'(model.entry_late_events))
+      error($sformatf("%0d entry late pulses, model %0d", late_pulses, model.entry_late_events));
     if (slew_running) error("slew still running at the end");
     $display(
         "sched: %0d passes, %0d slots measured, worst slot overhead %0d cycles, worst pass %0d cycles (drain %0d)",
@@ -1054,6 +1062,8 @@ class ml_sched_bench;
              cover_cl_sent, cover_cl_busy);
     $display("sched: %0d overlay states computed, %0d Weil lanes loaded", cover_overlay_runs,
              cover_weil_loads);
+    $display("sched: %0d entry late pulses, sched_weil_busy high in %0d of %0d comparisons",
+             late_pulses, weil_busy_seen, weil_busy_compared);
     $display("sched: %0d CH_STATUS and %0d counter comparisons, at most %0d host commands waiting",
              status_compared, counters_compared, host_most);
     if (status_compared == 0 || counters_compared == 0) error("status or counters never compared");

@@ -31,6 +31,8 @@ interface ml_sched_model_if (
   logic                                                         sched_overrun_event;
   logic                                                         sched_pass_start;
   logic                                                         sched_hold;
+  logic                                                         sched_weil_busy;
+  logic                                                         sched_entry_late_event;
 
   // ENGINE PORT
   logic                                                         eng_slot_start;

@@ -42,6 +42,8 @@ module ml_sched_model_tb #(
       .sched_overrun_event(bus.sched_overrun_event),
       .sched_pass_start   (bus.sched_pass_start),
       .sched_hold         (bus.sched_hold),
+      .sched_weil_busy    (bus.sched_weil_busy),
+      .sched_entry_late_event(bus.sched_entry_late_event),
       .eng_slot_start     (bus.eng_slot_start),
       .eng_channel        (bus.eng_channel),
       .eng_block          (bus.eng_block),
