@@ -524,9 +524,10 @@ class ml_sched_test;
     host(word(CMD_WRITE, c, 5, {corr_half(12, 0, 1'b0, 1'b1), corr_half(0, 1, 1'b0, 1'b1)}));
     host(word(CMD_WRITE, c, 5, {corr_half(512, 1, 1'b0, 1'b1), corr_half(-512, 0, 1'b0, 1'b0)}));
     host(word(CMD_READ, c, 5));
+    // Never active since its ENABLE, so the profile may still change
     host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(other)));
-    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
     host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(0)));
+    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
   endtask
 
   // Brings a parked Weil channel near its code end and starts it at a
@@ -606,6 +607,18 @@ class ml_sched_test;
     end
     if (outcomes[CL_INSTALLED] != 1 || outcomes[CL_LATE] != 1 || outcomes[CL_DISCARDED] != 1)
       error("overlay entries did not end installed, late and discarded");
+
+    // After an activation the profile is fixed until DISABLE and ENABLE
+    begin
+      int c = weil[0];
+      int other = model.ctx[c].profile() == 2 ? 3 : 2;
+      host(word(CMD_PARK, c));
+      wait_idle();
+      wait_passes(1);
+      host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(other)));
+      host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
+      wait_idle();
+    end
 
     // Random mix with the Weil profiles
     for (int c = 0; c < ML_CHANNELS; c += 3)
