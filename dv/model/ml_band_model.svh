@@ -46,6 +46,8 @@ class ml_band_model;
   bit [31:0] slew_rates[2];  // pending rates as loaded by an INIT
   bit slew_cl;
   bit slew_overlay;  // the CL entry work is an overlay phase
+  ml_ctx slew_loaded;  // context and profile as the slew engine loaded them for CL or overlay
+  ml_profile slew_profile;
 
   // CL entry of the band
   bit [CL_STATE_BITS-1:0] cl_state;
@@ -251,6 +253,8 @@ class ml_band_model;
             cl_epoch = cmd.data[CL_EPOCH_LSB+:16];
             cl_phase = int'(cmd.data[CL_PHASE_LSB+:CL_PHASE_BITS]);
             cl_is_overlay = 1'b0;
+            slew_loaded = ctx[c].copy();
+            slew_profile = engine.profiles[ctx[c].profile()].copy();
             if (!defer_slew) finish_slew();
           end
         end
@@ -273,6 +277,8 @@ class ml_band_model;
             cl_epoch = cmd.data[OVL_EPOCH_LSB+:16];
             cl_phase = k;
             cl_is_overlay = 1'b1;
+            slew_loaded = ctx[c].copy();
+            slew_profile = p.copy();
             if (!defer_slew) finish_slew();
           end
         end
@@ -345,12 +351,12 @@ class ml_band_model;
         if (slew_overlay) begin
           bit [OVERLAY_BITS-1:0] state0;
           int overlay_count;
-          ml_cgen_model::overlay_phase_state(ctx[c], p, cl_phase, state0, cl_overlay1,
-                                             overlay_count);
+          ml_cgen_model::overlay_phase_state(slew_loaded, slew_profile, cl_phase, state0,
+                                             cl_overlay1, overlay_count);
           cl_lfsr  = ML_LFSR_BITS'(state0);
           cl_count = 20'(overlay_count);
         end else begin
-          ml_cgen_model::cl_phase_state(ctx[c], p, cl_phase, cl_lfsr, cl_count);
+          ml_cgen_model::cl_phase_state(slew_loaded, slew_profile, cl_phase, cl_lfsr, cl_count);
         end
         cl_state = CL_WAITING;
       end

@@ -763,7 +763,10 @@ class ml_sched_bench;
       model.finish_slew();
       if (model.cl_state == CL_WAITING &&
           (model.cl_lfsr != slew_result.lfsr[0] || model.cl_count != slew_result.count[0]))
-        error($sformatf("CL state of channel %0d differs from the model", c));
+        error($sformatf(
+              "CL state of channel %0d (profile %0d, %0d chips) is %h count %0d, model %h count %0d",
+              c, slew_result.profile(), slew_n, slew_result.lfsr[0], slew_result.count[0],
+              model.cl_lfsr, model.cl_count));
       if (model.cl_state == CL_WAITING && model.cl_is_overlay &&
           model.cl_overlay1 != slew_result.overlay_state(1))
         error($sformatf("overlay state 1 of channel %0d differs from the model", c));
