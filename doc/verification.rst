@@ -163,10 +163,13 @@ We read the specification as follows where it leaves room.
 - A TMBOC arm on a profile that is not in Weil mode has no slot, so it acts as BOC(1,1).
 - Modulation 3 acts as BPSK everywhere, so a gated correlator on such an arm is accepted.
 - The LFSR restart bits have no effect in Weil mode.
-- A CFG write that changes the profile of a parked channel is refused with BAD_STATE at
-  the state check, ahead of the value checks.
+- A CFG write that changes the profile of a parked channel that has been active since its
+  ENABLE is refused with BAD_STATE at the state check, ahead of the value checks.
 - Lane 11 keeps bits 17:0 of the NCO data, so the move reads back in bits 17:16.
 - An overlay entry installs only its 11-bit states, so bits 26:11 of word 5 stay zero.
+  Word 5 of a Weil channel keeps only the Weil fields, and every other bit is stored as 0.
+- The soft symbol of mode 5 follows the formula y = sign(v) x min(\|v\| >> shift, 127)
+  as written, so a value that shifts to 0 gives 0 whatever its sign.
 
 .. list-table::
    :header-rows: 1
@@ -175,15 +178,18 @@ We read the specification as follows where it leaves room.
      - Content
    * - ``engine_l1c1``, ``engine_l1c2`` (``engine_l1c3`` in ``extended.list``)
      - ``ml_corr`` of band 0 with the table loaded. 24 channels over 100 blocks on C/A
-       and three Weil profiles: L1C, L1C with the modulations swapped, two overlays, a
+       with a TMBOC data arm (which acts as BOC(1,1) outside Weil mode) and three Weil
+       profiles: L1C, L1C with the modulations swapped, two overlays, a
        random pad and mask and a short cut, and a profile whose only Weil arm is the
        pilot with a secondary code. Random w and p with p = 1, 2, N - 1 and N favoured
        and pads placed just ahead of the prompt, overlays at any bit and just before
        their cut, contexts slewed near the code end, dither shifts 0 to 8, offsets at
        every position, BOC(1,1)-only references on TMBOC arms and gated correlators on
-       BPSK arms. NCO updates carry moves ahead and back, on time and late, and one
-       channel at a time receives an overlay entry for its epoch count or a neighbour.
-       The test fails unless code ends, pads, moves and installs were all reached.
+       BPSK arms. NCO updates carry moves ahead and back, on time, late and replacing
+       another, and the channel whose chip 0 comes next receives an overlay entry for
+       its epoch count or a neighbour. Two channels sweep every offset from -512 to 512.
+       The test fails unless code ends, pads, each kind of move and installs were all
+       reached.
    * - ``slew_l1c1`` (``slew_l1c2`` in ``extended.list``)
      - ``ml_cgen_slew`` of band 0. INIT over garbage words on the three Weil profiles,
        SLEW to each window entry around the code end, whole periods, the overlay cut
@@ -192,6 +198,38 @@ We read the specification as follows where it leaves room.
        cycles.
    * - ``sched_l1c1`` (``sched_l1c2`` in ``extended.list``)
      - ``ml_sched`` of band 0 with two Weil profiles. See *Scheduler unit tests*.
+   * - ``sym_ref_l1c``
+     - ``ml_sym`` against ``ml_sym_ref`` in mode 5 on twelve L1 channels: shifts from 0 to
+       15, values that saturate at 127 and values that shift to 0, lost, repeated, stale
+       and jumped epochs, generation events, configurations refused on L2, L5 and with
+       the short flag, and mode changes in the middle of a record.
+
+The engine test also loads the whole table through the table page and reads it back,
+and during the run makes 60 random page accesses with ``table_busy`` high: refused
+writes that keep the index, reads served between the engine's fetches within
+``ML_UREG_TIMEOUT``, and an undefined offset. A change to the model's BOC(6,1) sign or
+pad order makes ``engine_l1c1`` fail with about 900 and 100 mismatches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Run time
+     - Result
+   * - ``engine_l1c1``, ``engine_l1c2``
+     - 9 s each
+     - pass, about 16,700 words and 400 to 500 dumps each, 8 to 15 installs
+   * - ``slew_l1c1``
+     - 27 s
+     - pass, 251 operations, 58 code ends, 17 overlay cuts, 72 overlay phases
+   * - ``sched_l1c1``
+     - 2 s
+     - pass, worst slot overhead 36 cycles
+   * - ``sym_ref_l1c``
+     - 1 s
+     - pass, 539 records
+
+The run times and results are those of ``make test TESTS="..."`` on this RTL.
 
 Top-level environment and tests
 -------------------------------
@@ -882,12 +920,18 @@ arms, and CFG with another profile. NCO updates carry each move value and lane 1
 back. OVERLAY is sent to a C/A channel, with bit 1,800 and 20 against the two cuts, with a
 nonzero bit 15:11, and twice in a row, followed by CL_PHASE. Three tracking channels then
 receive an entry that ends installed, late and discarded, and 1,500 random commands mix
-OVERLAY and moves into the usual set. The engine stub also checks that a Weil channel's
-slot loads its lane 40 once before the samples, and the CL entry's state 1 field.
+OVERLAY and moves into the usual set. At the end every Weil channel is disabled and one
+is enabled again. The engine stub also checks that a Weil channel's slot loads its lane
+40 once before the samples, and the CL entry's state 1 field. In every test
+``sched_weil_busy`` is compared with the model's table lock wherever the counters are,
+and the pulses of ``sched_entry_late_event`` are counted against the model's late
+entries.
 
-With the engine's drain of six cycles the slot overhead is 26 cycles and a full pass
-takes 12,912 cycles. The overhead is 20 cycles plus the drain, so a drain of 20 cycles
-reaches exactly 40 and 13,248.
+With the engine's drain of six cycles the slot overhead is 36 cycles and a full pass
+takes 13,152 cycles (``make test TESTS=sched_full_load``). The Weil prime moved the first
+sample to slot cycle 22, so the overhead is now 30 cycles plus the drain, and a drain of
+10 cycles reaches exactly 40 and 13,248 (``sched_l1c2``). A drain of 20 cycles no longer
+fits, and ``sched_drain20`` of the scheduler's own testbench fails its overhead assertion.
 
 The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
 the undefined opcodes 10 to 15, and the model answers BAD_VALUE

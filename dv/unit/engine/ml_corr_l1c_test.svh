@@ -6,6 +6,7 @@ class ml_corr_l1c_test extends ml_corr_test;
 
   ml_corr_l1c_driver l1c_driver;
   int blocks = 100;
+  int table_accesses = 60;  // page accesses while the channels run
   int entry_channel = -1;
   int entry_offset;
   bit [OVERLAY_BITS-1:0] entry_state0;
@@ -19,6 +20,8 @@ class ml_corr_l1c_test extends ml_corr_test;
   int installs;
   int entries_missed;
   int moves;
+  int late_moves;
+  int replaced_moves;
   int overlay_cuts;
 
   function new(virtual ml_eng_if vif, int band_index, int unsigned seed);
@@ -26,7 +29,10 @@ class ml_corr_l1c_test extends ml_corr_test;
     l1c_driver = new(vif, band_index, scoreboard);
     driver = l1c_driver;
     void'($value$plusargs("blocks=%d", blocks));
+    void'($value$plusargs("table_accesses=%d", table_accesses));
     l1c_driver.follow_model = $test$plusargs("follow_model");
+    // C/A with a TMBOC data arm: no slots outside Weil mode, so it acts as BOC(1,1)
+    profiles[ml_test_profiles::ProfileCa].modulation[ML_ARM_DATA] = MOD_TMBOC;
     profiles[ProfileL1c] = ml_test_profiles::l1c();
     profiles[ProfileL1cSwapped] = swapped_profile();
     profiles[ProfilePilotOnly] = pilot_only_profile();
@@ -69,6 +75,17 @@ class ml_corr_l1c_test extends ml_corr_test;
     if (!p.boc(arm)) field[CORR_KIND_BIT] = 1'($urandom_range(1));
     if (p.tmboc(arm)) field[CORR_BOC11_BIT] = 1'($urandom_range(1));
     return field;
+  endfunction
+
+  // Channels 0 and 1 sweep every offset from -512 to 512, eight a block,
+  // on the data and pilot arms of the L1C profile.
+  function void sweep_offsets(ml_corr_channel ch, int step);
+    ml_profile p = profiles[ch.ctx.profile()];
+    int arm = ch.index;
+    for (int j = 0; j < ML_CORRELATORS; j++) begin
+      int offset = (step * ML_CORRELATORS + j) % (2 * ML_OFFSET_LIMIT + 1) - ML_OFFSET_LIMIT;
+      ch.ctx.set_corr(j, offset, arm, 1'b0, p.tmboc(arm) && j % 2 != 0);
+    end
   endfunction
 
   // CHANNELS
@@ -160,14 +177,25 @@ class ml_corr_l1c_test extends ml_corr_test;
   // OVERLAY ENTRIES
   // One channel at a time gets an entry with every slot, for its own epoch
   // count or one next to it, as the scheduler sends the band's one entry.
+  // The channel whose next chip 0 comes soonest gets the entry.
   function void choose_entry_channel();
-    int candidates[$];
-    foreach (channels[c])
-    if (channels[c].active && profiles[channels[c].ctx.profile()].weil_mode()) candidates.push_back(c);
+    real soonest = 1.0e9;
     entry_channel = -1;
-    if (candidates.size() == 0) return;
-    entry_channel = candidates[$urandom_range(candidates.size() - 1)];
-    entry_offset  = $urandom_range(3) == 0 ? int'($urandom_range(2)) * 2 - 2 : 0;
+    foreach (channels[c]) begin
+      ml_ctx ctx = channels[c].ctx;
+      ml_profile p = profiles[ctx.profile()];
+      if (channels[c].active && p.weil_mode() && ctx.code_rate != 0) begin
+        int length = p.code_length();
+        int chips = ((length - ML_WINDOW_CHIPS - ctx.code_index()) % length + length) % length;
+        real blocks = real'(chips) / (real'(ctx.code_rate) / 4294967296.0 * ML_BLOCK_SAMPLES);
+        if (blocks < soonest) begin
+          soonest = blocks;
+          entry_channel = c;
+        end
+      end
+    end
+    if (entry_channel < 0) return;
+    entry_offset = $urandom_range(3) == 0 ? int'($urandom_range(1)) * 2 - 1 : 0;
     begin
       ml_ctx c = channels[entry_channel].ctx;
       ml_profile p = profiles[c.profile()];
@@ -196,12 +224,15 @@ class ml_corr_l1c_test extends ml_corr_test;
     bit [15:0] distance = block[15:0] - ch.ctx.lane[CTX_LANE_PEND_BLOCK][15:0];
     bit move = ch.pending && !distance[15] &&
         ch.ctx.lane[CTX_LANE_PEND_BLOCK][NCO_MOVE_LSB+:2] != MOVE_NONE;
+    bit replacing = ch.replaced;
     set_entry(ch, block);
     l1c_driver.run_weil_slot(ch, block, samples);
     repeat ($urandom_range(slot_gap_max)) @(posedge driver.vif.clk);
     if (!p.weil_mode()) return;
     weil_slots++;
     if (move) moves++;
+    if (move && distance != 0) late_moves++;
+    if (move && replacing) replaced_moves++;
     begin
       ml_ctx after = l1c_driver.last_expected;
       if (after.code_index() < index_before) code_ends++;
@@ -226,11 +257,19 @@ class ml_corr_l1c_test extends ml_corr_test;
     bit [7:0] samples[ML_BLOCK_SAMPLES];
     bit [31:0] image[TABLE_WORDS];
 
+    bit traffic_done = 1'b0;
+
     if (band != ML_BAND_L1) scoreboard.error($sformatf("L1C test on band %0d", band));
     ml_code_table::load_words(ml_test_profiles::L1cLength, image);
     l1c_driver.load_table(image);
+    fork
+      begin
+        l1c_driver.table_traffic(table_accesses);
+        traffic_done = 1'b1;
+      end
+    join_none
 
-    foreach (channels[c]) weil_channel(channels[c], random_profile());
+    foreach (channels[c]) weil_channel(channels[c], c < 2 ? ProfileL1c : random_profile());
 
     for (int b = 0; b < blocks; b++) begin
       if ($urandom_range(49) == 0) begin
@@ -244,8 +283,9 @@ class ml_corr_l1c_test extends ml_corr_test;
         ml_corr_channel ch = channels[c];
         if (!ch.active) begin
           if (--ch.idle_blocks > 0) continue;
-          weil_channel(ch, random_profile());
+          weil_channel(ch, c < 2 ? ProfileL1c : random_profile());
         end
+        if (c < 2) sweep_offsets(ch, b);
         if ($urandom_range(99) < 8) random_nco(ch, block);
         if ($urandom_range(99) < 3)
           ch.ctx.lane[4+$urandom_range(3)] = {
@@ -260,14 +300,21 @@ class ml_corr_l1c_test extends ml_corr_test;
       end
       block++;
     end
+    wait (traffic_done);
     driver.finish();
   endtask
 
   virtual function bit passed();
+    $display("l1c: %0d table page accesses, %0d refused, slowest answer %0d cycles",
+             l1c_driver.table_accesses, l1c_driver.table_refusals, l1c_driver.table_slowest);
+    if (l1c_driver.table_refusals == 0 && table_accesses > 0)
+      scoreboard.error("no table access was refused");
     $display(
-        "l1c: %0d Weil slots, %0d code ends, %0d pads crossed, %0d overlay cuts, %0d moves, %0d installs, %0d entries not installed",
-        weil_slots, code_ends, pads_crossed, overlay_cuts, moves, installs, entries_missed);
-    if (weil_slots == 0 || code_ends == 0 || pads_crossed == 0 || moves == 0 || installs == 0)
+        "l1c: %0d Weil slots, %0d code ends, %0d pads crossed, %0d overlay cuts, %0d moves (%0d late, %0d replacing), %0d installs, %0d entries not installed",
+        weil_slots, code_ends, pads_crossed, overlay_cuts, moves, late_moves, replaced_moves,
+        installs, entries_missed);
+    if (weil_slots == 0 || code_ends == 0 || pads_crossed == 0 || moves == 0 || installs == 0 ||
+        late_moves == 0 || replaced_moves == 0)
       scoreboard.error("a Weil case was never reached");
     return super.passed();
   endfunction

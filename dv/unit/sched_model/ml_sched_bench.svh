@@ -6,6 +6,8 @@ class ml_sched_status_check;
 endclass
 
 class ml_sched_bench;
+  localparam int OverlayFlagBit = 22;  // slew count bit of an overlay state run
+  localparam int WeilPrimeCycles = 14;  // word 5 to the first sample, at least
   virtual ml_sched_model_if vif;
   ml_band_model model;
   int band;
@@ -83,6 +85,7 @@ class ml_sched_bench;
   bit slot_cl_seen;
   bit slot_weil_seen;
   bit [31:0] slot_weil_lane;
+  int slot_code_word_cycle;
   bit [95:0] slew_arguments;
   int unsigned slew_n;
   ml_ctx slew_result;
@@ -122,6 +125,9 @@ class ml_sched_bench;
 
   // COUNTS AND COVERAGE
   int reject_pulses;
+  int late_pulses;
+  int weil_busy_compared;
+  int weil_busy_seen;
   int status_compared;
   int counters_compared;
   int overrun_pulses;
@@ -526,6 +532,12 @@ class ml_sched_bench;
             )
             ));
     loaded[load_next] = vif.eng_load_data;
+    if (load_next == CTX_W_CODE) begin
+      slot_code_word_cycle = cycle;
+      if (c < ML_CHANNELS && !slot_weil_seen &&
+          model.engine.profiles[model.ctx[c].profile()].weil_mode())
+        error($sformatf("word 5 of Weil channel %0d loaded before its Weil lane", c));
+    end
     load_next++;
 
     if (load_next == CTX_W_NCO_PENDING + 1) begin
@@ -564,6 +576,9 @@ class ml_sched_bench;
     if (sample_next == 0 && slot_channel < ML_CHANNELS && !slot_weil_seen &&
         model.engine.profiles[model.ctx[slot_channel].profile()].weil_mode())
       error($sformatf("Weil lane of channel %0d not loaded before the samples", slot_channel));
+    if (sample_next == 0 && cycle - slot_code_word_cycle < WeilPrimeCycles)
+      error($sformatf("first sample of channel %0d %0d cycles after word 5", slot_channel,
+                      cycle - slot_code_word_cycle));
     if (!slot_busy || load_next != ML_CTX_WORDS || sample_next >= ML_BLOCK_SAMPLES) begin
       error($sformatf(
             "sample outside the stream of a slot (loads %0d, samples %0d)", load_next, sample_next
@@ -706,11 +721,11 @@ class ml_sched_bench;
     slew_result = new();
     for (int w = 0; w < ML_CTX_WORDS; w++) slew_result.unpack(w, slew_loaded[w]);
     p = model.engine.profiles[slew_result.profile()];
-    if (slew_cl && p.weil_mode()) begin
+    if (slew_cl && vif.slew_count[OverlayFlagBit]) begin
       bit [OVERLAY_BITS-1:0] state0;
       bit [OVERLAY_BITS-1:0] state1;
       int count;
-      slew_n = slew_n & ((1 << CL_SLEW_FLAG_BIT) - 1);
+      slew_n = slew_n & ((1 << OverlayFlagBit) - 1);
       ml_cgen_model::overlay_phase_state(slew_result, p, int'(slew_n), state0, state1, count);
       slew_result.set_overlay_state(state0, state1, count);
       slew_timer = int'(slew_n / ML_SLEW_CHIPS_PER_CYCLE) + $urandom_range(slew_extra_max, 2);
@@ -748,7 +763,10 @@ class ml_sched_bench;
       model.finish_slew();
       if (model.cl_state == CL_WAITING &&
           (model.cl_lfsr != slew_result.lfsr[0] || model.cl_count != slew_result.count[0]))
-        error($sformatf("CL state of channel %0d differs from the model", c));
+        error($sformatf(
+              "CL state of channel %0d (profile %0d, %0d chips) is %h count %0d, model %h count %0d",
+              c, slew_result.profile(), slew_n, slew_result.lfsr[0], slew_result.count[0],
+              model.cl_lfsr, model.cl_count));
       if (model.cl_state == CL_WAITING && model.cl_is_overlay &&
           model.cl_overlay1 != slew_result.overlay_state(1))
         error($sformatf("overlay state 1 of channel %0d differs from the model", c));
@@ -962,10 +980,22 @@ class ml_sched_bench;
     vif.status_channel <= 5'(next);
   endfunction
 
+  // The lock is registered, so it is compared only away from every state change.
+  function void weil_lock_check();
+    foreach (last_event[c]) if (cycle - last_event[c] <= guard) return;
+    weil_busy_compared++;
+    if (vif.sched_weil_busy) weil_busy_seen++;
+    if (vif.sched_weil_busy != model.weil_busy())
+      error($sformatf("sched_weil_busy %0d, model %0d", vif.sched_weil_busy, model.weil_busy()));
+  endfunction
+
   function void counters();
     if (vif.sched_reject_event) reject_pulses++;
     if (vif.sched_overrun_event) overrun_pulses++;
+    if (vif.sched_entry_late_event) late_pulses++;
     if (cycle - last_result_cycle <= guard || cycle - last_drop_cycle <= guard) return;
+    weil_lock_check();
+
     counters_compared++;
     if (vif.sched_cmd_status != model.last_status)
       error($sformatf("CMD_STATUS %h, model %h", vif.sched_cmd_status, model.last_status));
@@ -1013,6 +1043,8 @@ class ml_sched_bench;
     $display("sched: %0d generation events", generation_events);
     if (expected.size() != 0)
       error($sformatf("%0d commands without a result at the end", expected.size()));
+    if (late_pulses != int'(model.entry_late_events))
+      error($sformatf("%0d entry late pulses, model %0d", late_pulses, model.entry_late_events));
     if (slew_running) error("slew still running at the end");
     $display(
         "sched: %0d passes, %0d slots measured, worst slot overhead %0d cycles, worst pass %0d cycles (drain %0d)",
@@ -1033,6 +1065,8 @@ class ml_sched_bench;
              cover_cl_sent, cover_cl_busy);
     $display("sched: %0d overlay states computed, %0d Weil lanes loaded", cover_overlay_runs,
              cover_weil_loads);
+    $display("sched: %0d entry late pulses, sched_weil_busy high in %0d of %0d comparisons",
+             late_pulses, weil_busy_seen, weil_busy_compared);
     $display("sched: %0d CH_STATUS and %0d counter comparisons, at most %0d host commands waiting",
              status_compared, counters_compared, host_most);
     if (status_compared == 0 || counters_compared == 0) error("status or counters never compared");

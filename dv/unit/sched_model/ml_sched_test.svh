@@ -104,13 +104,21 @@ class ml_sched_test;
     return value;
   endfunction
 
-  function bit [31:0] legal_corr();
+  // Without a profile any kind is drawn. With one, gated only on BPSK arms and
+  // BOC(1,1)-only only on TMBOC arms, as the subcarrier rules allow.
+  function bit [31:0] legal_corr(int profile = -1);
     bit [31:0] value = '0;
     for (int half = 0; half < 2; half++) begin
       int offset = $urandom_range(2 * ML_OFFSET_LIMIT) - ML_OFFSET_LIMIT;
+      int arm = $urandom_range(1);
       value[16*half+CORR_OFFSET_LSB+:ML_OFFSET_BITS] = ML_OFFSET_BITS'(offset);
-      value[16*half+CORR_ARM_BIT] = 1'($urandom);
+      value[16*half+CORR_ARM_BIT] = 1'(arm);
       value[16*half+CORR_KIND_BIT] = 1'($urandom);
+      if (profile >= 0) begin
+        ml_profile p = model.engine.profiles[profile];
+        if (p.boc(arm)) value[16*half+CORR_KIND_BIT] = 1'b0;
+        if (p.tmboc(arm)) value[16*half+CORR_BOC11_BIT] = 1'($urandom);
+      end
     end
     return value;
   endfunction
@@ -146,7 +154,7 @@ class ml_sched_test;
       ml_test_profiles::random_l1c_channel(weil);
     end
     host(word(CMD_WRITE, c, CTX_LANE_WEIL, weil.weil_lane));
-    for (int l = 4; l < 8; l++) host(word(CMD_WRITE, c, l, legal_corr()));
+    for (int l = 4; l < 8; l++) host(word(CMD_WRITE, c, l, legal_corr(profile)));
     host(word(CMD_NCO, c, 0, 32'(bench.filling_block()), carrier_rate(), code_rate()));
     host(word(CMD_START, c, 0, 32'(bench.filling_block() + 16'h4000)));
     host(word(CMD_PARK, c));
@@ -215,7 +223,7 @@ class ml_sched_test;
       return value;
     end
     if (lane >= 4 && lane < 8) begin
-      bit [31:0] value = legal_corr();
+      bit [31:0] value = legal_corr(pick > 5 ? model.ctx[c].profile() : -1);
       if (pick == 0) value[13+:3] = 3'($urandom_range(7, 1));
       if (pick == 1) value[16+:11] = 11'(ML_OFFSET_LIMIT + $urandom_range(500, 1));
       if (pick == 2) value[0+:11] = 11'(-ML_OFFSET_LIMIT - 1);
@@ -467,11 +475,13 @@ class ml_sched_test;
 
   // L1C
   // Profiles 2 and 3 become Weil profiles, one with the 1,800-bit overlay cut
-  // and one with two overlays and a cut of 20.
+  // and one with two overlays, a cut of 20 and the reserved modulation 3 on
+  // the data arm.
   task use_l1c_profiles();
     ml_profile one = ml_test_profiles::l1c();
     ml_profile two = ml_test_profiles::l1c(1'b1);
     two.overlay_length = OVERLAY_COUNT_BITS'(20);
+    two.modulation[ML_ARM_DATA] = 2'd3;
     bench.profiles[PBUS_BITS*2+:PBUS_BITS] = one.to_bus();
     bench.profiles[PBUS_BITS*3+:PBUS_BITS] = two.to_bus();
     bench.vif.profile_bus <= bench.profiles;
@@ -514,9 +524,10 @@ class ml_sched_test;
     host(word(CMD_WRITE, c, 5, {corr_half(12, 0, 1'b0, 1'b1), corr_half(0, 1, 1'b0, 1'b1)}));
     host(word(CMD_WRITE, c, 5, {corr_half(512, 1, 1'b0, 1'b1), corr_half(-512, 0, 1'b0, 1'b0)}));
     host(word(CMD_READ, c, 5));
+    // Never active since its ENABLE, so the profile may still change
     host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(other)));
-    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
     host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(0)));
+    host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
   endtask
 
   // Brings a parked Weil channel near its code end and starts it at a
@@ -524,6 +535,7 @@ class ml_sched_test;
   task weil_track(int c);
     int chips = ml_test_profiles::L1cLength + WEIL_PAD_CHIPS - ML_WINDOW_CHIPS - 640;
     host(word(CMD_SLEW, c, 0, 32'(chips)));
+    wait_idle();
     host(word(CMD_NCO, c, 0, 32'(bench.filling_block() + 1), carrier_rate(), 32'h4000_0000));
     host(word(CMD_START, c, 0, 32'(bench.filling_block() + 2)));
   endtask
@@ -583,7 +595,9 @@ class ml_sched_test;
       epoch = model.ctx[c].epoch;
       if (i == 1) epoch = epoch - 16'd1;
       if (i == 2) epoch = epoch + 16'd50;
-      host(word(CMD_OVERLAY, c, 0, {epoch, 16'($urandom_range(1799))}));
+      host(word(CMD_OVERLAY, c, 0, {
+                epoch, 16'($urandom_range(model.engine.profiles[model.ctx[c].profile()].overlay_length - 1))
+                }));
       wait_idle();
       if (i == 2) host(word(CMD_DISABLE, c));
       wait_passes(i == 0 ? 8 : 2);
@@ -593,6 +607,18 @@ class ml_sched_test;
     end
     if (outcomes[CL_INSTALLED] != 1 || outcomes[CL_LATE] != 1 || outcomes[CL_DISCARDED] != 1)
       error("overlay entries did not end installed, late and discarded");
+
+    // After an activation the profile is fixed until DISABLE and ENABLE
+    begin
+      int c = weil[0];
+      int other = model.ctx[c].profile() == 2 ? 3 : 2;
+      host(word(CMD_PARK, c));
+      wait_idle();
+      wait_passes(1);
+      host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(other)));
+      host(word(CMD_WRITE, c, CTX_LANE_CFG, legal_cfg(model.ctx[c].profile())));
+      wait_idle();
+    end
 
     // Random mix with the Weil profiles
     for (int c = 0; c < ML_CHANNELS; c += 3)
@@ -608,6 +634,23 @@ class ml_sched_test;
     wait_passes(2);
     read_all_lanes();
     wait_idle();
+
+    // Every Weil channel disabled, then one enabled again: the table lock follows
+    begin
+      int low_before = bench.weil_busy_compared - bench.weil_busy_seen;
+      for (int c = 0; c < ML_CHANNELS; c++)
+      if (model.state[c] != RUN_DISABLED && model.engine.profiles[model.ctx[c].profile()].weil_mode())
+        host(word(CMD_DISABLE, c));
+      wait_idle();
+      wait_passes(1);
+      wait_cycles(300);
+      coverage_check("sched_weil_busy low", bench.weil_busy_compared - bench.weil_busy_seen -
+                     low_before, 100);
+      if (model.engine.profiles[model.ctx[weil[0]].profile()].weil_mode())
+        host(word(CMD_ENABLE, weil[0]));
+      wait_idle();
+      wait_cycles(300);
+    end
 
     coverage_check("status OK", bench.cover_status[CMD_OK]);
     coverage_check("status BAD_STATE", bench.cover_status[CMD_BAD_STATE]);
