@@ -391,7 +391,7 @@ task automatic test_l1c_sky(int seed);
   int dump_periods[ML_CHANNELS];
   bit short_found = 0;
   int profile_use[ML_PROFILES] = '{0, 0, 0, 0};
-  int unsigned moves = 0, requests = 0, installs = 0, lates = 0;
+  int unsigned moves = 0, requests = 0, installs = 0, lates = 0, waiting = 0;
   int last_request = -1;
   bit [31:0] now, status;
   longint unsigned last_block;
@@ -490,6 +490,7 @@ task automatic test_l1c_sky(int seed);
     l1c_entry_state(c, state);
     if (state == CL_INSTALLED) installs++;
     if (state == CL_LATE) lates++;
+    if (state == CL_WAITING) waiting++;
   end
 
   l1c_stop_and_compare(last_block, compared);
@@ -499,8 +500,8 @@ task automatic test_l1c_sky(int seed);
   check(weil_dumps > 0, "no dump of an L1C channel");
   $display("l1c sky: %0d ms, %0d dumps bit exact against the model, %0d of them from %0d L1C channels, no overrun",
            run_ms, compared, weil_dumps, l1c_count);
-  $display("l1c sky: %0d NCO updates with a code move, %0d overlay requests (last states: %0d installed, %0d late)",
-           moves, requests, installs, lates);
+  $display("l1c sky: %0d NCO updates with a code move, %0d overlay requests (last entry %0d installed, %0d late, %0d waiting)",
+           moves, requests, installs, lates, waiting);
   l1c_report_slots("l1c sky");
 endtask
 
