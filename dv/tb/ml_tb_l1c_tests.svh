@@ -1599,9 +1599,9 @@ task automatic test_l1c_handover(int seed);
   end while ($signed(16'(epoch - install_epoch)) < L1cSymbolDumps + 3);
   l1c_stop(last_block);
   l1c_loop_model_run(last_block);
-  void'(compare_dumps(dump_reader.records, last_block));
-  expect_no_loss();
   sky_split(dump_reader.records, dump_records, loop_records, symbol_records);
+  void'(compare_dumps(dump_records, last_block));
+  expect_no_loss();
   sky_compare_channel_records("loop status", loop_records, loop_expected_records, 1, compared);
   check(compared != 0, "no loop status record compared with the model");
 
@@ -1856,9 +1856,9 @@ task automatic test_l1c_side_peak(int seed);
   meas_reader.poll();
   meas_reader.running = 0;
   l1c_side_model_run(last_block, tracks);
-  void'(compare_dumps(dump_reader.records, last_block));
-  expect_no_loss();
   sky_split(dump_reader.records, dump_records, loop_records, symbol_records);
+  void'(compare_dumps(dump_records, last_block));
+  expect_no_loss();
   sky_compare_channel_records("loop status", loop_records, loop_expected_records, 1, compared);
   check(compared != 0, "no loop status record compared with the model");
 
