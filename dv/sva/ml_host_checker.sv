@@ -287,11 +287,13 @@ module ml_host_units_checker (
     input logic       sym_reg_request,
     input logic       acq_reg_request,
     input logic       time_reg_request,
+    input logic       table_reg_request,
     input logic [2:0] fe_reg_done,
     input logic       loop_reg_done,
     input logic       sym_reg_done,
     input logic       acq_reg_done,
-    input logic       time_reg_done
+    input logic       time_reg_done,
+    input logic       table_reg_done
 );
 
   default clocking @(posedge clk);
@@ -299,10 +301,10 @@ module ml_host_units_checker (
 
   default disable iff (!rst_n);
 
-  wire [6:0] requests = {
-    time_reg_request, acq_reg_request, sym_reg_request, loop_reg_request, fe_reg_request
+  wire [7:0] requests = {
+    table_reg_request, time_reg_request, acq_reg_request, sym_reg_request, loop_reg_request, fe_reg_request
   };
-  wire [6:0] answers = {time_reg_done, acq_reg_done, sym_reg_done, loop_reg_done, fe_reg_done};
+  wire [7:0] answers = {table_reg_done, time_reg_done, acq_reg_done, sym_reg_done, loop_reg_done, fe_reg_done};
 
   assert property ($onehot0(requests))
   else $error("more than one unit request in a cycle");
