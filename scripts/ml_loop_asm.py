@@ -26,7 +26,7 @@ SPECIAL = {
 
 NAMED = {
     "write": 0, "enable": 1, "disable": 2, "park": 3, "init": 4, "slew": 5, "start": 6,
-    "nco": 7, "cl_phase": 8, "read": 9,
+    "nco": 7, "cl_phase": 8, "read": 9, "overlay": 10,
     "prompt": 0, "data_power": 1, "pilot_power": 2,
 }
 

@@ -61,9 +61,13 @@
 .equ X_EPOCH, 1             ; CM epoch parity in bit 31
 .equ X_REMAINING, 2
 .equ X_CANDIDATES, 3
+.equ X_OVERLAY, 3           ; L1C, written by firmware
 .equ AIDED_BASE, 0x6A0      ; aided job settings, 16 words at AIDED_BASE + 16 b
 .equ CL_LAYOUT, 0x6D0       ; correlator lanes 4 to 7 for CL tracking
 .equ SOURCE_BASE, 0x6E0     ; latest epoch sample of L1 channel c
+.equ L1C_BASE, 0x700        ; L1C settings
+.equ L_SIDE_DUMPS, 0        ; dumps in a row a side peak must win, 0 for no moves
+.equ SOURCE_EPOCH, 0x740    ; epoch field of that sample
 
 ; AIDED JOB SETTINGS
 .equ A_JOB0, 0
@@ -92,6 +96,14 @@
 ; DISCRIMINATOR KINDS IN R16
 .equ KIND_CL_SEARCH, 2
 .equ KIND_L2_DETECT, 3
+.equ KIND_L1C_SEARCH, 4
+.equ KIND_L1C_INVERTED, -2
+
+; L1C ROUTINES AND CODE MOVES
+.equ R_L1C_COSTAS, 7
+.equ R_L1C_PLL, 8
+.equ MOVE_AHEAD, 1
+.equ MOVE_BACK, 3
 
 ; ACQUISITION RESULT SLOTS
 .equ ACQ_RESULTS, 0x780
@@ -106,6 +118,10 @@
         jmp  aided
         jmp  pll_inverted
         jmp  l2_detect
+        jmp  l1c_costas
+        jmp  l1c_pll
+        jmp  l1c_inverted
+        jmp  l1c_handover
 
 .org 16
 pll:    addi r16, r0, 0
@@ -118,6 +134,15 @@ cl_search:
         jmp  track
 l2_detect:
         addi r16, r0, KIND_L2_DETECT
+        jmp  track
+l1c_costas:
+        addi r16, r0, KIND_L1C_SEARCH
+        jmp  track
+l1c_pll:
+        addi r16, r0, 0
+        jmp  track
+l1c_inverted:
+        addi r16, r0, KIND_L1C_INVERTED
         jmp  track
 costas: addi r16, r0, 1
 
@@ -330,7 +355,11 @@ code_divide:
 
 ; NCO UPDATE
 ; A refused update is not repeated. The next dump sends fresh rates.
+        andi r3, r1, 15
+        slti r3, r3, R_L1C_COSTAS
+        beq  r3, r0, side_peak
         nco  r23, r24
+nco_done:
         ldc  r3, W_CARRIER
         sub  r3, r23, r3
         add  r24, r3, r0
@@ -512,8 +541,12 @@ loss_done:
         beq  r16, r3, powers
         add  r28, r12, r0
         andi r3, r1, M_DATA_Q
-        beq  r3, r0, soft_scale
+        beq  r3, r0, soft_sign
         sub  r28, r0, r13
+soft_sign:
+        addi r3, r0, KIND_L1C_INVERTED
+        bne  r16, r3, soft_scale
+        sub  r28, r0, r28
 soft_scale:
         ld   r3, [r2 + P_SOFT_SHIFT]
         sra  r28, r28, r3
@@ -567,6 +600,9 @@ record_check:
         andi r3, r1, M_RECORD_DUE
         beq  r3, r0, finish
         andi r28, r1, 15
+        extu r29, r1, r0, 28, 2
+        slli r29, r29, 4
+        or   r28, r28, r29
         slli r29, r25, 8
         or   r28, r28, r29
         slli r29, r26, 16
@@ -576,6 +612,9 @@ record_check:
         rec  r28, r24
         bna  finish
         xori r1, r1, M_RECORD_DUE
+        lui  r3, 0xCFFF
+        ori  r3, r3, 0xFFFF
+        and  r1, r1, r3
 
 ; MODE WORD
 finish: addi r27, r27, 1
@@ -599,6 +638,8 @@ store_mode:
         bne  r3, r0, publish
 tails:  addi r3, r0, KIND_CL_SEARCH
         beq  r16, r3, cl_tail
+        addi r3, r0, KIND_L1C_SEARCH
+        beq  r16, r3, l1c_tail
         end
 
 ; EPOCH OF A HANDOVER SOURCE
@@ -615,6 +656,8 @@ publish:
         mfs  r28, channel
         andi r28, r28, 31
         st   r3, [r28 + SOURCE_BASE]
+        mfs  r3, epoch
+        st   r3, [r28 + SOURCE_EPOCH]
         jmp  tails
 
 ; ARM POWERS OF THE L2 DETECT PROFILE
@@ -1218,6 +1261,320 @@ ho_send:
         stc  r23, W_CARRIER
 ho_store:
         or   r7, r7, r29
+        st   r6, [r5 + X_BASE + X_STATE]
+        st   r7, [r5 + X_BASE + X_EPOCH]
+        st   r8, [r5 + X_BASE + X_REMAINING]
+        end
+
+; SIDE PEAK ON L1C
+; The BOC correlation has side peaks half a chip either side of the main peak,
+; and the narrow discriminator holds on them as well. When the very early or
+; very late power beats the prompt power on the set number of dumps in a row,
+; the update moves the code half a chip toward it within its effective block.
+; A side peak has the opposite sign, so the PLL changes between its normal and
+; inverted routines with the move. X0 holds the two counts in 7:0 and 15:8.
+side_peak:
+        drd  r6, 10
+        drd  r7, 11
+        exts r8, r6, r7, 30, 27
+        drd  r6, 12
+        exts r9, r7, r6, 25, 27
+        drd  r7, 13
+        exts r10, r6, r7, 20, 27
+        drd  r6, 14
+        exts r11, r7, r6, 15, 27
+        sra  r8, r8, r19
+        min  r8, r8, r17
+        max  r8, r8, r18
+        sra  r9, r9, r19
+        min  r9, r9, r17
+        max  r9, r9, r18
+        sra  r10, r10, r19
+        min  r10, r10, r17
+        max  r10, r10, r18
+        sra  r11, r11, r19
+        min  r11, r11, r17
+        max  r11, r11, r18
+        mul  r8, r8
+        mac  r9, r9
+        mfp  r8, 5
+        mul  r10, r10
+        mac  r11, r11
+        mfp  r9, 5
+        mfs  r6, channel
+        extu r7, r6, r0, 5, 2
+        slli r7, r7, 9
+        andi r6, r6, 31
+        slli r6, r6, 2
+        add  r6, r6, r7
+        ld   r7, [r6 + X_BASE + X_STATE]
+        ld   r3, [r0 + L1C_BASE + L_SIDE_DUMPS]
+        addi r27, r0, 0
+        addi r10, r0, 0
+        addi r11, r0, 0
+        beq  r3, r0, sp_send
+        extu r10, r7, r0, 0, 8
+        addi r10, r10, 1
+        blt  r26, r8, sp_late
+        addi r10, r0, 0
+sp_late:
+        extu r11, r7, r0, 8, 8
+        addi r11, r11, 1
+        blt  r26, r9, sp_decide
+        addi r11, r0, 0
+
+; Both sides due at once goes to the stronger one.
+sp_decide:
+        slt  r28, r10, r3
+        slt  r29, r11, r3
+        bne  r28, r0, sp_late_due
+        bne  r29, r0, sp_ahead
+        blt  r8, r9, sp_back
+sp_ahead:
+        addi r27, r0, MOVE_AHEAD
+        jmp  sp_send
+sp_late_due:
+        bne  r29, r0, sp_send
+sp_back:
+        addi r27, r0, MOVE_BACK
+
+; The move rides in bits 17:16 of the NCO data, so the update goes out as a
+; command with the effective block in AUX. A refused move keeps its count and
+; is tried again at the next dump.
+sp_send:
+        mfs  r28, effblock
+        andi r28, r28, 0xFFFF
+        slli r29, r27, 16
+        or   r28, r28, r29
+        mts  aux, r28
+        cmd  nco, 0, r23, r24
+        bna  sp_store
+        beq  r27, r0, sp_store
+        addi r10, r0, 0
+        addi r11, r0, 0
+        lui  r3, 0xCFFF
+        ori  r3, r3, 0xFFFF
+        and  r1, r1, r3
+        slli r3, r27, 28
+        or   r1, r1, r3
+        ori  r1, r1, M_RECORD_DUE
+        andi r3, r1, 15
+        addi r28, r0, R_L1C_COSTAS
+        beq  r3, r28, sp_store
+        xori r1, r1, 1
+sp_store:
+        addi r3, r0, 255
+        min  r10, r10, r3
+        min  r11, r11, r3
+        slli r11, r11, 8
+        or   r10, r10, r11
+        st   r10, [r6 + X_BASE + X_STATE]
+        jmp  nco_done
+
+; COSTAS TO PLL ON L1C
+; Firmware sets X3 to the epoch E with bit 31 once the overlay entry is
+; installed. The first dump after E is wholly on the wiped pilot, and the sign
+; of its prompt tells whether Costas sits half a cycle off.
+l1c_tail:
+        mfs  r2, channel
+        extu r3, r2, r0, 5, 2
+        slli r3, r3, 9
+        andi r4, r2, 31
+        slli r4, r4, 2
+        add  r2, r3, r4
+        ld   r3, [r2 + X_BASE + X_OVERLAY]
+        bge  r3, r0, l1c_done
+        drd  r4, 0
+        andi r4, r4, 0x8000
+        bne  r4, r0, l1c_done
+        mfs  r4, epoch
+        sub  r4, r4, r3
+        slli r4, r4, 16
+        srai r4, r4, 16
+        bge  r0, r4, l1c_done
+        ldc  r4, W_PREV_I
+        lui  r5, 0xFFFF
+        ori  r5, r5, 0xFFF0
+        and  r1, r1, r5
+        ori  r1, r1, R_L1C_PLL + M_RECORD_DUE
+        bge  r4, r0, l1c_switch
+        ori  r1, r1, 1
+l1c_switch:
+        stc  r1, W_MODE
+l1c_done:
+        end
+
+; C/A TO L1C HANDOVER
+; The new channel follows the source carrier as it is. Its code offset is the
+; millisecond of the source's latest epoch within the 10 ms period, from the
+; bit-edge epoch in X3, plus the time from that epoch to this channel's epoch.
+; The code then moves by rate offsets as in the aided handover, and the channel
+; goes to Costas on the pilot.
+l1c_handover:
+        ldc  r1, W_MODE
+        mfs  r2, channel
+        extu r3, r2, r0, 5, 2
+        slli r5, r3, 9
+        andi r6, r2, 31
+        slli r6, r6, 2
+        add  r5, r5, r6
+        ld   r6, [r5 + X_BASE + X_STATE]
+        ld   r7, [r5 + X_BASE + X_EPOCH]
+        ld   r8, [r5 + X_BASE + X_REMAINING]
+
+; DUMP TIME
+        mfs  r9, effblock
+        addi r9, r9, -8
+        andi r9, r9, 0xFFFF
+        drd  r10, 1
+        extu r10, r10, r0, 19, 9
+        slli r11, r9, 9
+        add  r11, r11, r10
+        slli r11, r11, 7
+        srli r11, r11, 7
+
+; CARRIER FROM THE SOURCE
+        ldc  r12, W_SOURCE
+        andi r13, r12, 0x7FF
+        ld   r18, [r13 + W_FREQ]
+        addi r22, r0, 0
+        andi r21, r6, 3
+        bne  r21, r0, l1c_slew
+        ld   r20, [r13 + W_CN0]
+        extu r23, r20, r0, 16, 1
+        beq  r23, r0, l1c_send
+        drd  r23, 0
+        andi r23, r23, 0x8000
+        bne  r23, r0, l1c_send
+
+; Millisecond m of the source epoch in the period, modulo 10 by a reciprocal
+; that is at most one too large
+        extu r14, r13, r0, 4, 5
+        ld   r15, [r14 + SOURCE_BASE]
+        ld   r16, [r14 + SOURCE_EPOCH]
+        ld   r17, [r5 + X_BASE + X_OVERLAY]
+        sub  r16, r16, r17
+        slli r16, r16, 16
+        srai r16, r16, 16
+        ori  r17, r0, 40000
+        add  r16, r16, r17
+        addi r17, r0, 6554
+        mul  r16, r17
+        mfp  r17, 16
+        addi r19, r0, 10
+        mul  r17, r19
+        mfp  r17, 0
+        sub  r16, r16, r17
+        bge  r16, r0, l1c_offset
+        addi r16, r16, 10
+
+; Chips from this epoch to the source's period start, 20 samples a chip,
+; taken within half a period
+l1c_offset:
+        addi r17, r0, 20460
+        mul  r16, r17
+        mfp  r16, 0
+        sub  r23, r11, r15
+        slli r23, r23, 7
+        srai r23, r23, 7
+        add  r23, r23, r16
+        addi r24, r0, 20
+        div  r23, r24
+        mfs  r8, cz
+        lui  r24, 0x13FB
+        blt  r8, r24, l1c_low
+        lui  r24, 0x27F6
+        sub  r8, r8, r24
+l1c_low:
+        lui  r24, 0xEC05
+        bge  r8, r24, l1c_first
+        lui  r24, 0x27F6
+        add  r8, r8, r24
+l1c_first:
+        addi r6, r0, 1
+        add  r7, r9, r0
+        stc  r0, W_RATE_OFFSET
+
+; CODE SLEW
+; What the previous offset moved is subtracted, and the rest is sent again,
+; at most an eighth of the code rate, until less than 1/16 chip is left.
+l1c_slew:
+        ldc  r22, W_RATE_OFFSET
+        sub  r23, r9, r7
+        andi r23, r23, 0xFFFF
+        srai r24, r22, 14
+        mul  r24, r23
+        mfp  r24, 0
+        slli r24, r24, 7
+        andi r25, r22, 0x3FFF
+        mul  r25, r23
+        mfp  r25, 7
+        add  r24, r24, r25
+        sub  r8, r8, r24
+        add  r7, r9, r0
+        abs  r24, r8
+        addi r25, r0, 0x1000
+        blt  r24, r25, l1c_settled
+        lui  r26, 3
+        ori  r26, r26, 0x1F38
+        div  r8, r26
+        mfs  r22, cz
+        ldc  r26, W_CODE_NOMINAL
+        srli r26, r26, 3
+        min  r22, r22, r26
+        sub  r26, r0, r26
+        max  r22, r22, r26
+        jmp  l1c_send
+l1c_settled:
+        addi r22, r0, 0
+        ldc  r26, W_RATE_OFFSET
+        bne  r26, r0, l1c_send
+
+; TO COSTAS ON THE PILOT
+; The tracking words start from zero with a dump count of 0, so the FLL runs
+; first. The first dump of the new routine sends a status record.
+        stc  r0, W_ACCEL
+        stc  r0, 5
+        stc  r0, 6
+        stc  r0, 7
+        stc  r0, 8
+        stc  r0, 9
+        stc  r0, 11
+        stc  r0, 13
+        stc  r0, 15
+        lui  r24, 0x8000
+        ori  r24, r24, 0xFFF0
+        and  r1, r1, r24
+        ori  r1, r1, R_L1C_COSTAS + M_RECORD_DUE
+        stc  r1, W_MODE
+        addi r6, r0, 0
+        addi r7, r0, 0
+        addi r8, r0, 0
+
+; NCO UPDATE
+l1c_send:
+        stc  r18, W_FREQ
+        srai r23, r18, 8
+        ldc  r24, W_AID
+        extu r25, r24, r0, 24, 8
+        extu r24, r24, r0, 0, 24
+        srai r26, r23, 8
+        mul  r26, r24
+        mfp  r27, 7
+        add  r25, r25, r27
+        andi r26, r23, 255
+        mul  r26, r24
+        mfp  r27, 15
+        add  r25, r25, r27
+        srai r25, r25, 8
+        ldc  r24, W_CODE_NOMINAL
+        add  r24, r24, r25
+        add  r24, r24, r22
+        nco  r23, r24
+        bna  l1c_store
+        stc  r22, W_RATE_OFFSET
+        stc  r23, W_CARRIER
+l1c_store:
         st   r6, [r5 + X_BASE + X_STATE]
         st   r7, [r5 + X_BASE + X_EPOCH]
         st   r8, [r5 + X_BASE + X_REMAINING]
