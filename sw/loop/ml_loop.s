@@ -1272,7 +1272,8 @@ ho_store:
 ; very late power beats the prompt power on the set number of dumps in a row,
 ; the update moves the code half a chip toward it within its effective block.
 ; A side peak has the opposite sign, so the PLL changes between its normal and
-; inverted routines with the move. X0 holds the two counts in 7:0 and 15:8.
+; inverted routines with the move, and the prompt kept for the FLL is negated.
+; X0 holds the two counts in 7:0 and 15:8.
 side_peak:
         drd  r6, 10
         drd  r7, 11
@@ -1362,6 +1363,10 @@ sp_send:
         addi r28, r0, R_L1C_COSTAS
         beq  r3, r28, sp_store
         xori r1, r1, 1
+        sub  r3, r0, r4
+        stc  r3, W_PREV_I
+        sub  r3, r0, r5
+        stc  r3, W_PREV_Q
 sp_store:
         addi r3, r0, 255
         min  r10, r10, r3

@@ -10,6 +10,7 @@ class ml_loop_dump;
   real phase_error;  // cycles, mean over the integration, unwrapped
   real freq_error;  // Hz at the epoch
   real code_error;  // chips at the epoch
+  int symbol_sent;  // data symbol at the middle of the integration
   real signal_i[ML_CORRELATORS];  // noise-free sums
   real signal_q[ML_CORRELATORS];
 endclass
@@ -18,8 +19,23 @@ endclass
 typedef enum int {
   SIGNAL_CA,
   SIGNAL_L2C,
-  SIGNAL_L5
+  SIGNAL_L5,
+  SIGNAL_L1C
 } ml_loop_signal_e;
+
+// Subcarriers of one chip, as the reference and the signal use them
+typedef enum int {
+  SUB_BPSK,
+  SUB_BOC11,
+  SUB_BOC61
+} ml_loop_subcarrier_e;
+
+// Arm modulations
+typedef enum int {
+  MODULATION_BPSK,
+  MODULATION_BOC11,
+  MODULATION_TMBOC
+} ml_loop_modulation_e;
 
 // Correlation-domain model of one channel: the true signal, the channel's NCOs as the
 // engine runs them, and the dump records they produce
@@ -30,6 +46,9 @@ class ml_loop_corr_channel;
   // Mean signal gain of the 3-bit wipe-off phasors, whose magnitude is sqrt(5).
   localparam real WipeSignalGain = 2.1735;
   localparam real WipeNoiseGain = 2.2360680;
+  // TMBOC puts BOC(6,1) on 4 of every 33 chips of the pilot.
+  localparam real TmbocShare = 4.0 / 33.0;
+  localparam int TableSteps = 3072;  // integration steps a chip, a multiple of 256 and 12
 
   // CONFIGURATION
   int band;
@@ -41,6 +60,7 @@ class ml_loop_corr_channel;
   int arm[ML_CORRELATORS];
   int gated[ML_CORRELATORS];
   int gate_half;  // 1/256 chip
+  int boc11_only[ML_CORRELATORS];  // BOC(1,1) reference on a TMBOC arm
   real cn0_dbhz;
   real sample_sigma;  // input noise per component, in sample levels
   bit noise_on;
@@ -54,6 +74,23 @@ class ml_loop_corr_channel;
   real arm_duty[ML_ARMS];
   real arm_phase[ML_ARMS];  // cycles
   int symbol_ms;  // data arm symbol length, 0 for none
+  ml_loop_modulation_e arm_modulation[ML_ARMS];
+  real code_period;  // chips, so code errors wrap, 0 for none
+
+  // L1C PILOT OVERLAY
+  // Before the install the wiped pilot takes the product of the true and the
+  // local overlay bits, a sign that changes at random from period to period.
+  bit overlay_modeled;
+  bit overlay_aligned;
+  bit overlay_pending;
+  bit [15:0] overlay_epoch;
+  int overlay_installs;
+  int overlay_late;
+
+  // Code moves taken at promotion
+  int pend_move;
+  int moves_ahead;
+  int moves_back;
 
   // TRUTH
   ml_loop_motion motion;
@@ -132,7 +169,16 @@ class ml_loop_corr_channel;
       offset[k] = 0;
       arm[k] = ML_ARM_DATA;
       gated[k] = 0;
+      boc11_only[k] = 0;
     end
+    overlay_aligned = 1'b0;
+    overlay_pending = 1'b0;
+    overlay_installs = 0;
+    overlay_late = 0;
+    pend_move = 0;
+    moves_ahead = 0;
+    moves_back = 0;
+    build_tables();
     set_kind(signal_kind);
     active = 1'b0;
     cl_modeled = 1'b0;
@@ -148,6 +194,10 @@ class ml_loop_corr_channel;
     kind = signal_kind;
     arm_phase[ML_ARM_DATA] = 0.0;
     arm_phase[ML_ARM_PILOT] = 0.0;
+    arm_modulation[ML_ARM_DATA] = MODULATION_BPSK;
+    arm_modulation[ML_ARM_PILOT] = MODULATION_BPSK;
+    code_period = 0.0;
+    overlay_modeled = 1'b0;
     case (kind)
       SIGNAL_CA: begin
         chip_rate = 1.023e6;
@@ -169,6 +219,22 @@ class ml_loop_corr_channel;
         arm_duty[ML_ARM_DATA] = 0.5;
         arm_duty[ML_ARM_PILOT] = 0.5;
         symbol_ms = 20;
+      end
+      SIGNAL_L1C: begin
+        // Pilot and data share the carrier phase, and the pilot has three
+        // quarters of the power.
+        chip_rate = 1.023e6;
+        carrier_hz = 1575.42e6;
+        ms_chips = 1023;
+        arm_amplitude[ML_ARM_DATA] = 0.5;
+        arm_amplitude[ML_ARM_PILOT] = 0.8660254;
+        arm_duty[ML_ARM_DATA] = 1.0;
+        arm_duty[ML_ARM_PILOT] = 1.0;
+        arm_modulation[ML_ARM_DATA] = MODULATION_BOC11;
+        arm_modulation[ML_ARM_PILOT] = MODULATION_TMBOC;
+        code_period = 10230.0;
+        overlay_modeled = 1'b1;
+        symbol_ms = 10;
       end
       default: begin
         // Q5 leads I5 by a quarter cycle.
@@ -233,6 +299,12 @@ class ml_loop_corr_channel;
     return code_start + true_code_offset(t, carrier_cycles);
   endfunction
 
+  // Code error within half a period of a periodic code
+  function real wrap_code(real chips);
+    if (code_period == 0.0) return chips;
+    return chips - code_period * $floor(chips / code_period + 0.5);
+  endfunction
+
   function void clear_integration();
     for (int k = 0; k < ML_CORRELATORS; k++) begin
       acc_i[k] = 0.0;
@@ -243,12 +315,37 @@ class ml_loop_corr_channel;
   endfunction
 
   // NCO UPDATE, AS THE COMMAND WRITES IT
-  function void nco_update(int carrier, bit [31:0] code, bit [15:0] effective_block);
+  // A move (1 ahead, 3 back) belongs to its update and applies to the block of
+  // the promotion only.
+  function void nco_update(int carrier, bit [31:0] code, bit [15:0] effective_block,
+                           int move = 0);
     if (pending) pending_replaced = 1'b1;
     pending = 1'b1;
     pend_carrier = carrier;
     pend_code = code;
     pend_block = effective_block;
+    pend_move = move;
+  endfunction
+
+  // OVERLAY PHASE REQUEST
+  // Installed for the code period after the dump of epoch count E, late when
+  // that dump has passed.
+  function void overlay_request(bit [15:0] epoch_count);
+    overlay_pending = 1'b1;
+    overlay_epoch   = epoch_count;
+  endfunction
+
+  function void overlay_check_install();
+    bit [15:0] past = epoch - overlay_epoch;
+    if (!overlay_pending || started) return;
+    if (epoch == overlay_epoch) begin
+      overlay_aligned = 1'b1;
+      overlay_installs++;
+      overlay_pending = 1'b0;
+    end else if (past != 0 && !past[15]) begin
+      overlay_late++;
+      overlay_pending = 1'b0;
+    end
   endfunction
 
   // CL PHASE REQUEST, AS THE SLEW ENGINE AND THE ENGINE HANDLE IT
@@ -295,6 +392,7 @@ class ml_loop_corr_channel;
       offset[k] = int'($signed(field[10:0]));
       arm[k] = field[11] ? ML_ARM_PILOT : ML_ARM_DATA;
       gated[k] = int'(field[12]);
+      boc11_only[k] = int'(field[13]);
     end
     build_covariance();
   endfunction
@@ -309,11 +407,71 @@ class ml_loop_corr_channel;
     return (x < low) ? low : ((x > high) ? high : x);
   endfunction
 
+  // SUBCARRIER CORRELATIONS
+  // Correlation of a reference subcarrier r with a signal subcarrier s over one
+  // chip of random code, for the reference delta chips ahead of the signal:
+  // the integral of r(y + delta) s(y) over the part of the chip both cover.
+  // Tabulated every 1/256 chip from -1 to 1 by exact sums on a grid of 1/3072
+  // chip, which holds every edge, and interpolated between.
+  static real sub_table[3][3][513];
+  static bit tables_built = 1'b0;
+
+  static function int subcarrier_sign(ml_loop_subcarrier_e kind, int step);
+    case (kind)
+      SUB_BOC11: return (step >= TableSteps / 2) ? -1 : 1;
+      SUB_BOC61: return ((12 * step / TableSteps) % 2 == 1) ? -1 : 1;
+      default: return 1;
+    endcase
+  endfunction
+
+  static function void build_tables();
+    if (tables_built) return;
+    for (int r = 0; r < 3; r++)
+    for (int s = 0; s < 3; s++)
+    for (int i = -256; i <= 256; i++) begin
+      int shift = i * (TableSteps / 256);
+      int sum = 0;
+      for (int m = 0; m < TableSteps; m++)
+      if (m + shift >= 0 && m + shift < TableSteps)
+        sum += subcarrier_sign(ml_loop_subcarrier_e'(r), m + shift) *
+            subcarrier_sign(ml_loop_subcarrier_e'(s), m);
+      sub_table[r][s][i+256] = real'(sum) / TableSteps;
+    end
+    tables_built = 1'b1;
+  endfunction
+
+  static function real sub_correlation(ml_loop_subcarrier_e r, ml_loop_subcarrier_e s,
+                                       real delta);
+    real x = delta * 256.0 + 256.0;
+    int  i;
+    if (r == SUB_BPSK && s == SUB_BPSK) return triangle(delta);
+    if (x <= 0.0 || x >= 512.0) return 0.0;
+    i = int'($floor(x));
+    return sub_table[r][s][i] + (x - i) * (sub_table[r][s][i+1] - sub_table[r][s][i]);
+  endfunction
+
+  // Subcarrier of correlator k on a BOC(6,1) chip of its arm
+  function ml_loop_subcarrier_e wide_reference(int k);
+    return (boc11_only[k] != 0) ? SUB_BOC11 : SUB_BOC61;
+  endfunction
+
+  // Correlation of correlator k's reference with the signal of its arm
+  function real reference_correlation(int k, real delta);
+    case (arm_modulation[arm[k]])
+      MODULATION_BOC11: return sub_correlation(SUB_BOC11, SUB_BOC11, delta);
+      MODULATION_TMBOC:
+      return (1.0 - TmbocShare) * sub_correlation(
+          SUB_BOC11, SUB_BOC11, delta) + TmbocShare * sub_correlation(
+          wide_reference(k), SUB_BOC61, delta);
+      default: return triangle(delta);
+    endcase
+  endfunction
+
   // Mean reference x signal chip per sample for a code error tau (chips, signal ahead)
   function real shape(int k, real tau);
     if (gated[k] != 0)
       return clampr(2.0 * (256.0 * tau - offset[k]), -2.0 * gate_half, 2.0 * gate_half) / 256.0;
-    return triangle(offset[k] / 256.0 - tau);
+    return reference_correlation(k, offset[k] / 256.0 - tau);
   endfunction
 
   // Per-sample covariance of two correlators' references over random chips
@@ -321,6 +479,12 @@ class ml_loop_corr_channel;
     real d = real'(offset[j] - offset[k]);
     real duty = arm_duty[arm[j]];
     if (arm[j] != arm[k]) return 0.0;
+    if (arm_modulation[arm[j]] == MODULATION_BOC11)
+      return duty * sub_correlation(SUB_BOC11, SUB_BOC11, d / 256.0);
+    if (arm_modulation[arm[j]] == MODULATION_TMBOC)
+      return duty * ((1.0 - TmbocShare) * sub_correlation(
+          SUB_BOC11, SUB_BOC11, d / 256.0) + TmbocShare * sub_correlation(
+          wide_reference(j), wide_reference(k), d / 256.0));
     if (gated[j] == 0 && gated[k] == 0) return duty * triangle(d / 256.0);
     if (gated[j] == 0) return duty * clampr(2.0 * d, -2.0 * gate_half, 2.0 * gate_half) / 256.0;
     if (gated[k] == 0) return duty * clampr(-2.0 * d, -2.0 * gate_half, 2.0 * gate_half) / 256.0;
@@ -390,23 +554,27 @@ class ml_loop_corr_channel;
     real local_phase, local_freq, local_code, tau, dphi, dfreq, x, atten;
     real amp = amplitude() * WipeSignalGain * length;
     int  data = 1;
+    int  overlay = 1;
 
     motion.at(t, p, f, a);
     local_phase = (real'(carrier_phase) + real'(carrier_rate) * (length - 1) / 2.0) / NcoScale;
     local_freq = rate_to_hz(carrier_rate);
     local_code = (real'(code_phase) + real'(code_rate) * (length - 1) / 2.0) / NcoScale;
-    tau = true_code(t, p) - local_code;
+    tau = wrap_code(true_code(t, p) - local_code);
     dphi = p - local_phase;
     dfreq = f - local_freq;
     x = 3.141592653589793 * dfreq * length / SampleRate;
     atten = (x > 1.0e-9 || x < -1.0e-9) ? $sin(x) / x : 1.0;
     if (symbol_ms > 0) data = symbol(longint'($floor(true_code(t, p) / (ms_chips * symbol_ms))));
+    if (overlay_modeled)
+      overlay = symbol(longint'($floor(true_code(t, p) / code_period)) + 64'd7777777);
 
     for (int k = 0; k < ML_CORRELATORS; k++) begin
       real s = amp * arm_amplitude[arm[k]] * arm_duty[arm[k]] * shape(k, tau) * atten;
       real angle = TwoPi * (dphi + arm_phase[arm[k]]);
       if (arm[k] == ML_ARM_PILOT && !cl_aligned()) s = 0.0;
       if (arm[k] == ML_ARM_DATA) s = s * data;
+      if (arm[k] == ML_ARM_PILOT && overlay_modeled && !overlay_aligned) s = s * overlay;
       acc_i[k] += s * $cos(angle);
       acc_q[k] += s * $sin(angle);
       if (cross_ratio_db != 0.0 && arm[k] == ML_ARM_DATA) begin
@@ -478,6 +646,7 @@ class ml_loop_corr_channel;
     end
 
     cl_check_install();
+    overlay_check_install();
     d.record = r;
     d.band = band;
     d.channel = channel;
@@ -487,7 +656,13 @@ class ml_loop_corr_channel;
     d.samples = acc_samples;
     d.phase_error = phase_sum / acc_samples;
     d.freq_error = f - rate_to_hz(carrier_rate);
-    d.code_error = true_code(t, p) - real'(code_phase) / NcoScale;
+    d.code_error = wrap_code(true_code(t, p) - real'(code_phase) / NcoScale);
+    d.symbol_sent = 1;
+    if (symbol_ms > 0) begin
+      real middle = (real'(epoch_sample) - acc_samples / 2.0) / SampleRate;
+      motion.at(middle, p, f, a);
+      d.symbol_sent = symbol(longint'($floor(true_code(middle, p) / (ms_chips * symbol_ms))));
+    end
 
     clear_integration();
     epoch = started ? 16'd1 : epoch + 16'd1;
@@ -506,6 +681,7 @@ class ml_loop_corr_channel;
     longint needed;
     longint epoch_offset;
     bit [15:0] distance = block[15:0] - pend_block;
+    bit [31:0] stored_rate;
 
     if (!active) return;
     if (pending && !distance[15]) begin
@@ -515,6 +691,17 @@ class ml_loop_corr_channel;
       if (pending_replaced) replaced = 1'b1;
       pending = 1'b0;
       pending_replaced = 1'b0;
+    end
+
+    // A move runs at the rate plus or minus 2^22 for this block alone.
+    stored_rate = code_rate;
+    if (pend_move == 1 || pend_move == 3) begin
+      if (!pending) begin
+        code_rate = code_rate + ((pend_move == 1) ? 32'd1 << 22 : -(32'd1 << 22));
+        if (pend_move == 1) moves_ahead++;
+        else moves_back++;
+        pend_move = 0;
+      end
     end
 
     // The epoch sample follows the advance that carries the prompt into the
@@ -532,5 +719,6 @@ class ml_loop_corr_channel;
       if (epoch_offset == ML_BLOCK_SAMPLES)
         dumps.push_back(make_dump(block + 1, 0, first + ML_BLOCK_SAMPLES));
     end
+    code_rate = stored_rate;
   endfunction
 endclass

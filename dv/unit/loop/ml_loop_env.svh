@@ -98,8 +98,10 @@ class ml_loop_scenario;
   } routine_event_t;
   routine_event_t routine_changes[$];
   routine_event_t status_records[$];
+  routine_event_t move_records[$];  // code move field of each status record in routine
   int trace;
   int unsigned block;
+  int longest[16];  // cycles of the longest routine of each routine number
 
   // Aided jobs answered from the truth
   ml_loop_acq_result acq_results[$];
@@ -117,6 +119,7 @@ class ml_loop_scenario;
     acq_peak_ratio = 200.0;
     acq_jobs = 0;
     acq_lost = 0;
+    foreach (longest[i]) longest[i] = 0;
     if (!$value$plusargs("trace=%d", trace)) trace = 0;
   endfunction
 
@@ -156,6 +159,15 @@ class ml_loop_scenario;
     foreach (lanes[i]) proc.write_ram(ml_loop_firmware::ClLayout + i, lanes[i]);
   endtask
 
+  // L1C settings: parameter set 3 and the side-peak count
+  task setup_l1c();
+    bit [31:0] w[16];
+    ml_loop_firmware::param_words(ml_loop_firmware::l1c_settings(), w);
+    foreach (w[i])
+      proc.write_ram(ml_loop_firmware::ParamBase + 16 * ml_loop_firmware::SetL1c + i, w[i]);
+    proc.write_ram(ml_loop_firmware::L1cBase, ml_loop_firmware::SideDumps);
+  endtask
+
   // Adds a channel, writes its words and starts its model at the present block
   task add_channel(ml_loop_corr_channel c, int routine, int param_set, int flags, real carrier_hz,
                    real dll_bandwidth, real code_error, real phase_error, ml_loop_stats s);
@@ -184,7 +196,8 @@ class ml_loop_scenario;
       int lane = int'(w[CMD_LANE_LSB+:CMD_LANE_BITS]);
       if (c == null || w[CMD_GENERATION_LSB+:ML_GENERATION_BITS] != 4'(c.generation)) continue;
       if (op == CMD_NCO)
-        c.nco_update(int'(w[CMD_ARG0_LSB+:32]), w[CMD_ARG1_LSB+:32], w[CMD_DATA_LSB+:16]);
+        c.nco_update(int'(w[CMD_ARG0_LSB+:32]), w[CMD_ARG1_LSB+:32], w[CMD_DATA_LSB+:16],
+                     int'(w[CMD_DATA_LSB+16+:2]));
       else if (op == CMD_CL_PHASE)
         c.cl_request(int'(w[CMD_DATA_LSB+:7]), w[CMD_DATA_LSB+16+:16]);
       else if (op == CMD_WRITE && lane >= 4 && lane <= 7) c.write_lane(lane, w[CMD_DATA_LSB+:32]);
@@ -313,12 +326,16 @@ class ml_loop_scenario;
         int mode_address = ml_loop_firmware::address(d.band, d.channel, 0);
         int routine_before = int'(proc.model.ram[mode_address] & 15);
         proc.process(d, out);
+        if (out.cycles > longest[routine_before]) longest[routine_before] = out.cycles;
         if (int'(proc.model.ram[mode_address] & 15) != routine_before)
           routine_changes.push_back('{d.band, d.channel, int'(proc.model.ram[mode_address] & 15),
                                       d.block});
-        foreach (out.records[i])
-        status_records.push_back('{d.band, d.channel, int'(out.records[i][LREC_STATUS_LSB+:4]),
+        foreach (out.records[i]) begin
+          status_records.push_back('{d.band, d.channel, int'(out.records[i][LREC_STATUS_LSB+:4]),
+                                     d.block});
+          move_records.push_back('{d.band, d.channel, int'(out.records[i][LREC_STATUS_LSB+4+:2]),
                                    d.block});
+        end
         if (trace > 0) begin
           trace--;
           $display(

@@ -37,6 +37,10 @@ class ml_loop_firmware;
   localparam int RoutineAided = 4;
   localparam int RoutinePllInverted = 5;
   localparam int RoutineL2Detect = 6;
+  localparam int RoutineL1cCostas = 7;
+  localparam int RoutineL1cPll = 8;
+  localparam int RoutineL1cInverted = 9;
+  localparam int RoutineL1cHandover = 10;
   localparam int NextRoutineLsb = 28;
   localparam int ParamBase = 'h600;
   localparam int JobBase = 'h680;
@@ -53,10 +57,17 @@ class ml_loop_firmware;
   localparam int RatioL2 = 102135;  // 1200 / 1540 x 2^17
   localparam int RatioL5 = 97879;  // 1150 / 1540 x 2^17
 
+  // L1C areas
+  localparam int L1cBase = 'h700;
+  localparam int SourceEpoch = 'h740;
+  localparam int ExtensionOverlay = 3;  // X3, written by firmware
+  localparam int SideDumps = 8;
+
   // Parameter set indices
   localparam int SetCl = 0;  // pure PLL, 10 ms
   localparam int SetCa = 1;  // Costas, 1 ms
   localparam int SetPilotPullIn = 2;  // PLL with FLL pull-in, 1 ms
+  localparam int SetL1c = 3;  // L1C pilot, 10 ms, FLL first
 
   // Register writes of a parameter set
   typedef struct {
@@ -135,6 +146,14 @@ class ml_loop_firmware;
     return s;
   endfunction
 
+  // The CL gains with an FLL of 4 Hz over the first 20 dumps after the handover
+  static function loop_settings_t l1c_settings();
+    loop_settings_t s = cl_settings();
+    s.fll_bandwidth = 4.0;
+    s.fll_dumps = 20;
+    return s;
+  endfunction
+
   static function loop_settings_t pull_in_settings();
     loop_settings_t s = ca_settings();
     s.fll_dumps = 400;
@@ -200,6 +219,31 @@ class ml_loop_firmware;
     w[1] = 32'h1800_0F80;
     w[2] = 32'h0080_0000;
     w[3] = 32'h0A00_0780;
+  endfunction
+
+  // L1C LAYOUT, LANES 4 TO 7
+  // Pilot prompt, early and late at 1/16 chip, a BOC(1,1)-only pilot prompt,
+  // the data prompt, very early and very late at half a chip and the pilot
+  // noise correlator two chips off
+  static function void l1c_layout_words(output bit [31:0] w[4]);
+    w[0] = 32'h0810_0800;
+    w[1] = 32'h2800_0FF0;
+    w[2] = 32'h0880_0000;
+    w[3] = 32'h0A00_0F80;
+  endfunction
+
+  // Code loop gain from the slope of the early-late power discriminator of the
+  // channel's own correlation shape at zero error
+  static function int shape_dll_gain(ml_loop_corr_channel c, real bandwidth);
+    real step = 0.002;
+    real d[2];
+    for (int i = 0; i < 2; i++) begin
+      real tau = (i == 0) ? step : -step;
+      real e = c.shape(1, tau);
+      real l = c.shape(2, tau);
+      d[i] = (e * e - l * l) / (e * e + l * l);
+    end
+    return round_int(4.0 * bandwidth * (2.0 * step / (d[0] - d[1])) * CodeScale * 256.0);
   endfunction
 
   // Channel words for a channel starting at a carrier estimate in Hz

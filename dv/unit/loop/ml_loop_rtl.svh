@@ -400,6 +400,7 @@ class ml_loop_rtl_processor extends ml_loop_processor;
       routines_checked++;
     end
     out = seen(band);
+    out.cycles = expected.cycles;
   endtask
 
   // Counters of the register page against the model

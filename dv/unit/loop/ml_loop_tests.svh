@@ -466,8 +466,11 @@ class ml_loop_tests;
   // 72 DUMPS IN ONE BLOCK
   // Every engine emits one dump a slot for its 24 channels, and the three bands
   // deliver beats in the same cycles. Each NCO update must be accepted before the
-  // channel's slot in the pass over the effective block.
-  task test_burst();
+  // channel's slot in the pass over the effective block. In the L1C run every L1
+  // channel is an L1C channel half a chip off with the cross-correlation scan and
+  // a side-peak count of 1, so each of its routines moves the code and sends a
+  // status record, and every band dumps at 10 ms.
+  task test_burst(bit l1c = 1'b0);
     ml_loop_corr_channel c[ML_BANDS][ML_CHANNELS];
     ml_loop_stats s;
     ml_loop_dump pending[ML_BANDS][ML_CHANNELS];
@@ -478,22 +481,35 @@ class ml_loop_tests;
     int bursts = 3;
     int soft_total = 0;
     int longest[ML_BANDS] = '{0, 0, 0};  // model cycles of each band's routines
+    string label;
     proc.check_cycles = 1'b0;
+    if (l1c) begin
+      scenario.setup_l1c();
+      proc.write_ram(ml_loop_firmware::L1cBase, 32'd1);
+    end
     for (int b = 0; b < ML_BANDS; b++)
       for (int k = 0; k < ML_CHANNELS; k++) begin
-        ml_loop_signal_e kind = (b == 0) ? SIGNAL_CA : ((b == 1) ? SIGNAL_L2C : SIGNAL_L5);
+        ml_loop_signal_e kind = (b == 0) ? (l1c ? SIGNAL_L1C : SIGNAL_CA) :
+            ((b == 1) ? SIGNAL_L2C : SIGNAL_L5);
         int flags = ml_loop_firmware::ModeSoft | ((b != 2) ? ml_loop_firmware::ModeXcorrCheck : 0);
-        int routine = (b == 0) ? ml_loop_firmware::RoutineCostas :
+        int routine = (b == 0) ? (l1c ? ml_loop_firmware::RoutineL1cInverted :
+                                        ml_loop_firmware::RoutineCostas) :
             (b == 1) ? ml_loop_firmware::RoutineL2Detect : ml_loop_firmware::RoutinePll;
+        int param_set = !l1c ? ml_loop_firmware::SetCa :
+            ((b == 0) ? ml_loop_firmware::SetL1c : ml_loop_firmware::SetCl);
         c[b][k] = new(b, k, kind);
         c[b][k].motion = new(0.0, -3000.0 + 250.0 * k + 37.0 * b, 0.0);
-        c[b][k].dump_ms = 1;
+        c[b][k].dump_ms = l1c ? 10 : 1;
         c[b][k].cn0_dbhz = 38.0 + 0.25 * k;
         if (b == 1) set_detect_layout(c[b][k]);
+        else if (kind == SIGNAL_L1C) set_l1c_layout(c[b][k]);
         else set_standard_layout(c[b][k], 128, 26);
         s = new(0.0, 1.0);
-        add(c[b][k], routine, ml_loop_firmware::SetCa, flags, -3000.0 + 250.0 * k + 37.0 * b, 1.0,
-            0.0, 0.0, s);
+        add(c[b][k], routine, param_set, flags, -3000.0 + 250.0 * k + 37.0 * b, 1.0,
+            (kind == SIGNAL_L1C) ? 0.5 : 0.0, 0.0, s);
+        if (kind == SIGNAL_L1C)
+          for (int i = 0; i < 4; i++)
+            proc.write_ram(ml_loop_firmware::extension(b, k, i), 32'd0);
       end
     for (int burst = 0; burst < bursts; burst++) begin
       ml_loop_dump dumps[$];
@@ -572,7 +588,8 @@ class ml_loop_tests;
       for (int b = 0; b < ML_BANDS; b++)
       for (int k = 0; k < ML_CHANNELS && k < proc.cmds_seen[b].size(); k++) begin
         bit [CMD_BITS-1:0] w = proc.cmds_seen[b][k];
-        c[b][k].nco_update(int'(w[31:0]), w[63:32], w[CMD_DATA_LSB+:16]);
+        c[b][k].nco_update(int'(w[31:0]), w[63:32], w[CMD_DATA_LSB+:16],
+                           int'(w[CMD_DATA_LSB+16+:2]));
       end
     end
     proc.reg_read(REG_LOOP_MAX_CYCLES, value);
@@ -583,8 +600,16 @@ class ml_loop_tests;
     $display(
         "burst: %0d dumps in %0d bursts, worst update %0d cycles after its dump, budget %0d, longest routine %0d cycles (model %0d)",
         bursts * 72, bursts, worst, budget, proc.max_rtl_cycles, proc.model.max_cycles);
-    $display("burst: longest routine in the model %0d cycles on L1 (Costas with the scan), %0d on L2 (L2 detect with the scan), %0d on L5 (PLL)",
-             longest[0], longest[1], longest[2]);
+    label = l1c ? "L1C inverted PLL with the scan, a code move and a record" :
+        "Costas with the scan";
+    $display("burst: longest routine in the model %0d cycles on L1 (%s), %0d on L2 (L2 detect with the scan), %0d on L5 (PLL)",
+             longest[0], label, longest[1], longest[2]);
+    if (l1c) begin
+      int moves = 0;
+      for (int k = 0; k < ML_CHANNELS; k++) moves += c[0][k].moves_ahead + c[0][k].moves_back;
+      $display("burst: %0d code moves on L1", moves);
+      check(moves == ML_CHANNELS, "not one code move for each L1C channel");
+    end
     check(proc.irq_count[LOOP_IRQ_DROP] == 0, "drop interrupt in the burst");
     check(soft_total > 0, "no soft value in any burst");
   endtask
@@ -1347,6 +1372,311 @@ class ml_loop_tests;
   endtask
 
   // RUN
+  // L1C
+  // Lanes 4 to 7 as firmware writes them, so the model takes the same layout
+  function void set_l1c_layout(ml_loop_corr_channel c);
+    bit [31:0] lanes[4];
+    ml_loop_firmware::l1c_layout_words(lanes);
+    for (int i = 0; i < 4; i++) c.write_lane(4 + i, lanes[i]);
+  endfunction
+
+  // An L1C channel on parameter set 3, its code loop gain from its own
+  // correlation shape and its extension words cleared
+  task add_l1c(ml_loop_corr_channel c, int routine, real carrier_hz, real code_error,
+               real phase_error, ml_loop_stats s);
+    add(c, routine, ml_loop_firmware::SetL1c, ml_loop_firmware::ModeSoft, carrier_hz, 1.0,
+        code_error, phase_error, s);
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordDllGain),
+                   32'(ml_loop_firmware::shape_dll_gain(c, 1.0)));
+    for (int i = 0; i < 4; i++)
+      proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, i), 32'd0);
+  endtask
+
+  function void report_longest(string name, int first, int last);
+    for (int r = first; r <= last; r++)
+    if (scenario.longest[r] > 0)
+      $display("%s: longest routine %0d run %0d cycles", name, r, scenario.longest[r]);
+  endfunction
+
+  // L1C PILOT THROUGH USE CASE 2
+  // The pilot PLL with the overlay wiped from the start. The pilot has three
+  // quarters of the power, and the wipe-off loses 0.245 dB.
+  task test_l1c_dynamics(real cn0, real seconds);
+    ml_loop_corr_channel c = new(ML_BAND_L1, 7, SIGNAL_L1C);
+    ml_loop_stats s = new(1.0, 1.0);
+    real dyn, thermal, theory;
+    scenario.setup_l1c();
+    c.motion = ml_loop_motion::swing(1500.0, 29.8, 9.6, 2.0, seconds + 1.0, 0.5);
+    c.dump_ms = 10;
+    c.cn0_dbhz = cn0;
+    c.overlay_aligned = 1'b1;
+    set_l1c_layout(c);
+    add_l1c(c, ml_loop_firmware::RoutineL1cPll, 1500.0, 0.02, 0.02, s);
+    scenario.run_until(scenario.block * BlockSeconds + seconds);
+    dyn = ml_loop_theory::dynamic_mean_square(c.motion, 8.0, 1.0, seconds);
+    thermal = ml_loop_theory::thermal_jitter(8.0, cn0 - 1.2494 - 0.2451, 0.010);
+    theory = 57.29578 * $sqrt(thermal + dyn);
+    $display(
+        "l1c uc2 %.1f dB-Hz %.0f s: %0d dumps, rms %.2f deg, theory %.2f deg (thermal %.2f, dynamic %.2f), ratio %.3f, slips %0d, max error %.1f deg, code rms %.4f chip, moves %0d",
+        cn0, seconds, s.dumps, s.rms_degrees(), theory, 57.29578 * $sqrt(thermal), 57.29578 * $sqrt
+        (dyn), s.rms_degrees() / theory, s.slips, 360.0 * s.max_error, s.code_rms(),
+        c.moves_ahead + c.moves_back);
+    report_longest("l1c uc2", ml_loop_firmware::RoutineL1cPll, ml_loop_firmware::RoutineL1cPll);
+    check(s.dumps > 90 * (seconds - 1.0), "too few dumps");
+    check(s.slips == 0, "cycle slip");
+    check(s.rms_degrees() <= 1.2 * theory && s.rms_degrees() >= 0.8 * theory,
+          "RMS phase error not within 20% of theory");
+    check(c.moves_ahead + c.moves_back == 0, "code moved on the main peak");
+  endtask
+
+  // SIDE PEAKS
+  // Two channels start on the BOC side peaks half a chip ahead and behind, where
+  // the prompt has the opposite sign, so they run the inverted PLL. Each must
+  // move once toward the main peak, name the move in a status record and change
+  // to the normal PLL without a slip, and then hold the code within 0.05 chip. A
+  // third channel on the main peak must never move.
+  task test_l1c_side_peak();
+    localparam int Count = 3;
+    ml_loop_corr_channel c[Count];
+    ml_loop_stats s[Count];
+    real start[Count] = '{0.5, -0.5, 0.02};
+    real moved_at[Count];
+    real code_before[Count];
+    real worst_after[Count];
+    int records[Count];
+    int wrong_records[Count];
+    real seconds = 2.0;
+    scenario.setup_l1c();
+    scenario.keep_history = 1'b1;
+    for (int i = 0; i < Count; i++) begin
+      c[i] = new(ML_BAND_L1, 4 + i, SIGNAL_L1C);
+      c[i].motion = ml_loop_motion::ramp(1200.0 + 300.0 * i, 2.0);
+      c[i].dump_ms = 10;
+      c[i].cn0_dbhz = 45.0;
+      c[i].overlay_aligned = 1'b1;
+      set_l1c_layout(c[i]);
+      s[i] = new(0.3, 1.0);
+      add_l1c(c[i], (i < 2) ? ml_loop_firmware::RoutineL1cInverted :
+                                ml_loop_firmware::RoutineL1cPll,
+              1200.0 + 300.0 * i, start[i], 0.02, s[i]);
+      moved_at[i] = -1.0;
+      code_before[i] = 0.0;
+      worst_after[i] = 0.0;
+      records[i] = 0;
+      wrong_records[i] = 0;
+    end
+    while (scenario.block * BlockSeconds < seconds) begin
+      scenario.run_until(scenario.block * BlockSeconds + 0.01);
+      for (int i = 0; i < Count; i++)
+      if (moved_at[i] < 0.0 && c[i].moves_ahead + c[i].moves_back > 0)
+        moved_at[i] = scenario.block * BlockSeconds;
+    end
+
+    // Code error just before the move and from 0.3 s after it, from the truth
+    foreach (scenario.dump_history[k]) begin
+      ml_loop_dump d = scenario.dump_history[k];
+      real t = d.block * BlockSeconds;
+      for (int i = 0; i < Count; i++) begin
+        real e = (d.code_error < 0.0) ? -d.code_error : d.code_error;
+        if (d.channel != c[i].channel) continue;
+        if (moved_at[i] > 0.0 && t < moved_at[i] - 0.01 && t > moved_at[i] - 0.06)
+          code_before[i] = d.code_error;
+        if ((moved_at[i] > 0.0 && t > moved_at[i] + 0.3) || (i == 2 && t > 0.3))
+          if (e > worst_after[i]) worst_after[i] = e;
+      end
+    end
+    foreach (scenario.move_records[k])
+    for (int i = 0; i < Count; i++)
+    if (scenario.move_records[k].channel == c[i].channel && scenario.move_records[k].routine != 0) begin
+      records[i]++;
+      if (scenario.move_records[k].routine != ((i == 0) ? 1 : 3)) wrong_records[i]++;
+    end
+
+    for (int i = 0; i < Count; i++) begin
+      $display(
+          "side peak channel %0d from %.2f chip: moves ahead %0d back %0d at %.2f s, code %.3f chip before, worst %.4f chip after, routine %0d, %0d move records, rms %.2f deg, slips %0d",
+          c[i].channel, start[i], c[i].moves_ahead, c[i].moves_back, moved_at[i], code_before[i],
+          worst_after[i], routine_of(c[i]), records[i], s[i].rms_degrees(), s[i].slips);
+      check(s[i].slips == 0, $sformatf("channel %0d: cycle slip", c[i].channel));
+      check(s[i].rms_degrees() < 15.0, $sformatf("channel %0d: phase error above 15 degrees RMS",
+                                                 c[i].channel));
+      check(worst_after[i] < 0.05, $sformatf("channel %0d: code error %.4f chip after the move",
+                                             c[i].channel, worst_after[i]));
+      check(routine_of(c[i]) == ml_loop_firmware::RoutineL1cPll,
+            $sformatf("channel %0d: not on the normal PLL at the end", c[i].channel));
+      check(wrong_records[i] == 0, $sformatf("channel %0d: status record with the wrong move",
+                                             c[i].channel));
+    end
+    check(c[0].moves_ahead == 1 && c[0].moves_back == 0, "half a chip late: not one move ahead");
+    check(c[1].moves_back == 1 && c[1].moves_ahead == 0, "half a chip early: not one move back");
+    check(c[2].moves_ahead + c[2].moves_back == 0, "move on the main peak");
+    check(records[0] == 1 && records[1] == 1 && records[2] == 0,
+          "status records do not name each move once");
+    for (int i = 0; i < 2; i++) begin
+      check(moved_at[i] >= ml_loop_firmware::SideDumps * 0.01,
+            $sformatf("channel %0d: moved before the side-peak count", c[i].channel));
+      check((code_before[i] > 0.4 && code_before[i] < 0.6) || (code_before[i] < -0.4 && code_before[i] > -0.6),
+            $sformatf("channel %0d: not on a side peak before the move", c[i].channel));
+    end
+    report_longest("side peak", ml_loop_firmware::RoutineL1cPll,
+                   ml_loop_firmware::RoutineL1cInverted);
+  endtask
+
+  // C/A TO L1C, THEN THE OVERLAY
+  // A locked C/A channel with bit sync hands over to a new L1C channel started
+  // 3,000 to 3,500 chips off, which runs Costas on the pilot. Firmware then
+  // makes an overlay request that arrives late and one on time, and sets X3
+  // once the second is installed. The routine must change to the PLL whose sign
+  // matches the Costas lock point, hold the phase, and pass every data symbol
+  // with the sign sent.
+  task test_l1c_handover();
+    ml_loop_corr_channel source = new(ML_BAND_L1, 3, SIGNAL_CA);
+    ml_loop_corr_channel c = new(ML_BAND_L1, 9, SIGNAL_L1C);
+    ml_loop_stats source_stats = new(0.5, 0.5);
+    ml_loop_stats s = new(100.0, 1.0);
+    real bias = 0.02;
+    real doppler = 2400.0;
+    real t0, p, f, a, offset, handed, locked_at, switched, lock_phase, phase_sum;
+    real code_worst = 0.0;
+    int phase_count = 0;
+    int expected_routine, edge_epoch, local_ms, soft_checked, soft_wrong, soft_missing;
+    bit [15:0] install_epoch;
+    bit [31:0] cn0;
+
+    scenario.setup_l1c();
+    scenario.keep_history = 1'b1;
+    source.motion = ml_loop_motion::ramp(doppler, 3.0);
+    source.dump_ms = 1;
+    source.cn0_dbhz = 45.0;
+    set_standard_layout(source, 128, 26);
+    add(source, ml_loop_firmware::RoutineCostas, ml_loop_firmware::SetCa,
+        ml_loop_firmware::ModeSoft | ml_loop_firmware::ModeSource, doppler + 2.0, 1.0, 0.03, 0.05,
+        source_stats);
+    scenario.run_until(0.3);
+
+    // The L1C code keeps its periods on the source's bit edges, so its chip is
+    // the source's chip plus a small bias. The start block puts it 3,000 to
+    // 3,500 chips ahead of the new channel's local code.
+    c.motion = source.motion.scaled(1.0);
+    c.dump_ms = 10;
+    c.cn0_dbhz = 45.0;
+    set_l1c_layout(c);
+    forever begin
+      t0 = scenario.block * BlockSeconds;
+      c.motion.at(t0, p, f, a);
+      offset = c.wrap_code(source.code_start + bias + c.true_code_offset(t0, p));
+      if (offset > 3000.0 && offset < 3500.0) break;
+      scenario.run_until(t0 + BlockSeconds);
+    end
+
+    // Bit sync as firmware has it: the epoch field of a source dump that ends on
+    // a bit edge, from the source's next epoch and its millisecond
+    local_ms = int'(source.next_epoch_chip >>> 32) / 1023;
+    edge_epoch = (int'(source.epoch) - (local_ms % 20)) & 16'hFFFF;
+    proc.generation_event(c.band, c.channel, c.generation);
+    scenario.add_channel(c, ml_loop_firmware::RoutineL1cHandover, ml_loop_firmware::SetL1c,
+                         ml_loop_firmware::ModeSoft, doppler + 40.0, 1.0, offset, 0.3, s);
+    c.code_start = source.code_start + bias;
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordDllGain),
+                   32'(ml_loop_firmware::shape_dll_gain(c, 1.0)));
+    proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordSource),
+                   32'(ml_loop_firmware::address(source.band, source.channel, 0)));
+    for (int i = 0; i < 3; i++)
+      proc.write_ram(ml_loop_firmware::extension(c.band, c.channel, i), 32'd0);
+    proc.write_ram(ml_loop_firmware::extension(c.band, c.channel,
+                                               ml_loop_firmware::ExtensionOverlay), 32'(edge_epoch));
+
+    run_while_routine(c, ml_loop_firmware::RoutineL1cHandover, t0 + 0.5, handed);
+    check(handed > 0.0, "the handover did not finish within 0.5 s");
+    if (handed < 0.0) handed = t0 + 0.5;
+    scenario.run_until(handed + 0.6);
+    check_change_record(c, ml_loop_firmware::RoutineL1cCostas, "l1c handover");
+    proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), cn0);
+    check((cn0[23:16] & ml_loop_firmware::FlagPhase) != 0, "no Costas lock on the pilot");
+    locked_at = scenario.block * BlockSeconds;
+
+    // A request for an epoch already passed is late and changes nothing.
+    c.overlay_request(c.epoch - 16'd2);
+    scenario.run_until(locked_at + 0.05);
+    check(c.overlay_late == 1 && c.overlay_installs == 0, "the late overlay request was installed");
+    check(routine_of(c) == ml_loop_firmware::RoutineL1cCostas,
+          "the routine left Costas without an installed overlay");
+    install_epoch = c.epoch + 16'd1;
+    c.overlay_request(install_epoch);
+    while (c.overlay_installs == 0 && scenario.block * BlockSeconds < locked_at + 0.2)
+      scenario.run_until(scenario.block * BlockSeconds + 0.002);
+    check(c.overlay_installs == 1, "the overlay request was not installed");
+    proc.write_ram(ml_loop_firmware::extension(c.band, c.channel,
+                                               ml_loop_firmware::ExtensionOverlay),
+                   32'h8000_0000 | 32'(install_epoch));
+
+    // Costas lock point from the truth over the dumps before the install
+    phase_sum = 0.0;
+    foreach (scenario.dump_history[k]) begin
+      ml_loop_dump d = scenario.dump_history[k];
+      real t = d.block * BlockSeconds;
+      if (d.channel != c.channel || t < locked_at - 0.2) continue;
+      if (t > handed && t < handed + 0.1) begin
+        real e = (d.code_error < 0.0) ? -d.code_error : d.code_error;
+        if (e > code_worst) code_worst = e;
+      end
+      phase_sum += d.phase_error - $floor(d.phase_error + 0.25);
+      phase_count++;
+    end
+    lock_phase = phase_sum / ((phase_count > 0) ? phase_count : 1);
+    expected_routine = (lock_phase > 0.25) ? ml_loop_firmware::RoutineL1cInverted :
+        ml_loop_firmware::RoutineL1cPll;
+    run_while_routine(c, ml_loop_firmware::RoutineL1cCostas, locked_at + 0.4, switched);
+    check(switched > 0.0, "no change to the PLL after the install");
+    if (switched < 0.0) switched = locked_at + 0.4;
+    check(routine_of(c) == expected_routine, $sformatf(
+          "routine %0d after the install, Costas sits %.2f cycle from the pilot", routine_of(c),
+          lock_phase));
+    s.settle_s = switched + 0.3;
+    if (expected_routine == ml_loop_firmware::RoutineL1cInverted) s.phase_offset = 0.5;
+    scenario.run_until(switched + 1.3);
+    check_change_record(c, expected_routine, "l1c overlay");
+
+    // Every data symbol after the change, one soft value a dump
+    soft_checked = 0;
+    soft_wrong = 0;
+    soft_missing = 0;
+    foreach (scenario.dump_history[k]) begin
+      ml_loop_dump d = scenario.dump_history[k];
+      int found = 0;
+      if (d.channel != c.channel || d.block * BlockSeconds < switched + 0.02) continue;
+      foreach (scenario.history[k].softs[j]) begin
+        bit [SOFT_BITS-1:0] w = scenario.history[k].softs[j];
+        int value = int'($signed(w[SOFT_VALUE_LSB+:16]));
+        found++;
+        soft_checked++;
+        if ((value > 0 ? 1 : -1) != d.symbol_sent || value == 0) soft_wrong++;
+      end
+      if (found != 1) soft_missing++;
+    end
+    proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), cn0);
+    $display(
+        "l1c handover: started %.1f chips off, handed over at %.3f s (%.3f s after the start), worst code %.4f chip in the first 0.1 s",
+        offset, handed, handed - t0, code_worst);
+    $display(
+        "l1c overlay: %0d late and %0d installed requests, Costas %.2f cycle from the pilot, routine %0d at %.2f s",
+        c.overlay_late, c.overlay_installs, lock_phase, routine_of(c), switched);
+    $display(
+        "l1c pll: %0d dumps, rms %.2f deg, slips %0d, flags %02x, code rms %.4f chip, %0d soft values checked, %0d wrong, %0d dumps without one",
+        s.dumps, s.rms_degrees(), s.slips, cn0[23:16], s.code_rms(), soft_checked, soft_wrong,
+        soft_missing);
+    report_longest("l1c handover", ml_loop_firmware::RoutineCostas,
+                   ml_loop_firmware::RoutineL1cHandover);
+    check(code_worst < 0.1, "code error 0.1 chip or more after the handover");
+    check(s.dumps > 90 && s.slips == 0, "cycle slip on the pilot PLL");
+    check(s.rms_degrees() < 15.0, "pilot phase error above 15 degrees RMS");
+    check(s.code_rms() < 0.05, "pilot code error above 0.05 chip RMS");
+    check((cn0[23:16] & ml_loop_firmware::FlagPhase) != 0, "no phase lock on the pilot");
+    check(soft_checked > 90 && soft_wrong == 0 && soft_missing == 0,
+          "data soft values missing or of the wrong sign");
+    check(c.moves_ahead + c.moves_back == 0, "code moved on the main peak");
+  endtask
+
   task run(string name);
     real cn0 = 45.0;
     real seconds = 60.0;
@@ -1372,6 +1702,7 @@ class ml_loop_tests;
       "xcorr": test_xcorr();
       "refusals": test_refusals();
       "burst": test_burst();
+      "l1c_burst": test_burst(1'b1);
       "l2_detect": test_l2_detect();
       "stale": test_stale();
       "cycles": test_cycles();
@@ -1379,6 +1710,10 @@ class ml_loop_tests;
       "handover_cl": test_handover_cl();
       "handover_l2": test_handover_aided(ML_BAND_L2);
       "handover_l5": test_handover_aided(ML_BAND_L5);
+      "l1c_uc2_short": test_l1c_dynamics(45.0, 4.0);
+      "l1c_uc2": test_l1c_dynamics(cn0, seconds);
+      "l1c_side_peak": test_l1c_side_peak();
+      "l1c_handover": test_l1c_handover();
       "random": begin
         for (int b = 0; b < ML_BANDS; b++)
         for (int c = 0; c < 4; c++) proc.generation_event(b, c, 1);
