@@ -9,7 +9,7 @@ control-store image when a test starts, and firmware loads the image through
 Routines
 --------
 
-Control-store words 0 to 6 hold the routine table, so the routine field of a channel's
+Control-store words 0 to 10 hold the routine table, so the routine field of a channel's
 MODE word selects one of the following.
 
 .. list-table::
@@ -32,8 +32,17 @@ MODE word selects one of the following.
    * - 6, L2 detect
      - Costas on CM in the L2 detect profile, passing the powers of both arms (see *Soft
        values*)
+   * - 7, L1C Costas
+     - Costas on the L1C pilot until the overlay is installed, then the change to
+       routine 8 or 9 (see *L1C*)
+   * - 8, L1C PLL
+     - pure PLL on the L1C pilot with the overlay wiped, with side-peak moves
+   * - 9, L1C inverted PLL
+     - as 8 on the negated prompt, also negating the soft values
+   * - 10, L1C handover
+     - C/A-to-L1C handover of a new L1C channel
 
-The tracking routines 0, 1, 3, 5 and 6 share one body. For each dump it reads the eight
+The tracking routines 0, 1, 3, 5, 6, 7, 8 and 9 share one body. For each dump it reads the eight
 correlators, runs the carrier discriminator on the CORDIC, updates the loop filter, forms
 the code rate and sends one ``nco``. It then updates the detectors, scans for cross-correlation,
 sends its soft values and, every few dumps, a status record. A
@@ -79,6 +88,40 @@ channel uses another layout while it tracks CM and searches for the CL phase (se
      - +512
      - noise reference, two chips off the peak
 
+An L1C channel tracks on the pilot arm and uses the layout below, which keeps the prompt,
+early, late, data prompt and noise correlators where the body reads them. Every pilot
+correlator takes the TMBOC reference except correlator 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Correlator
+     - Arm
+     - Offset
+     - Role
+   * - 0, 1, 2
+     - pilot
+     - 0, +16, -16
+     - prompt, early, late
+   * - 3
+     - pilot
+     - 0, BOC(1,1)-only
+     - prompt on the BOC(1,1) reference, not used by the program
+   * - 4
+     - data
+     - 0
+     - data prompt (soft value)
+   * - 5, 6
+     - pilot
+     - +128, -128
+     - very early and very late, for side peaks
+   * - 7
+     - pilot
+     - +512
+     - noise reference
+
+The lanes are 0x0810_0800, 0x2800_0FF0, 0x0880_0000 and 0x0A00_0F80.
+
 Data RAM
 ~~~~~~~~
 
@@ -94,7 +137,8 @@ by the program alone.
      - MODE: routine 3:0, data on -Q 4, gated code loop 5, record due 6, job wanted 7,
        parameter set 10:8, cross-correlation flag 11, job posted 12, cross-correlation
        scan 13, soft values 14, handover source 15, dump count 27:16, routine after
-       the aided handover 30:28
+       the aided handover 30:28 (routine 4), code move not yet reported 29:28 (tracking
+       routines)
    * - 1
      - carrier frequency F, NCO rate x 2^8
    * - 2
@@ -137,16 +181,26 @@ The handovers use the free parts of the data RAM as well.
      - correlator lanes 4 to 7 of CL tracking
    * - 0x6E0 + c
      - epoch sample of L1 channel c, written when its MODE has the handover source bit
+   * - 0x700
+     - L1C side-peak count, the dumps in a row a side peak must win before a move, 0
+       for no moves
+   * - 0x740 + c
+     - epoch field of the dump of that sample
 
 Soft values
 -----------
 
 A channel with the soft values bit passes values to the symbol path at every dump except
-the first after activation, whose epoch field holds the start block. Routines 0, 1, 3 and
-5 pass the data prompt (kind 0). It is the in-phase part of correlator 4, or the negated
+the first after activation, whose epoch field holds the start block. Routines 0, 1, 3, 5
+and 7 to 9 pass the data prompt (kind 0). It is the in-phase part of correlator 4, or the negated
 quadrature part when the data sit on -Q, shifted right by the correlator shift of the
 parameter set and held to 18 bits, then shifted right by the soft shift and held to
-+/-32,767. Firmware gives such a channel symbol-path mode 1, 2 or 3.
++/-32,767. Firmware gives such a channel symbol-path mode 1, 2 or 3, and an L1C channel
+the L1C mode, one 100 sps symbol a 10 ms dump. Routine 9 negates the value, because its
+carrier sits half a cycle from the pilot, so on routines 8 and 9 the sign is that of
+the symbol sent when the data component is in phase with the pilot. On routine 7 the
+sign is still open by half a cycle, and firmware decides it once the channel is on
+routine 8 or 9.
 
 Routine 6 serves symbol-path mode 4, which tells C/A from L2C on L2. Firmware starts the
 channel in the L2 detect profile with the CM layout of *Handovers*, so the tracking arm
@@ -174,6 +228,16 @@ takes a power in 8 cycles, and in 13 when it ends a window (CHECK, LOAD0, LOAD1,
 POWER, DECIDE, four RECORD beats, WRITE0, WRITE1). The routine reads and scales correlator
 5 between the two ``soft`` instructions, which puts them more than 13 cycles apart, and
 the previous routine's last value leaves hundreds of cycles earlier.
+
+Status records
+--------------
+
+The routine status byte of a status record (type 2, record bits 23:16) holds the routine
+in bits 3:0 and, on routines 7 to 9, the latest code move in bits 5:4 (0 none, 1 half a
+chip ahead, 3 half a chip back). A move is kept in MODE bits 29:28 until a record with it
+has been accepted, and a move makes a record due, so the record of the dump that made
+the move names it. Bits 7:6 are 0. The lock flags (record bits 31:24) are phase lock 0,
+signal 1, FLL 2 and cross-correlation 3.
 
 Fixed-point scaling
 -------------------
@@ -244,6 +308,11 @@ Loop settings
      - 1 ms
      - 10 Hz, w0 12.75 rad/s, a3 1.1, b3 2.4
      - 8 Hz for 400 dumps
+   * - 3
+     - L1C pilot
+     - 10 ms
+     - 8.3 Hz, w0 9.63 rad/s, a3 0.85, b3 1.95
+     - 4 Hz for 20 dumps
 
 The code loop bandwidth is set per channel, down to 0.1 Hz.
 

@@ -1528,8 +1528,9 @@ class ml_loop_tests;
   // makes an overlay request that arrives late and one on time, and sets X3
   // once the second is installed. The routine must change to the PLL whose sign
   // matches the Costas lock point, hold the phase, and pass every data symbol
-  // with the sign sent.
-  task test_l1c_handover();
+  // with the sign sent. Without the handover the channel starts on Costas with
+  // its carrier 0.47 cycle off.
+  task test_l1c_handover(bit from_ca);
     ml_loop_corr_channel source = new(ML_BAND_L1, 3, SIGNAL_CA);
     ml_loop_corr_channel c = new(ML_BAND_L1, 9, SIGNAL_L1C);
     ml_loop_stats source_stats = new(0.5, 0.5);
@@ -1545,6 +1546,16 @@ class ml_loop_tests;
 
     scenario.setup_l1c();
     scenario.keep_history = 1'b1;
+    if (!from_ca) begin
+      c.motion = ml_loop_motion::ramp(doppler, 3.0);
+      c.dump_ms = 10;
+      c.cn0_dbhz = 45.0;
+      set_l1c_layout(c);
+      add_l1c(c, ml_loop_firmware::RoutineL1cCostas, doppler + 1.0, 0.02, 0.47, s);
+      t0 = 0.0;
+      handed = 0.0;
+      scenario.run_until(0.6);
+    end else begin
     source.motion = ml_loop_motion::ramp(doppler, 3.0);
     source.dump_ms = 1;
     source.cn0_dbhz = 45.0;
@@ -1591,6 +1602,7 @@ class ml_loop_tests;
     if (handed < 0.0) handed = t0 + 0.5;
     scenario.run_until(handed + 0.6);
     check_change_record(c, ml_loop_firmware::RoutineL1cCostas, "l1c handover");
+    end
     proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), cn0);
     check((cn0[23:16] & ml_loop_firmware::FlagPhase) != 0, "no Costas lock on the pilot");
     locked_at = scenario.block * BlockSeconds;
@@ -1615,11 +1627,12 @@ class ml_loop_tests;
     foreach (scenario.dump_history[k]) begin
       ml_loop_dump d = scenario.dump_history[k];
       real t = d.block * BlockSeconds;
-      if (d.channel != c.channel || t < locked_at - 0.2) continue;
+      if (d.channel != c.channel) continue;
       if (t > handed && t < handed + 0.1) begin
         real e = (d.code_error < 0.0) ? -d.code_error : d.code_error;
         if (e > code_worst) code_worst = e;
       end
+      if (t < locked_at - 0.2) continue;
       phase_sum += d.phase_error - $floor(d.phase_error + 0.25);
       phase_count++;
     end
@@ -1655,9 +1668,10 @@ class ml_loop_tests;
       if (found != 1) soft_missing++;
     end
     proc.read_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordCn0), cn0);
-    $display(
-        "l1c handover: started %.1f chips off, handed over at %.3f s (%.3f s after the start), worst code %.4f chip in the first 0.1 s",
-        offset, handed, handed - t0, code_worst);
+    if (from_ca)
+      $display(
+          "l1c handover: started %.1f chips off, handed over at %.3f s (%.3f s after the start), worst code %.4f chip in the first 0.1 s",
+          offset, handed, handed - t0, code_worst);
     $display(
         "l1c overlay: %0d late and %0d installed requests, Costas %.2f cycle from the pilot, routine %0d at %.2f s",
         c.overlay_late, c.overlay_installs, lock_phase, routine_of(c), switched);
@@ -1667,7 +1681,7 @@ class ml_loop_tests;
         soft_missing);
     report_longest("l1c handover", ml_loop_firmware::RoutineCostas,
                    ml_loop_firmware::RoutineL1cHandover);
-    check(code_worst < 0.1, "code error 0.1 chip or more after the handover");
+    if (from_ca) check(code_worst < 0.1, "code error 0.1 chip or more after the handover");
     check(s.dumps > 90 && s.slips == 0, "cycle slip on the pilot PLL");
     check(s.rms_degrees() < 15.0, "pilot phase error above 15 degrees RMS");
     check(s.code_rms() < 0.05, "pilot code error above 0.05 chip RMS");
@@ -1713,7 +1727,8 @@ class ml_loop_tests;
       "l1c_uc2_short": test_l1c_dynamics(45.0, 4.0);
       "l1c_uc2": test_l1c_dynamics(cn0, seconds);
       "l1c_side_peak": test_l1c_side_peak();
-      "l1c_handover": test_l1c_handover();
+      "l1c_handover": test_l1c_handover(1'b1);
+      "l1c_switch": test_l1c_handover(1'b0);
       "random": begin
         for (int b = 0; b < ML_BANDS; b++)
         for (int c = 0; c < 4; c++) proc.generation_event(b, c, 1);
