@@ -1696,7 +1696,9 @@ band). The command word has the source bit 1, the channel and generation of the 
 arguments 0 and 1 from rs and rt, and the data (argument 2) from AUX for ``cmd``.
 ``nco`` sends opcode CMD_NCO with lane 0 and the data EFFBLOCK, so the update takes
 effect at the dump's block plus 8, or late if it waits in the slot past that block (see
-*NCO updates*). ``cmd`` accepts any opcode, and the scheduler rejects or executes it. The
+*NCO updates*). ``cmd`` accepts any opcode, and the scheduler rejects or executes it.
+An update with a code move (see *Code moves*) is therefore sent as ``cmd`` with opcode NCO,
+lane 0 and AUX holding the effective block in bits 15:0 and the move in bits 17:16. The
 scheduler's result returns on ``loop_result_valid``. Results with a status other than OK
 are counted in ``LOOP_RESULT_ERRORS`` and are otherwise not visible to the program.
 
@@ -1725,7 +1727,8 @@ record is being sent waits until the cycle after its beat 3.
      - band, channel, generation
      - the dump being served
    * - 23:16
-     - routine status
+     - routine status (the loop program puts the routine in 19:16 and the latest code
+       move in 21:20)
      - rs[7:0]
    * - 31:24
      - lock flags
@@ -2016,7 +2019,7 @@ used. Gaps are filled with ``nop``. The number of lines is the value for
 - An expression is a number (decimal, ``0x`` hexadecimal or ``0b`` binary, with an
   optional minus sign), a label, a constant, or such terms joined by ``+`` and ``-``.
   Command opcodes may be written by name (``write``, ``enable``, ``disable``, ``park``,
-  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``) and soft kinds as
+  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``, ``overlay``) and soft kinds as
   ``prompt``, ``data_power`` and ``pilot_power``.
 - ``.equ name, expression`` defines a constant. ``.org expression`` continues at that
   address, which must not be below the current one. ``.word expression`` places a raw

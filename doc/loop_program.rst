@@ -696,6 +696,124 @@ A refused ``job`` is posted again at the next dump. A job that waits in its slot
 snapshot start comes back late (status 7) and is posted again. These settings assume the dump
 periods of the table (10 ms on L2C, 1 ms on L5).
 
+L1C
+---
+
+An L1C channel tracks the pilot and passes the data prompt to the symbol path. Firmware
+sets it up on the L1C code profile with a 10 ms dump period, parameter set 3, the L1C
+layout of *Correlators* and the soft values bit. It normally enters through the handover
+from a C/A channel (routine 10), runs Costas on the pilot (routine 7) until firmware has
+installed the overlay phase, and then runs the PLL on the wiped pilot (routine 8, or 9
+when Costas sat half a cycle off). Routines 7 to 9 run the common body with FLL
+assist over the first 20 dumps, the carrier-aided code loop, C/N0 and lock, as on CL.
+
+Code loop
+~~~~~~~~~
+
+The pilot early and late correlators sit at +/-1/16 chip, inside the main lobe of the
+BOC(6,1) correlation (1/12 chip), so both parts of the TMBOC correlation add to the
+slope. The discriminator (E^2 - L^2) / (E^2 + L^2) is then 16.0 tau near zero on the
+TMBOC correlation and keeps its sign out to a third of a chip. Firmware sets the code loop
+gain from that slope instead of the 4 tau of the BPSK layout. The correlation falls to
+0.66 at 1/16 chip and to -0.38 at half a chip.
+
+Costas to PLL
+~~~~~~~~~~~~~
+
+Until the overlay phase is installed the wiped pilot changes sign from period to period,
+so routine 7 runs Costas. Firmware then does the following.
+
+#. It waits for the phase lock flag in a status record of routine 7.
+#. It computes the overlay bit k of the code period after the dump of epoch field E from
+   GPS time, with E at least two dumps after the latest record, and writes ``CH_OVERLAY``.
+#. It reads ``CH_STATUS`` bits 18:16 until the entry is installed. A late entry
+   (interrupt bit 30) needs a new request with a later E.
+#. It writes X3 of the channel with bit 31 set and E in bits 15:0, through
+   ``LOOP_DATA_ADDR`` and ``LOOP_DATA_DATA``.
+
+Routine 7 reads X3 at every dump. At the first dump whose epoch field is 1 to 32,767
+after E, which is wholly on the installed overlay, it changes to routine 8 when the
+in-phase part of the pilot prompt is positive or zero and to routine 9 otherwise, with
+the record due bit set. The dump count, the filter and the averages carry over. The
+program never writes X3, and firmware writes it only after the install, so the two never
+race. A dump between the install and the write stays on Costas, which does no harm.
+Firmware keeps bit 31 of X3 clear until then (the handover uses bits 15:0).
+
+Side peaks
+~~~~~~~~~~
+
+The BOC correlation has side peaks half a chip either side of the main peak, and the
+narrow discriminator holds on them as well (its stable point there is 0.55 chip out). On
+routines 7 to 9 the program counts, for each side, the dumps in a row on which the very
+early (correlator 5) or very late (correlator 6) power exceeds the prompt power, each
+power formed from the scaled correlator as I^2 + Q^2. When a count reaches the side-peak
+count at 0x700, the update of that dump moves the code half a chip toward that side
+(very early ahead, very late back, the stronger one when both are due). The update goes
+out as ``cmd nco`` with the effective block and the move in AUX, because ``nco`` carries
+no move. The scheduler applies it as a code rate offset over exactly the effective block
+(see *Code moves* in the specification), so the generator only advances.
+
+A move restarts both counts, makes a status record due and reports the move there (see
+*Status records*). A side peak has the opposite sign of the main peak, so routines 8 and
+9 change to each other with the move, and the prompt kept for the FLL is negated. A
+refused update keeps its counts, so the move is tried again at the next dump. X0 holds the
+two counts in bits 7:0 and 15:8. On the main peak the very early and very late powers are
+0.14 of the prompt power. With a count of 8 a false move needs 8 dumps in a row of noise
+beating that margin, and none was seen in the 60 s runs at 28 dB-Hz.
+
+C/A to L1C
+~~~~~~~~~~
+
+A locked C/A channel with bit sync hands its carrier and code timing to a new L1C channel
+of the same satellite on another L1 channel number. The L1C code periods start on C/A
+millisecond epochs that are a whole number of 10 ms from a C/A bit edge, so the C/A
+millisecond within the 10 ms period and the C/A chip give the L1C code index. As for the
+L2 and L5 handovers, the new channel does the work in its own routine (10).
+
+The source runs with 1 ms dumps and the handover source bit, so at each dump it writes its
+epoch sample to 0x6E0 + c and the dump's epoch field to 0x740 + c. Firmware enables a free
+L1 channel, writes its CFG (L1C profile, 10 ms), the L1C layout, the Weil and overlay
+lanes, INITs it and STARTs it with an NCO at the source's rates. It writes the words below
+and sets the MODE word to routine 10, parameter set 3 and the soft values bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents during the handover
+   * - 1
+     - carrier frequency, from the source
+   * - 3, 4
+     - nominal code rate and aiding gain of L1
+   * - 5
+     - data RAM address of the source channel 10:0
+   * - 10
+     - 0, the code rate offset of the latest update
+   * - 12
+     - code loop gain of the L1C layout
+   * - X0, X1, X2
+     - 0; then stage, block of the latest dump and code offset left in 2^-16 chip
+   * - X3
+     - epoch field of a source dump that ends on a bit edge, from the symbol path's bit
+       sync, at most 32,767 dumps before the handover ends; bit 31 clear
+
+#. Stage 0 follows the source's carrier, waits for its phase lock flag and skips the
+   first dump. It takes the latest epoch sample S and epoch field E of the source and
+   m = (E - X3) mod 10, the millisecond of that epoch within the L1C period, so the
+   source epoch is L1C chip 1,023 m. This channel's epoch sample S' is its local chip
+   0, so the code offset is (20,460 m + S' - S) / 20 chips at 20 samples a chip, taken
+   within half a period (5,115 chips).
+#. Stage 1 moves the code by rate offsets exactly as stage 1 of the aided handover, at
+   most an eighth of the code rate (1,279 chips a dump), until less than 1/16 chip is
+   left and the last offset was zero.
+#. The tracking words are then cleared with a dump count of 0, so the FLL runs first, X0
+   to X2 are cleared and the MODE word takes routine 7 with the record due bit set.
+
+The carrier is the source's filter frequency F at every dump until the change, since both
+signals share the L1 carrier. The inter-signal bias of the two signals and the code
+Doppler over the offset (at most 0.03 chip) are left to the code loop. No acquisition job
+is needed, because the C/A timing fixes the code index.
+
 Verification
 ------------
 
@@ -750,6 +868,40 @@ signal until the test moves the signal from CM to C/A on the pilot arm. ``loop_l
 computes both powers of every dump from its correlators, checks the two ``soft``
 instructions' distance in cycles, and holds the soft port not ready for 5 ms. At the top,
 ``top_sym_detect`` runs the routine into ``ml_sym`` and checks that no power is refused.
+
+For L1C each correlator correlates with its arm through the correlation of its own
+reference subcarrier with the signal's over one chip of random code: BOC(1,1) with
+BOC(1,1) on the data arm and on 29 of every 33 pilot chips, and BOC(6,1) (BOC(1,1) for a
+BOC(1,1)-only correlator) with BOC(6,1) on the other 4. These are exact sums on a grid of
+1/3,072 chip, tabulated every 1/256 chip and interpolated, and the noise covariance takes
+the same tables for each pair of references. The pilot has three quarters of the power
+and the data one quarter, in phase with it, with one data symbol a code period. Code
+errors wrap at the 10,230-chip period. Until the overlay is installed the pilot takes a
+random sign for each true code period. The bench installs an overlay request after the
+dump of its epoch count E and drops it as late once that dump has passed. An update with
+a code move runs the block of its promotion at the rate plus or minus 2^22. The
+subcarriers are continuous in the model, so the engine's 20 samples a chip and its
+subcarrier sign per 1/256 chip are not modelled.
+
+- ``loop_l1c_uc2_short`` and the runs of ``dv/tests/l1c_loop_long.list`` hold the pilot
+  PLL (routine 8, overlay wiped from the start) through the use case 2 trajectory, with
+  the theory of *Theory* at the pilot C/N0 (the total less 1.25 dB and the 0.245 dB of
+  the wipe-off).
+- ``loop_l1c_side_peak`` starts two pairs of channels on the side peaks, 0.5 chip ahead
+  and behind, on routine 9 with the carrier on the truth, and a fifth on the main peak
+  on routine 8. The first pair moves within the FLL dumps of set 3 and the second runs
+  on set 0 without an FLL. The phase error is taken with no offset across the move, so
+  a missed change of routine or of the FLL's prompt shows as a slip or a large error.
+- ``loop_l1c_handover`` hands a 45 dB-Hz C/A channel over to an L1C channel started
+  3,000 to 3,500 chips off, whose code periods start on the C/A bit edges plus a bias of
+  0.02 chip. The bench gives X3 from the source's millisecond count. It then sends an
+  overlay request for an epoch already passed and one on time, writes X3 after the
+  install, and expects routine 8 or 9 from the Costas lock point of the truth over the
+  last 0.2 s. Every soft value after the change must have the sign of the symbol sent.
+  ``loop_l1c_switch`` does the same from routine 7 with the carrier 0.47 cycle off.
+- ``loop_l1c_burst`` runs the burst of ``loop_burst`` at 10 ms with 24 L1C channels on
+  L1, each half a chip off with the scan and a side-peak count of 1, so every L1C
+  routine moves the code and sends a status record.
 
 The handover tests take the code and phase errors from the truth over 0.6 s, starting
 0.6 s after the channel reached its final routine. ``loop_handover_l2`` loses the first
@@ -821,10 +973,49 @@ Results
      - ``loop_burst``
    * - longest routine
      - 1,200 cycles
-     - 998 (L2 detect with the cross-correlation scan), 954 (Costas with the scan), 602
-       (PLL), 607 (L2 detect), 687 (CL search), 678 and 580 (runs with the aided
+     - 1,003 (L2 detect with the cross-correlation scan), 963 (Costas with the scan), 579
+       (PLL), 618 (L2 detect), 700 (CL search), 685 and 597 (runs with the aided
        handover to L2C and L5)
-     - ``loop_burst``, ``loop_refusals``, ``loop_l2_detect``, ``loop_handover_*``
+     - ``loop_burst``, ``loop_uc2_short``, ``loop_l2_detect``, ``loop_handover_*``
+   * - longest L1C routine
+     - 1,200 cycles
+     - 1,087 (routine 9 with the scan, a code move and a record), 727 (routine 9 with a
+       move), 723 (routine 7), 708 (routine 8), 262 (routine 10)
+     - ``loop_l1c_burst``, ``loop_l1c_side_peak``, ``loop_l1c_handover``
+   * - L1C pilot through 29.8 Hz/s and 9.6 Hz/s^2, 60 s, 45 dB-Hz
+     - no slip, RMS within 20 % of 3.10 deg
+     - 3.71 deg, ratio 1.196, no slip, no code move
+     - ``loop_l1c_uc2_45``
+   * - same at 35 dB-Hz
+     - no slip, RMS within 20 % of 4.52 deg
+     - 4.99 deg, ratio 1.104, no slip, no code move
+     - ``loop_l1c_uc2_35``
+   * - same at 28 dB-Hz
+     - no slip, RMS within 20 % of 8.59 deg
+     - 9.10 deg, ratio 1.060, no slip, no code move
+     - ``loop_l1c_uc2_28``
+   * - same, 4 s at 45 dB-Hz
+     - no slip, within 20 %
+     - 3.90 deg against 3.37 deg (1.157), no slip
+     - ``loop_l1c_uc2_short``
+   * - L1C side peaks at +0.5 and -0.5 chip, 45 dB-Hz, count 8, with and without the FLL
+     - one move each toward the main peak, named in a status record, the PLL held, code
+       within 0.05 chip from 0.3 s after the move; no move on the main peak
+     - four moves in the right direction after 9 dumps, each in one record; worst code
+       after 0.0055 chip, 1.13 to 1.30 deg RMS, no slip, routine 8 at the end;
+       main-peak channel no move, 0.0103 chip worst
+     - ``loop_l1c_side_peak``
+   * - C/A to L1C at 45 dB-Hz, started 3,014 chips off
+     - code within 0.1 chip after the handover
+     - handed over 0.080 s after the start, 0.0381 chip worst over the next 0.1 s
+     - ``loop_l1c_handover``
+   * - L1C Costas to PLL, a late overlay request, then one on time
+     - late request changes nothing, routine from the Costas lock point, PLL held, every
+       data symbol with the sign sent
+     - Costas at -0.02 cycle, routine 8, 2.08 deg RMS, 128 soft values right; from 0.47
+       cycle off Costas at 0.53 cycle, routine 9, 4.37 deg RMS, 128 soft values right; no
+       slip
+     - ``loop_l1c_handover``, ``loop_l1c_switch``
    * - L2 detect powers, CM at 45 dB-Hz with 1 ms dumps, then C/A on the pilot arm
      - each power that of its dump, the two more than 13 cycles apart, sums deciding
        L2C before the switch and C/A after, one refusal a refused dump
@@ -858,8 +1049,8 @@ Results
      - 5 aborts and one halt, counters, MODE bit 31 and restart as the model
      - ``loop_limits``
 
-The 60 s runs are in ``dv/tests/loop_long.list`` and run with
-``TEST_LIST=dv/tests/loop_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh``.
+The 60 s runs are in ``dv/tests/loop_long.list`` (``make loop-long``) and
+``dv/tests/l1c_loop_long.list`` (``make l1c-loop-long``).
 
 Known issues
 ~~~~~~~~~~~~
@@ -890,6 +1081,17 @@ Known issues
   ``loop_handover_cl`` with ``+cn0``: at 35 dB-Hz three seeds resolved on the first
   pass, and at 30 dB-Hz of three seeds one resolved on the first pass, one on the
   second and one not within 3 s. A longer dwell would be needed at such levels.
+- L1C at 45 dB-Hz stays within 20 % of the theory with almost no margin (1.196), because
+  the pilot has more power than CL while the dynamic error of the 8.3 Hz gains is the
+  same.
+- The C/A-to-L1C handover needs 1 ms source dumps and a bit-edge epoch in X3 from the
+  same activation of the source, at most 32,767 dumps old. A wrong X3 puts the code whole
+  milliseconds off, and the channel then tracks no signal, which firmware sees as no
+  phase lock on routine 7. The data sign of routines 8 and 9 assumes the data component
+  in phase with the pilot, and firmware sets the data-on-Q bit otherwise.
+- The L1C model has continuous subcarriers, so the BOC(6,1) sign of the engine, which
+  holds each twelfth of a chip for under two samples, is not modelled, and neither is
+  the front-end filter's effect on the narrow discriminator.
 - The bench answers aided jobs from the truth with the record format of the
   specification and a stated lag and bin error. It does not run ``ml_acq``, so the
   handovers have not been run with real search results.

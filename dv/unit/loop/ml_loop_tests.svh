@@ -1383,9 +1383,9 @@ class ml_loop_tests;
   // An L1C channel on parameter set 3, its code loop gain from its own
   // correlation shape and its extension words cleared
   task add_l1c(ml_loop_corr_channel c, int routine, real carrier_hz, real code_error,
-               real phase_error, ml_loop_stats s);
-    add(c, routine, ml_loop_firmware::SetL1c, ml_loop_firmware::ModeSoft, carrier_hz, 1.0,
-        code_error, phase_error, s);
+               real phase_error, ml_loop_stats s, int param_set = ml_loop_firmware::SetL1c);
+    add(c, routine, param_set, ml_loop_firmware::ModeSoft, carrier_hz, 1.0, code_error,
+        phase_error, s);
     proc.write_ram(ml_loop_firmware::address(c.band, c.channel, ml_loop_firmware::WordDllGain),
                    32'(ml_loop_firmware::shape_dll_gain(c, 1.0)));
     for (int i = 0; i < 4; i++)
@@ -1430,16 +1430,18 @@ class ml_loop_tests;
   endtask
 
   // SIDE PEAKS
-  // Two channels start on the BOC side peaks half a chip ahead and behind, where
-  // the prompt has the opposite sign, so they run the inverted PLL. Each must
-  // move once toward the main peak, name the move in a status record and change
-  // to the normal PLL without a slip, and then hold the code within 0.05 chip. A
-  // third channel on the main peak must never move.
+  // Channels start on the BOC side peaks half a chip ahead and behind, where the
+  // prompt has the opposite sign, so they run the inverted PLL. Each must move
+  // once toward the main peak, name the move in a status record and change to
+  // the normal PLL without a slip, and then hold the code within 0.05 chip. The
+  // first pair moves within the FLL dumps of set 3, the second pair runs on set 0
+  // without an FLL. A channel on the main peak must never move.
   task test_l1c_side_peak();
-    localparam int Count = 3;
+    localparam int Count = 5;
     ml_loop_corr_channel c[Count];
     ml_loop_stats s[Count];
-    real start[Count] = '{0.5, -0.5, 0.02};
+    real start[Count] = '{0.5, -0.5, 0.02, 0.5, -0.5};
+    int expected_move[Count] = '{1, 3, 0, 1, 3};
     real moved_at[Count];
     real code_before[Count];
     real worst_after[Count];
@@ -1456,9 +1458,10 @@ class ml_loop_tests;
       c[i].overlay_aligned = 1'b1;
       set_l1c_layout(c[i]);
       s[i] = new(0.3, 1.0);
-      add_l1c(c[i], (i < 2) ? ml_loop_firmware::RoutineL1cInverted :
-                                ml_loop_firmware::RoutineL1cPll,
-              1200.0 + 300.0 * i, start[i], 0.02, s[i]);
+      add_l1c(c[i], (expected_move[i] != 0) ? ml_loop_firmware::RoutineL1cInverted :
+                                               ml_loop_firmware::RoutineL1cPll,
+              1200.0 + 300.0 * i, start[i], 0.02, s[i],
+              (i < 3) ? ml_loop_firmware::SetL1c : ml_loop_firmware::SetCl);
       moved_at[i] = -1.0;
       code_before[i] = 0.0;
       worst_after[i] = 0.0;
@@ -1481,7 +1484,7 @@ class ml_loop_tests;
         if (d.channel != c[i].channel) continue;
         if (moved_at[i] > 0.0 && t < moved_at[i] - 0.01 && t > moved_at[i] - 0.06)
           code_before[i] = d.code_error;
-        if ((moved_at[i] > 0.0 && t > moved_at[i] + 0.3) || (i == 2 && t > 0.3))
+        if ((moved_at[i] > 0.0 && t > moved_at[i] + 0.3) || (expected_move[i] == 0 && t > 0.3))
           if (e > worst_after[i]) worst_after[i] = e;
       end
     end
@@ -1489,7 +1492,7 @@ class ml_loop_tests;
     for (int i = 0; i < Count; i++)
     if (scenario.move_records[k].channel == c[i].channel && scenario.move_records[k].routine != 0) begin
       records[i]++;
-      if (scenario.move_records[k].routine != ((i == 0) ? 1 : 3)) wrong_records[i]++;
+      if (scenario.move_records[k].routine != expected_move[i]) wrong_records[i]++;
     end
 
     for (int i = 0; i < Count; i++) begin
@@ -1507,12 +1510,15 @@ class ml_loop_tests;
       check(wrong_records[i] == 0, $sformatf("channel %0d: status record with the wrong move",
                                              c[i].channel));
     end
-    check(c[0].moves_ahead == 1 && c[0].moves_back == 0, "half a chip late: not one move ahead");
-    check(c[1].moves_back == 1 && c[1].moves_ahead == 0, "half a chip early: not one move back");
-    check(c[2].moves_ahead + c[2].moves_back == 0, "move on the main peak");
-    check(records[0] == 1 && records[1] == 1 && records[2] == 0,
-          "status records do not name each move once");
-    for (int i = 0; i < 2; i++) begin
+    for (int i = 0; i < Count; i++) begin
+      int ahead = (expected_move[i] == 1) ? 1 : 0;
+      int back = (expected_move[i] == 3) ? 1 : 0;
+      check(c[i].moves_ahead == ahead && c[i].moves_back == back, $sformatf(
+            "channel %0d: %0d moves ahead and %0d back, expected %0d and %0d", c[i].channel,
+            c[i].moves_ahead, c[i].moves_back, ahead, back));
+      check(records[i] == ahead + back, $sformatf("channel %0d: %0d status records name a move",
+                                                  c[i].channel, records[i]));
+      if (expected_move[i] == 0) continue;
       check(moved_at[i] >= ml_loop_firmware::SideDumps * 0.01,
             $sformatf("channel %0d: moved before the side-peak count", c[i].channel));
       check((code_before[i] > 0.4 && code_before[i] < 0.6) || (code_before[i] < -0.4 && code_before[i] > -0.6),
