@@ -196,7 +196,7 @@ and 7 to 9 pass the data prompt (kind 0). It is the in-phase part of correlator 
 quadrature part when the data sit on -Q, shifted right by the correlator shift of the
 parameter set and held to 18 bits, then shifted right by the soft shift and held to
 +/-32,767. Firmware gives such a channel symbol-path mode 1, 2 or 3, and an L1C channel
-the L1C mode, one 100 sps symbol a 10 ms dump. Routine 9 negates the value, because its
+mode 5, one 100 sps symbol a 10 ms dump. Routine 9 negates the value, because its
 carrier sits half a cycle from the pilot, so on routines 8 and 9 the sign is that of
 the symbol sent when the data component is in phase with the pilot. On routine 7 the
 sign is still open by half a cycle, and firmware decides it once the channel is on
@@ -881,7 +881,9 @@ random sign for each true code period. The bench installs an overlay request aft
 dump of its epoch count E and drops it as late once that dump has passed. An update with
 a code move runs the block of its promotion at the rate plus or minus 2^22. The
 subcarriers are continuous in the model, so the engine's 20 samples a chip and its
-subcarrier sign per 1/256 chip are not modelled.
+subcarrier sign per 1/256 chip are not modelled. ``loop_model_l1c`` checks the pilot and
+data amplitudes, the early, late, BOC(1,1)-only and very early and very late correlations
+and the noise correlation of two pilot references against their closed forms.
 
 - ``loop_l1c_uc2_short`` and the runs of ``dv/tests/l1c_loop_long.list`` hold the pilot
   PLL (routine 8, overlay wiped from the start) through the use case 2 trajectory, with

@@ -80,6 +80,80 @@ module ml_loop_model_tb;
 
   // REAL-ARITHMETIC PLL THROUGH THE DYNAMICS
   // The model and the reference loop closed on each other, against the theory.
+  // L1C CORRELATOR STATISTICS
+  // Open loop on the L1C layout at zero code error with the overlay wiped. The
+  // TMBOC correlation is 29/33 of the BOC(1,1) one, 1 - 3 |d| out to half a chip,
+  // plus 4/33 of the BOC(6,1) one, 1 - 23 |d| out to 1/12 chip and 1/2 at half a
+  // chip, where the two subcarriers line up again. The BOC(1,1)-only reference
+  // sees none of the BOC(6,1) chips at zero error.
+  task automatic test_l1c_stats();
+    ml_loop_corr_channel c = new(ML_BAND_L1, 3, SIGNAL_L1C);
+    ml_loop_dump dumps[$];
+    bit [31:0] lanes[4];
+    real share = 4.0 / 33.0;
+    real ratio[ML_CORRELATORS];
+    real expected[ML_CORRELATORS];
+    real sum[ML_CORRELATORS];
+    real noise_pp = 0.0, noise_vv = 0.0, noise_pv = 0.0, data = 0.0, expected_amp, rho;
+    int n = 0;
+    c.motion = new(0.0, 0.0, 0.0);
+    c.dump_ms = 10;
+    c.cn0_dbhz = 45.0;
+    c.overlay_aligned = 1'b1;
+    // The true code follows the rounded code rate word, so the code error stays 0.
+    c.extra_code_rate = (real'(c.nominal_code_rate()) / 4294967296.0 - c.chip_rate / 20.46e6) *
+        20.46e6;
+    ml_loop_firmware::l1c_layout_words(lanes);
+    for (int i = 0; i < 4; i++) c.write_lane(4 + i, lanes[i]);
+    c.activate(0, 0.0, 0.0, 0, c.nominal_code_rate());
+    foreach (sum[k]) sum[k] = 0.0;
+    for (int unsigned b = 0; b < 40 * 4000; b++) c.run_block(b, dumps);
+    expected_amp = c.amplitude() * 2.1735 * 204600.0;
+    foreach (dumps[k]) begin
+      ml_loop_dump d = dumps[k];
+      if (k == 0) continue;
+      n++;
+      for (int j = 0; j < ML_CORRELATORS; j++) sum[j] += dump_corr_i(d.record, j);
+      data += dump_corr_i(d.record, CorrDataPrompt) * d.symbol_sent;
+    end
+    foreach (dumps[k]) begin
+      ml_loop_dump d = dumps[k];
+      real np, nv;
+      if (k == 0) continue;
+      np = dump_corr_i(d.record, CorrPrompt) - sum[CorrPrompt] / n;
+      nv = dump_corr_i(d.record, 5) - sum[5] / n;
+      noise_pp += np * np;
+      noise_vv += nv * nv;
+      noise_pv += np * nv;
+    end
+    rho = noise_pv / $sqrt(noise_pp * noise_vv);
+    expected[0] = 1.0;
+    expected[1] = (1.0 - share) * (1.0 - 3.0 / 16.0) + share * (1.0 - 23.0 / 16.0);
+    expected[2] = expected[1];
+    expected[3] = 1.0 - share;
+    expected[5] = (1.0 - share) * -0.5 + share * 0.5;
+    expected[6] = expected[5];
+    for (int j = 0; j < ML_CORRELATORS; j++) ratio[j] = sum[j] / sum[CorrPrompt];
+    $display("l1c stats: dumps %0d pilot prompt %.0f expected %.0f, data prompt %.0f expected %.0f",
+             n, sum[CorrPrompt] / n, 0.8660254 * expected_amp, data / n, 0.5 * expected_amp);
+    $display("l1c stats: early %.4f (%.4f) late %.4f BOC(1,1)-only %.4f (%.4f) very early %.4f (%.4f) very late %.4f, noise %.4f",
+             ratio[1], expected[1], ratio[2], ratio[3], expected[3], ratio[5], expected[5],
+             ratio[6], ratio[7]);
+    $display("l1c stats: noise correlation of prompt and very early %.3f, expected %.3f", rho,
+             expected[5]);
+    check(n >= 390, "too few dumps");
+    check(sum[CorrPrompt] / n > 0.97 * 0.8660254 * expected_amp &&
+          sum[CorrPrompt] / n < 1.03 * 0.8660254 * expected_amp, "pilot prompt amplitude");
+    check(data / n > 0.95 * 0.5 * expected_amp && data / n < 1.05 * 0.5 * expected_amp,
+          "data prompt amplitude");
+    foreach (expected[j])
+    if (j == 1 || j == 2 || j == 3 || j == 5 || j == 6)
+      check(ratio[j] > expected[j] - 0.01 && ratio[j] < expected[j] + 0.01, $sformatf(
+            "correlator %0d at %.4f of the prompt, closed form %.4f", j, ratio[j], expected[j]));
+    check(ratio[7] > -0.01 && ratio[7] < 0.01, "noise correlator sees the signal");
+    check(rho > expected[5] - 0.1 && rho < expected[5] + 0.1, "noise correlation of the references");
+  endtask
+
   task automatic test_pll(real cn0, real seconds);
     ml_loop_corr_channel c = new(ML_BAND_L2, 5, SIGNAL_L2C);
     ml_loop_ref loop_ref = new(1227.60e6, 1.023e6);
@@ -157,6 +231,7 @@ module ml_loop_model_tb;
     void'($value$plusargs("seconds=%f", seconds));
     case (test_name)
       "stats": test_stats();
+      "l1c_stats": test_l1c_stats();
       "pll": begin
         test_pll(45.0, seconds);
         test_pll(28.0, seconds);
