@@ -1274,7 +1274,12 @@ ho_store:
 ; A side peak has the opposite sign, so the PLL changes between its normal and
 ; inverted routines with the move, and the prompt kept for the FLL is negated.
 ; X0 holds the two counts in 7:0 and 15:8.
+; An L1C channel takes no part in the cross-correlation scan, which is for C/A
+; lines, so its scan bit is cleared. That also keeps the routine well inside
+; the cycle limit.
 side_peak:
+        ori  r1, r1, M_XCORR_CHECK
+        xori r1, r1, M_XCORR_CHECK
         drd  r6, 10
         drd  r7, 11
         exts r8, r6, r7, 30, 27

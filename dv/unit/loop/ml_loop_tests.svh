@@ -467,9 +467,13 @@ class ml_loop_tests;
   // Every engine emits one dump a slot for its 24 channels, and the three bands
   // deliver beats in the same cycles. Each NCO update must be accepted before the
   // channel's slot in the pass over the effective block. In the L1C run every L1
-  // channel is an L1C channel half a chip off with the cross-correlation scan and
-  // a side-peak count of 1, so each of its routines moves the code and sends a
-  // status record, and every band dumps at 10 ms.
+  // channel is an L1C channel on a side peak with the scan bit, which the program
+  // must clear, and a side-peak count of 1, and every band dumps at 10 ms. The models leave the code
+  // where it is, so each L1C routine moves the code and sends a status record.
+  // The channels start on Costas with an overlay epoch of 0 in X3, so the second
+  // burst runs the FLL, the move and the change to the PLL in one routine. They
+  // also want an acquisition job that the port refuses, which takes the job path
+  // at every dump.
   task test_burst(bit l1c = 1'b0);
     ml_loop_corr_channel c[ML_BANDS][ML_CHANNELS];
     ml_loop_stats s;
@@ -482,17 +486,22 @@ class ml_loop_tests;
     int soft_total = 0;
     int longest[ML_BANDS] = '{0, 0, 0};  // model cycles of each band's routines
     string label;
+    int moves = 0;
     proc.check_cycles = 1'b0;
     if (l1c) begin
       scenario.setup_l1c();
       proc.write_ram(ml_loop_firmware::L1cBase, 32'd1);
+      proc.job_ready = 1'b0;
+      proc.ready.job = 1'b0;
+      proc.drive_ready();
     end
     for (int b = 0; b < ML_BANDS; b++)
       for (int k = 0; k < ML_CHANNELS; k++) begin
         ml_loop_signal_e kind = (b == 0) ? (l1c ? SIGNAL_L1C : SIGNAL_CA) :
             ((b == 1) ? SIGNAL_L2C : SIGNAL_L5);
-        int flags = ml_loop_firmware::ModeSoft | ((b != 2) ? ml_loop_firmware::ModeXcorrCheck : 0);
-        int routine = (b == 0) ? (l1c ? ml_loop_firmware::RoutineL1cInverted :
+        int flags = ml_loop_firmware::ModeSoft | ((b != 2) ? ml_loop_firmware::ModeXcorrCheck : 0) |
+            ((l1c && b == 0) ? ml_loop_firmware::ModeJobWanted : 0);
+        int routine = (b == 0) ? (l1c ? ml_loop_firmware::RoutineL1cCostas :
                                         ml_loop_firmware::RoutineCostas) :
             (b == 1) ? ml_loop_firmware::RoutineL2Detect : ml_loop_firmware::RoutinePll;
         int param_set = !l1c ? ml_loop_firmware::SetCa :
@@ -509,7 +518,8 @@ class ml_loop_tests;
             (kind == SIGNAL_L1C) ? 0.5 : 0.0, 0.0, s);
         if (kind == SIGNAL_L1C)
           for (int i = 0; i < 4; i++)
-            proc.write_ram(ml_loop_firmware::extension(b, k, i), 32'd0);
+            proc.write_ram(ml_loop_firmware::extension(b, k, i),
+                           (i == ml_loop_firmware::ExtensionOverlay) ? 32'h8000_0000 : 32'd0);
       end
     for (int burst = 0; burst < bursts; burst++) begin
       ml_loop_dump dumps[$];
@@ -588,8 +598,8 @@ class ml_loop_tests;
       for (int b = 0; b < ML_BANDS; b++)
       for (int k = 0; k < ML_CHANNELS && k < proc.cmds_seen[b].size(); k++) begin
         bit [CMD_BITS-1:0] w = proc.cmds_seen[b][k];
-        c[b][k].nco_update(int'(w[31:0]), w[63:32], w[CMD_DATA_LSB+:16],
-                           int'(w[CMD_DATA_LSB+16+:2]));
+        if (w[CMD_DATA_LSB+16+:2] != 0) moves++;
+        c[b][k].nco_update(int'(w[31:0]), w[63:32], w[CMD_DATA_LSB+:16]);
       end
     end
     proc.reg_read(REG_LOOP_MAX_CYCLES, value);
@@ -600,15 +610,24 @@ class ml_loop_tests;
     $display(
         "burst: %0d dumps in %0d bursts, worst update %0d cycles after its dump, budget %0d, longest routine %0d cycles (model %0d)",
         bursts * 72, bursts, worst, budget, proc.max_rtl_cycles, proc.model.max_cycles);
-    label = l1c ? "L1C inverted PLL with the scan, a code move and a record" :
+    label = l1c ? "L1C Costas with the FLL, a code move, a refused job, a record and the change" :
         "Costas with the scan";
     $display("burst: longest routine in the model %0d cycles on L1 (%s), %0d on L2 (L2 detect with the scan), %0d on L5 (PLL)",
              longest[0], label, longest[1], longest[2]);
     if (l1c) begin
-      int moves = 0;
-      for (int k = 0; k < ML_CHANNELS; k++) moves += c[0][k].moves_ahead + c[0][k].moves_back;
-      $display("burst: %0d code moves on L1", moves);
-      check(moves == ML_CHANNELS, "not one code move for each L1C channel");
+      int switched = 0;
+      int scanning = 0;
+      for (int k = 0; k < ML_CHANNELS; k++) begin
+        if (routine_of(c[0][k]) != ml_loop_firmware::RoutineL1cCostas) switched++;
+        if ((channel_word(c[0][k], ml_loop_firmware::WordMode) &
+             ml_loop_firmware::ModeXcorrCheck) != 0)
+          scanning++;
+      end
+      $display("burst: %0d code moves on L1, %0d channels on the PLL, %0d with the scan bit",
+               moves, switched, scanning);
+      check(scanning == 0, "L1C channels keep the scan bit");
+      check(moves == bursts * ML_CHANNELS, "not one code move for each L1C routine");
+      check(switched == ML_CHANNELS, "L1C channels still on Costas");
     end
     check(proc.irq_count[LOOP_IRQ_DROP] == 0, "drop interrupt in the burst");
     check(soft_total > 0, "no soft value in any burst");
