@@ -757,7 +757,9 @@ A move restarts both counts, makes a status record due and reports the move ther
 *Status records*). A side peak has the opposite sign of the main peak, so routines 8 and
 9 change to each other with the move, and the prompt kept for the FLL is negated. A
 refused update keeps its counts, so the move is tried again at the next dump. X0 holds the
-two counts in bits 7:0 and 15:8. On the main peak the very early and very late powers are
+two counts in bits 7:0 and 15:8. The side-peak step also clears the channel's scan bit,
+because the cross-correlation scan is meant for C/A lines, and without the scan the
+longest L1C routine stays under 800 cycles. On the main peak the very early and very late powers are
 0.14 of the prompt power. With a count of 8 a false move needs 8 dumps in a row of noise
 beating that margin, and none was seen in the 60 s runs at 28 dB-Hz.
 
@@ -902,8 +904,11 @@ and the noise correlation of two pilot references against their closed forms.
   last 0.2 s. Every soft value after the change must have the sign of the symbol sent.
   ``loop_l1c_switch`` does the same from routine 7 with the carrier 0.47 cycle off.
 - ``loop_l1c_burst`` runs the burst of ``loop_burst`` at 10 ms with 24 L1C channels on
-  L1, each half a chip off with the scan and a side-peak count of 1, so every L1C
-  routine moves the code and sends a status record.
+  L1, each on a side peak with a side-peak count of 1, the scan bit set, a job wanted
+  that the port refuses and bit 31 of X3 set with E = 0. The bench leaves the code in
+  place, so every L1C routine moves the code and sends a status record, and the second
+  burst also runs the FLL and the change to the PLL. The scan bits must be clear at
+  the end.
 
 The handover tests take the code and phase errors from the truth over 0.6 s, starting
 0.6 s after the channel reached its final routine. ``loop_handover_l2`` loses the first
@@ -981,8 +986,9 @@ Results
      - ``loop_burst``, ``loop_uc2_short``, ``loop_l2_detect``, ``loop_handover_*``
    * - longest L1C routine
      - 1,200 cycles
-     - 1,087 (routine 9 with the scan, a code move and a record), 727 (routine 9 with a
-       move), 723 (routine 7), 708 (routine 8), 262 (routine 10)
+     - 787 (routine 7 with the FLL, a code move, a refused job, a record and the change
+       to the PLL), 729 (routine 9 with a move), 725 (routine 7), 709 (routine 8), 262
+       (routine 10)
      - ``loop_l1c_burst``, ``loop_l1c_side_peak``, ``loop_l1c_handover``
    * - L1C pilot through 29.8 Hz/s and 9.6 Hz/s^2, 60 s, 45 dB-Hz
      - no slip, RMS within 20 % of 3.10 deg
