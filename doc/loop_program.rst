@@ -759,17 +759,20 @@ A move restarts both counts, makes a status record due and reports the move ther
 refused update keeps its counts, so the move is tried again at the next dump. X0 holds the
 two counts in bits 7:0 and 15:8. The side-peak step also clears the channel's scan bit,
 because the cross-correlation scan is meant for C/A lines, and without the scan the
-longest L1C routine stays under 800 cycles. On the main peak the very early and very late powers are
-0.14 of the prompt power. With a count of 8 a false move needs 8 dumps in a row of noise
-beating that margin, and none was seen in the 60 s runs at 28 dB-Hz.
+longest L1C routine stays under 800 cycles.
+
+On the main peak the very early and very late powers are 0.14 of the prompt power. With
+a count of 8 a false move needs 8 dumps in a row of noise beating that margin, and none
+was seen in the 60 s runs at 28 dB-Hz.
 
 C/A to L1C
 ~~~~~~~~~~
 
 A locked C/A channel with bit sync hands its carrier and code timing to a new L1C channel
-of the same satellite on another L1 channel number. The L1C code periods start on C/A
-millisecond epochs that are a whole number of 10 ms from a C/A bit edge, so the C/A
-millisecond within the 10 ms period and the C/A chip give the L1C code index. As for the
+of the same satellite on another L1 channel number. Both signals keep their code epochs on
+GPS time, so the L1C code periods start on C/A epochs a whole number of 10 ms from a C/A
+bit edge, and the C/A millisecond within the 10 ms period and the C/A chip give the L1C
+code index. As for the
 L2 and L5 handovers, the new channel does the work in its own routine (10).
 
 The source runs with 1 ms dumps and the handover source bit, so at each dump it writes its
@@ -794,10 +797,11 @@ and sets the MODE word to routine 10, parameter set 3 and the soft values bit.
    * - 12
      - code loop gain of the L1C layout
    * - X0, X1, X2
-     - 0; then stage, block of the latest dump and code offset left in 2^-16 chip
+     - 0 at the start, then the stage, the block of the latest dump and the code offset
+       left in 2^-16 chip
    * - X3
      - epoch field of a source dump that ends on a bit edge, from the symbol path's bit
-       sync, at most 32,767 dumps before the handover ends; bit 31 clear
+       sync, at most 32,767 dumps before the handover ends, with bit 31 clear
 
 #. Stage 0 follows the source's carrier, waits for its phase lock flag and skips the
    first dump. It takes the latest epoch sample S and epoch field E of the source and
