@@ -810,7 +810,7 @@ and sets the MODE word to routine 10, parameter set 3 and the soft values bit.
    0, so the code offset is (20,460 m + S' - S) / 20 chips at 20 samples a chip, taken
    within half a period (5,115 chips).
 #. Stage 1 moves the code by rate offsets exactly as stage 1 of the aided handover, at
-   most an eighth of the code rate (1,279 chips a dump), until less than 1/16 chip is
+   most an eighth of the code rate (1,279 chips a dump), until less than 1/128 chip is
    left and the last offset was zero.
 #. The tracking words are then cleared with a dump count of 0, so the FLL runs first, X0
    to X2 are cleared and the MODE word takes routine 7 with the record due bit set.
@@ -902,7 +902,8 @@ and the noise correlation of two pilot references against their closed forms.
   a missed change of routine or of the FLL's prompt shows as a slip or a large error.
 - ``loop_l1c_handover`` hands a 45 dB-Hz C/A channel over to an L1C channel started
   3,000 to 3,500 chips off, whose code periods start on the C/A bit edges plus a bias of
-  0.02 chip. The bench gives X3 from the source's millisecond count. It then sends an
+  0.02 chip. ``loop_l1c_handover_back`` starts it 5,091 chips behind instead. The bench
+  gives X3 from the source's millisecond count. It then sends an
   overlay request for an epoch already passed and one on time, writes X3 after the
   install, and expects routine 8 or 9 from the Costas lock point of the truth over the
   last 0.2 s. Every soft value after the change must have the sign of the symbol sent.
@@ -1017,10 +1018,11 @@ Results
        after 0.0055 chip, 1.13 to 1.30 deg RMS, no slip, routine 8 at the end;
        main-peak channel no move, 0.0103 chip worst
      - ``loop_l1c_side_peak``
-   * - C/A to L1C at 45 dB-Hz, started 3,014 chips off
+   * - C/A to L1C at 45 dB-Hz, started 3,014 chips ahead and 5,091 chips behind
      - code within 0.1 chip after the handover
-     - handed over 0.080 s after the start, 0.0381 chip worst over the next 0.1 s
-     - ``loop_l1c_handover``
+     - handed over 0.080 s and 0.100 s after the start, 0.0381 and 0.0421 chip worst
+       over the next 0.1 s
+     - ``loop_l1c_handover``, ``loop_l1c_handover_back``
    * - L1C Costas to PLL, a late overlay request, then one on time
      - late request changes nothing, routine from the Costas lock point, PLL held, every
        data symbol with the sign sent

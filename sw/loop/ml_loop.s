@@ -1507,7 +1507,7 @@ l1c_first:
 
 ; CODE SLEW
 ; What the previous offset moved is subtracted, and the rest is sent again,
-; at most an eighth of the code rate, until less than 1/16 chip is left.
+; at most an eighth of the code rate, until less than 1/128 chip is left.
 l1c_slew:
         ldc  r22, W_RATE_OFFSET
         sub  r23, r9, r7
@@ -1523,7 +1523,7 @@ l1c_slew:
         sub  r8, r8, r24
         add  r7, r9, r0
         abs  r24, r8
-        addi r25, r0, 0x1000
+        addi r25, r0, 0x200
         blt  r24, r25, l1c_settled
         lui  r26, 3
         ori  r26, r26, 0x1F38

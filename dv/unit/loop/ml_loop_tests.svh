@@ -1562,6 +1562,7 @@ class ml_loop_tests;
     ml_loop_stats s = new(100.0, 1.0);
     real bias = 0.02;
     real doppler = 2400.0;
+    real window = 3000.0;  // chips, the start offset lies within 500 chips above it
     real t0, p, f, a, offset, handed, locked_at, switched, lock_phase, phase_sum;
     real code_worst = 0.0;
     int phase_count = 0;
@@ -1569,6 +1570,7 @@ class ml_loop_tests;
     bit [15:0] install_epoch;
     bit [31:0] cn0;
 
+    void'($value$plusargs("offset=%f", window));
     scenario.setup_l1c();
     scenario.keep_history = 1'b1;
     if (!from_ca) begin
@@ -1601,7 +1603,7 @@ class ml_loop_tests;
       t0 = scenario.block * BlockSeconds;
       c.motion.at(t0, p, f, a);
       offset = c.wrap_code(source.code_start + bias + c.true_code_offset(t0, p));
-      if (offset > 3000.0 && offset < 3500.0) break;
+      if (offset > window && offset < window + 500.0) break;
       scenario.run_until(t0 + BlockSeconds);
     end
 
