@@ -1095,9 +1095,12 @@ Known issues
   ``loop_handover_cl`` with ``+cn0``: at 35 dB-Hz three seeds resolved on the first
   pass, and at 30 dB-Hz of three seeds one resolved on the first pass, one on the
   second and one not within 3 s. A longer dwell would be needed at such levels.
-- L1C at 45 dB-Hz stays within 20 % of the theory with almost no margin (1.196), because
-  the pilot has more power than CL while the dynamic error of the 8.3 Hz gains is the
-  same.
+- L1C at 45 dB-Hz sits at the edge of 20 % of the theory, because the pilot has more
+  power than CL while the jerk error of the 8.3 Hz gains is the same (see *CL gains*).
+  Over eight seeds (43 to 50) the ratio was 1.150 to 1.212, 1.18 on average, and seed 44
+  (1.212) misses. That run stays in ``dv/tests/l1c_loop_long.list`` as a known failure
+  (``loop_l1c_uc2_45b``). The gains of w0 10.20 rad/s (8.87 Hz in z) would meet the
+  figure with margin, at a bandwidth further from 8 Hz.
 - The C/A-to-L1C handover needs 1 ms source dumps and a bit-edge epoch in X3 from the
   same activation of the source, at most 32,767 dumps old. A wrong X3 puts the code whole
   milliseconds off, and the channel then tracks no signal, which firmware sees as no
