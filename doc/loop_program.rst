@@ -1099,8 +1099,10 @@ Known issues
   power than CL while the jerk error of the 8.3 Hz gains is the same (see *CL gains*).
   Over eight seeds (43 to 50) the ratio was 1.150 to 1.212, 1.18 on average, and seed 44
   (1.212) misses. That run stays in ``dv/tests/l1c_loop_long.list`` as a known failure
-  (``loop_l1c_uc2_45b``). The gains of w0 10.20 rad/s (8.87 Hz in z) would meet the
-  figure with margin, at a bandwidth further from 8 Hz.
+  (``loop_l1c_uc2_45b``). With w0 10.20 rad/s (8.87 Hz in z, the plusarg ``+l1c_w0``
+  of the bench) seeds 43 and 44 gave 1.030 and 1.041 at 45 dB-Hz and seed 41 gave 1.073
+  at 28 dB-Hz, so those gains would meet the figure with margin at a bandwidth further
+  from 8 Hz.
 - The C/A-to-L1C handover needs 1 ms source dumps and a bit-edge epoch in X3 from the
   same activation of the source, at most 32,767 dumps old. A wrong X3 puts the code whole
   milliseconds off, and the channel then tracks no signal, which firmware sees as no

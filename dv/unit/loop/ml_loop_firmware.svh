@@ -151,6 +151,7 @@ class ml_loop_firmware;
     loop_settings_t s = cl_settings();
     s.fll_bandwidth = 4.0;
     s.fll_dumps = 20;
+    void'($value$plusargs("l1c_w0=%f", s.natural_frequency));
     return s;
   endfunction
 
