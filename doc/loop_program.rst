@@ -732,16 +732,15 @@ so routine 7 runs Costas. Firmware then does the following.
    ``LOOP_DATA_ADDR`` and ``LOOP_DATA_DATA``.
 
 Routine 7 reads X3 at every dump. At the first dump whose epoch field is 1 to 32,767
-after E, which is wholly on the installed overlay, it changes to routine 8 when the
-in-phase part of the pilot prompt is positive or zero and to routine 9 otherwise, with
-the record due bit set. The dump count, the filter and the averages carry over. A
-wrong sign (about one change in 700 at 28 dB-Hz, from a dump SNR 2 T C/N0 of 8.9 on the
-pilot) costs one half-cycle slip, after
-which the PLL holds half a cycle from where it started and the data sign is right again,
-because each routine's soft values follow its own lock point. The
-program never writes X3, and firmware writes it only after the install, so the two never
-race. A dump between the install and the write stays on Costas, which does no harm.
-Firmware keeps bit 31 of X3 clear until then (the handover uses bits 15:0).
+after E, which is wholly on the installed overlay, it changes to routine 8 when the in-
+phase part of the pilot prompt is positive or zero and to routine 9 otherwise, with the
+record due bit set. The dump count, the filter and the averages carry over. A wrong sign
+(about one change in 700 at 28 dB-Hz, from a dump SNR 2 T C/N0 of 8.9 on the pilot)
+costs one half-cycle slip, after which the PLL holds half a cycle from where it started
+and the data sign is right again, because each routine's soft values follow its own lock
+point. The program never writes X3, and firmware writes it only after the install, so
+the two never race. A dump between the install and the write stays on Costas, which does
+no harm. Firmware keeps bit 31 of X3 clear until then (the handover uses bits 15:0).
 
 Side peaks
 ~~~~~~~~~~
