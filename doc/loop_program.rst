@@ -732,8 +732,8 @@ so routine 7 runs Costas. Firmware then does the following.
    ``LOOP_DATA_ADDR`` and ``LOOP_DATA_DATA``.
 
 Routine 7 reads X3 at every dump. At the first dump whose epoch field is 1 to 32,767
-after E, which is wholly on the installed overlay, it changes to routine 8 when the in-
-phase part of the pilot prompt is positive or zero and to routine 9 otherwise, with the
+after E, which is wholly on the installed overlay, it changes to routine 8 when the
+in-phase part of the pilot prompt is positive or zero and to routine 9 otherwise, with the
 record due bit set. The dump count, the filter and the averages carry over. A wrong sign
 (about one change in 700 at 28 dB-Hz, from a dump SNR 2 T C/N0 of 8.9 on the pilot)
 costs one half-cycle slip, after which the PLL holds half a cycle from where it started
