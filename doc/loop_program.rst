@@ -757,12 +757,23 @@ no move. The scheduler applies it as a code rate offset over exactly the effecti
 (see *Code moves* in the specification), so the generator only advances.
 
 A move restarts both counts, makes a status record due and reports the move there (see
-*Status records*). A side peak has the opposite sign of the main peak, so routines 8 and
-9 change to each other with the move, and the prompt kept for the FLL is negated. A
-refused update keeps its counts, so the move is tried again at the next dump. X0 holds the
-two counts in bits 7:0 and 15:8. The side-peak step also clears the channel's scan bit,
-because the cross-correlation scan is meant for C/A lines, and without the scan the
-longest L1C routine stays under 800 cycles.
+*Status records*). A refused update keeps its counts, so the move is tried again at the
+next dump. The side-peak step also clears the channel's scan bit, because the
+cross-correlation scan is meant for C/A lines, and without the scan the longest L1C
+routine stays under 800 cycles.
+
+A side peak has the opposite sign of the main peak, so routines 8 and 9 must change to
+each other when the move reaches the prompt. We let the prompt decide instead of the
+command, because a move that waits in the command slot reaches the engine late, and one
+that a later update replaces before its promotion never does. After a move, a sign check
+runs ahead of the carrier discriminator for up to 4 dumps. When the prompt, as the routine
+takes it, is negative and larger than its quadrature part, the routine changes to the
+other one, and this dump's discriminator, soft value and the prompt kept for the FLL take
+the new sign at once. After 4 dumps without it the move is taken as lost and counting
+starts again, so a lost move is followed by a second one and a second record. No move is
+counted while the check waits. Routine 7 needs no check and clears it at every dump, but
+a move in the dump that changes to the PLL leaves the check to the new routine. X0 holds
+the two counts in bits 7:0 and 15:8 and the dumps left to the check in bits 18:16.
 
 On the main peak the very early and very late powers are 0.14 of the prompt power. With
 a count of 8 a false move needs 8 dumps in a row of noise beating that margin, and none

@@ -104,6 +104,7 @@
 .equ R_L1C_PLL, 8
 .equ MOVE_AHEAD, 1
 .equ MOVE_BACK, 3
+.equ SIGN_DUMPS, 4          ; dumps the sign check waits for a move to show
 
 ; ACQUISITION RESULT SLOTS
 .equ ACQ_RESULTS, 0x780
@@ -191,7 +192,11 @@ track:  ldc  r1, W_MODE
         bge  r4, r0, phase
 invert: sub  r20, r0, r4
         sub  r21, r0, r5
-phase:  vec  r20, r21
+phase:  andi r3, r1, 15
+        slti r3, r3, R_L1C_PLL
+        beq  r3, r0, sign_check
+carrier_vec:
+        vec  r20, r21
 
 ; SCALE TO 18 BITS
         sra  r4, r4, r19
@@ -1271,9 +1276,12 @@ ho_store:
 ; and the narrow discriminator holds on them as well. When the very early or
 ; very late power beats the prompt power on the set number of dumps in a row,
 ; the update moves the code half a chip toward it within its effective block.
-; A side peak has the opposite sign, so the PLL changes between its normal and
-; inverted routines with the move, and the prompt kept for the FLL is negated.
-; X0 holds the two counts in 7:0 and 15:8.
+; A side peak has the opposite sign, and the sign check below changes the PLL
+; routine once the prompt shows the move. X0 holds the two counts in 7:0 and
+; 15:8 and the dumps left to the sign check in 18:16. No move is counted while
+; the check waits. Costas needs no check, so routine 7 clears the field at each
+; dump, and a move there leaves it set only for a change to the PLL in the same
+; dump.
 ; An L1C channel takes no part in the cross-correlation scan, which is for C/A
 ; lines, so its scan bit is cleared. That also keeps the routine well inside
 ; the cycle limit.
@@ -1318,6 +1326,13 @@ side_peak:
         addi r27, r0, 0
         addi r10, r0, 0
         addi r11, r0, 0
+        extu r30, r7, r0, 16, 3
+        andi r28, r1, 15
+        addi r29, r0, R_L1C_COSTAS
+        bne  r28, r29, sp_pending
+        addi r30, r0, 0
+sp_pending:
+        bne  r30, r0, sp_send
         beq  r3, r0, sp_send
         extu r10, r7, r0, 0, 8
         addi r10, r10, 1
@@ -1358,28 +1373,71 @@ sp_send:
         beq  r27, r0, sp_store
         addi r10, r0, 0
         addi r11, r0, 0
+        addi r30, r0, SIGN_DUMPS
         lui  r3, 0xCFFF
         ori  r3, r3, 0xFFFF
         and  r1, r1, r3
         slli r3, r27, 28
         or   r1, r1, r3
         ori  r1, r1, M_RECORD_DUE
-        andi r3, r1, 15
-        addi r28, r0, R_L1C_COSTAS
-        beq  r3, r28, sp_store
-        xori r1, r1, 1
-        sub  r3, r0, r4
-        stc  r3, W_PREV_I
-        sub  r3, r0, r5
-        stc  r3, W_PREV_Q
 sp_store:
         addi r3, r0, 255
         min  r10, r10, r3
         min  r11, r11, r3
         slli r11, r11, 8
         or   r10, r10, r11
+        slli r30, r30, 16
+        or   r10, r10, r30
         st   r10, [r6 + X_BASE + X_STATE]
         jmp  nco_done
+
+; SIGN CHECK AFTER A MOVE
+; Routines 8 and 9 change to each other when the prompt, as the routine takes
+; it, turns negative and larger than its quadrature part within four dumps of a
+; move. The move reaches the engine at its effective block or, when the command
+; waited in its slot, later, so the change follows the prompt instead of the
+; command. This dump's discriminator, soft value and the prompt kept for the FLL
+; take the new sign at once. A move that a later update replaced before it
+; reached the engine never shows, and counting starts again after the four
+; dumps.
+sign_check:
+        mfs  r26, channel
+        extu r27, r26, r0, 5, 2
+        slli r27, r27, 9
+        andi r26, r26, 31
+        slli r26, r26, 2
+        add  r26, r26, r27
+        ld   r27, [r26 + X_BASE + X_STATE]
+        extu r3, r27, r0, 16, 3
+        beq  r3, r0, carrier_vec
+        lui  r28, 7
+        or   r27, r27, r28
+        xor  r27, r27, r28
+        addi r3, r3, -1
+        bge  r20, r0, sign_wait
+        abs  r28, r20
+        abs  r29, r21
+        blt  r28, r29, sign_wait
+        sub  r20, r0, r20
+        sub  r21, r0, r21
+        xori r1, r1, 1
+        addi r3, r0, KIND_L1C_INVERTED
+        beq  r16, r0, sign_kind
+        addi r3, r0, 0
+sign_kind:
+        add  r16, r3, r0
+        ldc  r28, W_PREV_I
+        sub  r28, r0, r28
+        stc  r28, W_PREV_I
+        ldc  r28, W_PREV_Q
+        sub  r28, r0, r28
+        stc  r28, W_PREV_Q
+        addi r3, r0, 0
+sign_wait:
+        slli r3, r3, 16
+        or   r27, r27, r3
+        st   r27, [r26 + X_BASE + X_STATE]
+        jmp  carrier_vec
 
 ; COSTAS TO PLL ON L1C
 ; Firmware sets X3 to the epoch E with bit 31 once the overlay entry is

@@ -91,6 +91,7 @@ class ml_loop_corr_channel;
   int pend_move;
   int moves_ahead;
   int moves_back;
+  int moves_lost;  // replaced before their promotion
 
   // TRUTH
   ml_loop_motion motion;
@@ -178,6 +179,7 @@ class ml_loop_corr_channel;
     pend_move = 0;
     moves_ahead = 0;
     moves_back = 0;
+    moves_lost = 0;
     build_tables();
     set_kind(signal_kind);
     active = 1'b0;
@@ -320,6 +322,7 @@ class ml_loop_corr_channel;
   function void nco_update(int carrier, bit [31:0] code, bit [15:0] effective_block,
                            int move = 0);
     if (pending) pending_replaced = 1'b1;
+    if (pending && pend_move != 0) moves_lost++;
     pending = 1'b1;
     pend_carrier = carrier;
     pend_code = code;

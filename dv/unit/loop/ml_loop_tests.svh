@@ -469,7 +469,8 @@ class ml_loop_tests;
   // channel's slot in the pass over the effective block. In the L1C run every L1
   // channel is an L1C channel on a side peak with the scan bit, which the program
   // must clear, and a side-peak count of 1, and every band dumps at 10 ms. The models leave the code
-  // where it is, so each L1C routine moves the code and sends a status record.
+  // where it is, so the routines of the first two bursts move the code and send a
+  // status record, and the third holds the move back while its sign check waits.
   // The channels start on Costas with an overlay epoch of 0 in X3, so the second
   // burst runs the FLL, the move and the change to the PLL in one routine. They
   // also want an acquisition job that the port refuses, which takes the job path
@@ -626,7 +627,7 @@ class ml_loop_tests;
       $display("burst: %0d code moves on L1, %0d channels on the PLL, %0d with the scan bit",
                moves, switched, scanning);
       check(scanning == 0, "L1C channels keep the scan bit");
-      check(moves == bursts * ML_CHANNELS, "not one code move for each L1C routine");
+      check(moves == 2 * ML_CHANNELS, "not one code move for each L1C routine of two bursts");
       check(switched == ML_CHANNELS, "L1C channels still on Costas");
     end
     check(proc.irq_count[LOOP_IRQ_DROP] == 0, "drop interrupt in the burst");
@@ -1454,7 +1455,11 @@ class ml_loop_tests;
   // once toward the main peak, name the move in a status record and change to
   // the normal PLL without a slip, and then hold the code within 0.05 chip. The
   // first pair moves within the FLL dumps of set 3, the second pair runs on set 0
-  // without an FLL. A channel on the main peak must never move.
+  // without an FLL. A channel on the main peak must never move. The L1 command
+  // port is not ready from 70 to 120 ms, over the dumps that reach the count, so
+  // the moves are refused and must be made once the port is back. The first
+  // update into the waiting slot leaves late and is replaced by the channel's
+  // next one, so that move is lost, and the status records name it as well.
   task test_l1c_side_peak();
     localparam int Count = 5;
     ml_loop_corr_channel c[Count];
@@ -1467,6 +1472,7 @@ class ml_loop_tests;
     int records[Count];
     int wrong_records[Count];
     real seconds = 2.0;
+    int refusals;
     scenario.setup_l1c();
     scenario.keep_history = 1'b1;
     for (int i = 0; i < Count; i++) begin
@@ -1487,12 +1493,23 @@ class ml_loop_tests;
       records[i] = 0;
       wrong_records[i] = 0;
     end
+    scenario.run_until(0.07);
+    refusals = proc.model.refusals;
+    proc.cmd_ready[ML_BAND_L1] = 1'b0;
+    scenario.run_until(0.12);
+    proc.cmd_ready[ML_BAND_L1] = 1'b1;
+    refusals = proc.model.refusals - refusals;
+    for (int i = 0; i < Count; i++)
+      check(c[i].moves_ahead + c[i].moves_back == 0,
+            $sformatf("channel %0d: moved while the port was not ready", c[i].channel));
     while (scenario.block * BlockSeconds < seconds) begin
       scenario.run_until(scenario.block * BlockSeconds + 0.01);
       for (int i = 0; i < Count; i++)
       if (moved_at[i] < 0.0 && c[i].moves_ahead + c[i].moves_back > 0)
         moved_at[i] = scenario.block * BlockSeconds;
     end
+    $display("side peak: %0d refusals while the L1 command port was not ready", refusals);
+    check(refusals > 0, "no refused command in the window");
 
     // Code error just before the move and from 0.3 s after it, from the truth
     foreach (scenario.dump_history[k]) begin
@@ -1516,8 +1533,9 @@ class ml_loop_tests;
 
     for (int i = 0; i < Count; i++) begin
       $display(
-          "side peak channel %0d from %.2f chip: moves ahead %0d back %0d at %.2f s, code %.3f chip before, worst %.4f chip after, routine %0d, %0d move records, rms %.2f deg, slips %0d",
-          c[i].channel, start[i], c[i].moves_ahead, c[i].moves_back, moved_at[i], code_before[i],
+          "side peak channel %0d from %.2f chip: moves ahead %0d back %0d lost %0d at %.2f s, code %.3f chip before, worst %.4f chip after, routine %0d, %0d move records, rms %.2f deg, slips %0d",
+          c[i].channel, start[i], c[i].moves_ahead, c[i].moves_back, c[i].moves_lost, moved_at[i],
+          code_before[i],
           worst_after[i], routine_of(c[i]), records[i], s[i].rms_degrees(), s[i].slips);
       check(s[i].slips == 0, $sformatf("channel %0d: cycle slip", c[i].channel));
       check(s[i].rms_degrees() < 15.0, $sformatf("channel %0d: phase error above 15 degrees RMS",
@@ -1535,8 +1553,8 @@ class ml_loop_tests;
       check(c[i].moves_ahead == ahead && c[i].moves_back == back, $sformatf(
             "channel %0d: %0d moves ahead and %0d back, expected %0d and %0d", c[i].channel,
             c[i].moves_ahead, c[i].moves_back, ahead, back));
-      check(records[i] == ahead + back, $sformatf("channel %0d: %0d status records name a move",
-                                                  c[i].channel, records[i]));
+      check(records[i] == ahead + back + c[i].moves_lost, $sformatf(
+            "channel %0d: %0d status records name a move", c[i].channel, records[i]));
       if (expected_move[i] == 0) continue;
       check(moved_at[i] >= ml_loop_firmware::SideDumps * 0.01,
             $sformatf("channel %0d: moved before the side-peak count", c[i].channel));
