@@ -911,9 +911,14 @@ and the noise correlation of two pilot references against their closed forms.
   the wipe-off).
 - ``loop_l1c_side_peak`` starts two pairs of channels on the side peaks, 0.5 chip ahead
   and behind, on routine 9 with the carrier on the truth, and a fifth on the main peak
-  on routine 8. The first pair moves within the FLL dumps of set 3 and the second runs
-  on set 0 without an FLL. The phase error is taken with no offset across the move, so
-  a missed change of routine or of the FLL's prompt shows as a slip or a large error.
+  on routine 8. The first pair runs on set 3 with its FLL and the second on set 0
+  without one. The L1 command port is not ready from 70 to 120 ms, over the dumps that
+  reach the count, so moves are refused, and the first update into the waiting slot
+  leaves late and is replaced by the channel's next one. The bench counts the moves the
+  engine makes and those replaced before their promotion. The phase error is taken with
+  no offset across the move, so a missed change of routine or of the FLL's prompt shows
+  as a slip or a large error. Without the change of routine, without the FLL prompt
+  negation or without the sign check the test fails.
 - ``loop_l1c_handover`` hands a 45 dB-Hz C/A channel over to an L1C channel started
   3,000 to 3,500 chips off, whose code periods start on the C/A bit edges plus a bias of
   0.02 chip. ``loop_l1c_handover_back`` starts it 5,091 chips behind instead. The bench
@@ -999,15 +1004,15 @@ Results
      - ``loop_burst``
    * - longest routine
      - 1,200 cycles
-     - 1,003 (L2 detect with the cross-correlation scan), 963 (Costas with the scan), 579
-       (PLL), 618 (L2 detect), 700 (CL search), 685 and 597 (runs with the aided
+     - 1,006 (L2 detect with the cross-correlation scan), 966 (Costas with the scan), 582
+       (PLL), 621 (L2 detect), 703 (CL search), 688 and 600 (runs with the aided
        handover to L2C and L5)
      - ``loop_burst``, ``loop_uc2_short``, ``loop_l2_detect``, ``loop_handover_*``
    * - longest L1C routine
      - 1,200 cycles
-     - 787 (routine 7 with the FLL, a code move, a refused job, a record and the change
-       to the PLL), 729 (routine 9 with a move), 725 (routine 7), 709 (routine 8), 262
-       (routine 10)
+     - 794 (routine 7 with the FLL, a code move, a refused job, a record and the change
+       to the PLL), 752 (routine 9 with a move or the sign check), 737 (routine 7), 735
+       (routine 8), 262 (routine 10)
      - ``loop_l1c_burst``, ``loop_l1c_side_peak``, ``loop_l1c_handover``
    * - L1C pilot through 29.8 Hz/s and 9.6 Hz/s^2, 60 s, 45 dB-Hz
      - no slip, RMS within 20 % of 3.10 deg
@@ -1025,12 +1030,15 @@ Results
      - no slip, within 20 %
      - 3.90 deg against 3.37 deg (1.157), no slip
      - ``loop_l1c_uc2_short``
-   * - L1C side peaks at +0.5 and -0.5 chip, 45 dB-Hz, count 8, with and without the FLL
-     - one move each toward the main peak, named in a status record, the PLL held, code
-       within 0.05 chip from 0.3 s after the move; no move on the main peak
-     - four moves in the right direction after 9 dumps, each in one record; worst code
-       after 0.0055 chip, 1.13 to 1.30 deg RMS, no slip, routine 8 at the end;
-       main-peak channel no move, 0.0103 chip worst
+   * - L1C side peaks at +0.5 and -0.5 chip, 45 dB-Hz, count 8, with and without the FLL,
+       L1 command port not ready from 70 to 120 ms
+     - one move each toward the main peak in the engine, a status record for each move
+       the program made, the PLL held, code within 0.05 chip from 0.3 s after the move;
+       no move on the main peak
+     - four moves in the right direction at 0.14 to 0.20 s, one after a first move that
+       waited in the slot and was replaced, with a record for each of the five; worst
+       code after 0.0063 chip, 1.32 to 1.58 deg RMS, no slip, routine 8 at the end;
+       main-peak channel no move, 0.0104 chip worst; 24 refusals in the window
      - ``loop_l1c_side_peak``
    * - C/A to L1C at 45 dB-Hz, started 3,014 chips ahead and 5,091 chips behind
      - code within 0.1 chip after the handover
