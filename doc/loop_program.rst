@@ -1130,6 +1130,11 @@ Known issues
   milliseconds off, and the channel then tracks no signal, which firmware sees as no
   phase lock on routine 7. The data sign of routines 8 and 9 assumes the data component
   in phase with the pilot, and firmware sets the data-on-Q bit otherwise.
+- A move is reported when the program sends it. One that a later update replaces before
+  its promotion is reported but never made, and the next move is reported again. One that
+  waits in the command slot for more than 4 dumps reaches the engine after the sign check
+  has given up, and the PLL then slips half a cycle. The bench shows only the first case,
+  since a command slot held for a whole dump is not seen at the top level.
 - The L1C model has continuous subcarriers, so the BOC(6,1) sign of the engine, which
   holds each twelfth of a chip for under two samples, is not modelled, and neither is
   the front-end filter's effect on the narrow discriminator.
