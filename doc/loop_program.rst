@@ -1134,8 +1134,8 @@ Known issues
   its promotion is reported but never made, and the next move is reported again. One that
   waits in the command slot for more than 4 dumps reaches the engine after the sign check
   has given up, and the PLL then slips half a cycle and its soft values change sign. The
-  bench shows only the first case,
-  since a command slot held for a whole dump is not seen at the top level.
+  bench shows only the first case, since a command slot held for a whole dump is not
+  seen at the top level.
 - The L1C model has continuous subcarriers, so the BOC(6,1) sign of the engine, which
   holds each twelfth of a chip for under two samples, is not modelled, and neither is
   the front-end filter's effect on the narrow discriminator.
