@@ -468,9 +468,10 @@ class ml_loop_tests;
   // deliver beats in the same cycles. Each NCO update must be accepted before the
   // channel's slot in the pass over the effective block. In the L1C run every L1
   // channel is an L1C channel on a side peak with the scan bit, which the program
-  // must clear, and a side-peak count of 1, and every band dumps at 10 ms. The models leave the code
-  // where it is, so the routines of the first two bursts move the code and send a
-  // status record, and the third holds the move back while its sign check waits.
+  // must clear, and a side-peak count of 1, and every band dumps at 10 ms. The
+  // models leave the code where it is, so the routines of the first two bursts
+  // move the code and send a status record, and the third holds the move back
+  // while its sign check waits.
   // The channels start on Costas with an overlay epoch of 0 in X3, so the second
   // burst runs the FLL, the move and the change to the PLL in one routine. They
   // also want an acquisition job that the port refuses, which takes the job path
@@ -1454,12 +1455,12 @@ class ml_loop_tests;
   // prompt has the opposite sign, so they run the inverted PLL. Each must move
   // once toward the main peak, name the move in a status record and change to
   // the normal PLL without a slip, and then hold the code within 0.05 chip. The
-  // first pair moves within the FLL dumps of set 3, the second pair runs on set 0
-  // without an FLL. A channel on the main peak must never move. The L1 command
+  // first pair runs on set 3 with its FLL, the second pair on set 0 without one.
+  // A channel on the main peak must never move. The L1 command
   // port is not ready from 70 to 120 ms, over the dumps that reach the count, so
-  // the moves are refused and must be made once the port is back. The first
-  // update into the waiting slot leaves late and is replaced by the channel's
-  // next one, so that move is lost, and the status records name it as well.
+  // the moves are refused and must be made once the port is back. A move that
+  // went into the waiting slot leaves late and can be replaced by the channel's
+  // next update, and the status records name such a lost move as well.
   task test_l1c_side_peak();
     localparam int Count = 5;
     ml_loop_corr_channel c[Count];
@@ -1611,8 +1612,8 @@ class ml_loop_tests;
     scenario.run_until(0.3);
 
     // The L1C code keeps its periods on the source's bit edges, so its chip is
-    // the source's chip plus a small bias. The start block puts it 3,000 to
-    // 3,500 chips ahead of the new channel's local code.
+    // the source's chip plus a small bias. The start block puts it within 500
+    // chips above the window ahead of the new channel's local code.
     c.motion = source.motion.scaled(1.0);
     c.dump_ms = 10;
     c.cn0_dbhz = 45.0;
