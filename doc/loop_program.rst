@@ -706,6 +706,7 @@ from a C/A channel (routine 10), runs Costas on the pilot (routine 7) until firm
 installed the overlay phase, and then runs the PLL on the wiped pilot (routine 8, or 9
 when Costas sat half a cycle off). Routines 7 to 9 run the common body with FLL
 assist over the first 20 dumps, the carrier-aided code loop, C/N0 and lock, as on CL.
+C/N0 and lock are those of the pilot.
 
 Code loop
 ~~~~~~~~~
@@ -925,7 +926,8 @@ and the noise correlation of two pilot references against their closed forms.
   gives X3 from the source's millisecond count. It then sends an
   overlay request for an epoch already passed and one on time, writes X3 after the
   install, and expects routine 8 or 9 from the Costas lock point of the truth over the
-  last 0.2 s. Every soft value after the change must have the sign of the symbol sent.
+  last 0.2 s. Every soft value after the change must have the sign of the symbol sent,
+  and the C/N0 estimate must be within 1 dB of the pilot's.
   ``loop_l1c_switch`` does the same from routine 7 with the carrier 0.47 cycle off.
 - ``loop_l1c_burst`` runs the burst of ``loop_burst`` at 10 ms with 24 L1C channels on
   L1, each on a side peak with a side-peak count of 1, the scan bit set, a job wanted
@@ -1050,7 +1052,7 @@ Results
        data symbol with the sign sent
      - Costas at -0.02 cycle, routine 8, 2.08 deg RMS, 128 soft values right; from 0.47
        cycle off Costas at 0.53 cycle, routine 9, 4.37 deg RMS, 128 soft values right; no
-       slip
+       slip; C/N0 43.20 and 43.55 dB-Hz against 43.51 on the pilot
      - ``loop_l1c_handover``, ``loop_l1c_switch``
    * - L2 detect powers, CM at 45 dB-Hz with 1 ms dumps, then C/A on the pilot arm
      - each power that of its dump, the two more than 13 cycles apart, sums deciding

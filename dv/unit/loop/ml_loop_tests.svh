@@ -1584,6 +1584,7 @@ class ml_loop_tests;
     real window = 3000.0;  // chips, the start offset lies within 500 chips above it
     real t0, p, f, a, offset, handed, locked_at, switched, lock_phase, phase_sum;
     real code_worst = 0.0;
+    real pilot_cn0;
     int phase_count = 0;
     int expected_routine, edge_epoch, local_ms, soft_checked, soft_wrong, soft_missing;
     bit [15:0] install_epoch;
@@ -1725,6 +1726,13 @@ class ml_loop_tests;
         "l1c pll: %0d dumps, rms %.2f deg, slips %0d, flags %02x, code rms %.4f chip, %0d soft values checked, %0d wrong, %0d dumps without one",
         s.dumps, s.rms_degrees(), s.slips, cn0[23:16], s.code_rms(), soft_checked, soft_wrong,
         soft_missing);
+    // The estimate is that of the pilot, three quarters of the power, after the
+    // wipe-off loss.
+    pilot_cn0 = c.cn0_dbhz - 1.2494 - 0.2451;
+    $display("l1c pll: C/N0 estimate %.2f dB-Hz, pilot truth %.2f dB-Hz", real'(cn0[15:0]) / 256.0,
+             pilot_cn0);
+    check(real'(cn0[15:0]) / 256.0 > pilot_cn0 - 1.0 && real'(cn0[15:0]) / 256.0 < pilot_cn0 + 1.0,
+          "pilot C/N0 estimate 1 dB or more from the truth");
     report_longest("l1c handover", ml_loop_firmware::RoutineCostas,
                    ml_loop_firmware::RoutineL1cHandover);
     if (from_ca) check(code_worst < 0.1, "code error 0.1 chip or more after the handover");
