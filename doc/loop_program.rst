@@ -1052,7 +1052,7 @@ Results
        data symbol with the sign sent
      - Costas at -0.02 cycle, routine 8, 2.08 deg RMS, 128 soft values right; from 0.47
        cycle off Costas at 0.53 cycle, routine 9, 4.37 deg RMS, 128 soft values right; no
-       slip; C/N0 43.20 and 43.55 dB-Hz against 43.51 on the pilot
+       slip; C/N0 43.20 and 42.80 dB-Hz against 43.51 on the pilot
      - ``loop_l1c_handover``, ``loop_l1c_switch``
    * - L2 detect powers, CM at 45 dB-Hz with 1 ms dumps, then C/A on the pilot arm
      - each power that of its dump, the two more than 13 cycles apart, sums deciding
