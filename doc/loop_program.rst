@@ -42,10 +42,10 @@ MODE word selects one of the following.
    * - 10, L1C handover
      - C/A-to-L1C handover of a new L1C channel
 
-The tracking routines 0, 1, 3, 5, 6, 7, 8 and 9 share one body. For each dump it reads the eight
-correlators, runs the carrier discriminator on the CORDIC, updates the loop filter, forms
-the code rate and sends one ``nco``. It then updates the detectors, scans for cross-correlation,
-sends its soft values and, every few dumps, a status record. A
+The tracking routines 0, 1, 3, 5, 6, 7, 8 and 9 share one body. For each dump it reads
+the eight correlators, runs the carrier discriminator on the CORDIC, updates the loop
+filter, forms the code rate and sends one ``nco``. It then updates the detectors, scans
+for cross-correlation, sends its soft values and, every few dumps, a status record. A
 channel also sends a status record at its first dump in a new routine, so firmware
 learns that a handover has finished from the record stream. Neither search gives up on
 its own, because the CL search starts again after its last candidate and a failed aided
@@ -192,12 +192,12 @@ Soft values
 
 A channel with the soft values bit passes values to the symbol path at every dump except
 the first after activation, whose epoch field holds the start block. Routines 0, 1, 3, 5
-and 7 to 9 pass the data prompt (kind 0). It is the in-phase part of correlator 4, or the negated
-quadrature part when the data sit on -Q, shifted right by the correlator shift of the
-parameter set and held to 18 bits, then shifted right by the soft shift and held to
-+/-32,767. Firmware gives such a channel symbol-path mode 1, 2 or 3, and an L1C channel
-mode 5, one 100 sps symbol a 10 ms dump. Routine 9 negates the value, because its
-carrier sits half a cycle from the pilot, so on routines 8 and 9 the sign is that of
+and 7 to 9 pass the data prompt (kind 0). It is the in-phase part of correlator 4, or
+the negated quadrature part when the data sit on -Q, shifted right by the correlator
+shift of the parameter set and held to 18 bits, then shifted right by the soft shift and
+held to +/-32,767. Firmware gives such a channel symbol-path mode 1, 2 or 3, and an L1C
+channel mode 5, one 100 sps symbol a 10 ms dump. Routine 9 negates the value, because
+its carrier sits half a cycle from the pilot, so on routines 8 and 9 the sign is that of
 the symbol sent when the data component is in phase with the pilot. On routine 7 the
 sign is still open by half a cycle, and firmware decides it once the channel is on
 routine 8 or 9.
@@ -755,7 +755,7 @@ count at 0x700, the update of that dump moves the code half a chip toward that s
 (very early ahead, very late back, the stronger one when both are due). The update goes
 out as ``cmd nco`` with the effective block and the move in AUX, because ``nco`` carries
 no move. The scheduler applies it as a code rate offset over exactly the effective block
-(see *Code moves* in the specification), so the generator only advances.
+(see *Code moves* in the interface specification), so the generator only advances.
 
 A move restarts both counts, makes a status record due and reports the move there (see
 *Status records*). A refused update keeps its counts, so the move is tried again at the
