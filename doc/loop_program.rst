@@ -815,12 +815,13 @@ and sets the MODE word to routine 10, parameter set 3 and the soft values bit.
      - 0 at the start, then the stage, the block of the latest dump and the code offset
        left in 2^-16 chip
    * - X3
-     - epoch field of a source dump that ends on a bit edge, from the symbol path's bit
-       sync, at most 32,767 dumps before the handover ends, with bit 31 clear
+     - epoch field of the first value of a C/A bit of the source, as the symbol path's
+       C/A bit records give it, at most 32,767 dumps before the handover ends, with bit
+       31 clear
 
 #. Stage 0 follows the source's carrier, waits for its phase lock flag and skips the
    first dump. It takes the latest epoch sample S and epoch field E of the source and
-   m = (E - X3) mod 10, the millisecond of that epoch within the L1C period, so the
+   m = (E - X3 + 1) mod 10, the millisecond of that epoch within the L1C period, so the
    source epoch is L1C chip 1,023 m. This channel's epoch sample S' is its local chip
    0, so the code offset is (20,460 m + S' - S) / 20 chips at 20 samples a chip, taken
    within half a period (5,115 chips).
@@ -1127,11 +1128,12 @@ Known issues
   of the bench) seeds 43 and 44 gave 1.030 and 1.041 at 45 dB-Hz and seed 41 gave 1.073
   at 28 dB-Hz, so those gains would meet the figure with margin at a bandwidth further
   from 8 Hz.
-- The C/A-to-L1C handover needs 1 ms source dumps and a bit-edge epoch in X3 from the
-  same activation of the source, at most 32,767 dumps old. A wrong X3 puts the code whole
-  milliseconds off, and the channel then tracks no signal, which firmware sees as no
-  phase lock on routine 7. The data sign of routines 8 and 9 assumes the data component
-  in phase with the pilot, and firmware sets the data-on-Q bit otherwise.
+- The C/A-to-L1C handover needs 1 ms source dumps and the epoch of a bit's first value
+  in X3 from the same activation of the source, at most 32,767 dumps old. A wrong X3
+  puts the code whole milliseconds off, and the channel then tracks no signal, which
+  firmware sees as no phase lock on routine 7. The data sign of routines 8 and 9 assumes
+  the data component in phase with the pilot, and firmware sets the data-on-Q bit
+  otherwise.
 - A move is reported when the program sends it. One that a later update replaces before
   its promotion is reported but never made, and the next move is reported again. One that
   waits in the command slot for more than 4 dumps reaches the engine after the sign check

@@ -1475,7 +1475,8 @@ l1c_done:
 ; C/A TO L1C HANDOVER
 ; The new channel follows the source carrier as it is. Its code offset is the
 ; millisecond of the source's latest epoch within the 10 ms period, from the
-; bit-edge epoch in X3, plus the time from that epoch to this channel's epoch.
+; epoch of the first value of a C/A bit in X3, plus the time from that epoch to
+; this channel's epoch.
 ; The code then moves by rate offsets as in the aided handover, and the channel
 ; goes to Costas on the pilot.
 l1c_handover:
@@ -1522,6 +1523,7 @@ l1c_handover:
         ld   r16, [r14 + SOURCE_EPOCH]
         ld   r17, [r5 + X_BASE + X_OVERLAY]
         sub  r16, r16, r17
+        addi r16, r16, 1
         slli r16, r16, 16
         srai r16, r16, 16
         ori  r17, r0, 40000

@@ -1627,10 +1627,11 @@ class ml_loop_tests;
       scenario.run_until(t0 + BlockSeconds);
     end
 
-    // Bit sync as firmware has it: the epoch field of a source dump that ends on
-    // a bit edge, from the source's next epoch and its millisecond
+    // Bit sync as the symbol path's C/A bit records give it: the epoch field of
+    // the first value of a bit, one dump after a bit edge, from the source's next
+    // epoch and its millisecond
     local_ms = int'(source.next_epoch_chip >>> 32) / 1023;
-    edge_epoch = (int'(source.epoch) - (local_ms % 20)) & 16'hFFFF;
+    edge_epoch = (int'(source.epoch) - (local_ms % 20) + 1) & 16'hFFFF;
     proc.generation_event(c.band, c.channel, c.generation);
     scenario.add_channel(c, ml_loop_firmware::RoutineL1cHandover, ml_loop_firmware::SetL1c,
                          ml_loop_firmware::ModeSoft, doppler + 40.0, 1.0, offset, 0.3, s);
