@@ -10,7 +10,8 @@ TESTS ?=
 
 .PHONY: ci lint test elab mutants full-sky-long loop-long multipath-long acq-trials \
   loop-top-long uc5-long acq-top-long uc4-long sym-top-long acq-aided-trials m05-proof \
-  formal coverage extended top-extended synth place pnr gate gate-rtl clean
+  formal coverage extended top-extended synth place pnr gate gate-rtl clean \
+  l1c-loop-long l1c-long
 
 # Lint, elab, formal, the mutants and the tests share one job pool, so two
 # cores never idle while the top-level testbench builds. The tests are built
@@ -70,6 +71,15 @@ loop-top-long:
 # Use case 5 at the top level over 40 ms, outside CI
 uc5-long:
 	TEST_LIST=dv/tests/uc5_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# The L1C pilot PLL through the use case 2 dynamics for 60 s at 28, 35 and 45 dB-Hz on
+# the loop bench, outside CI
+l1c-loop-long:
+	TEST_LIST=dv/tests/l1c_loop_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
+
+# L1C at the top level: the 40 ms L1 sky, the handover and the side peaks, outside CI
+l1c-long:
+	TEST_LIST=dv/tests/l1c_long.list TEST_TIMEOUT=7200 scripts/run_tests.sh
 
 # Aided CM search at the top level, outside CI because it simulates 26 ms
 acq-top-long:
