@@ -423,16 +423,18 @@ its check. Every result, counter, ``CH_STATUS`` and generation event is compared
      - Worst slot overhead
      - Pass of 24 channels, ``sched_pass_start`` to the end of the last store
    * - 1
-     - 21 cycles
-     - 12,793 cycles
-   * - 6 (``ml_corr``)
-     - 26 cycles
-     - 12,913 cycles
-   * - 20
+     - 31 cycles
+     - 13,033 cycles
+   * - 7 (``ml_corr``)
+     - 37 cycles
+     - 13,177 cycles
+   * - 10
      - 40 cycles
      - 13,249 cycles
 
-With D of 21 the checker reports a slot above the 40-cycle limit.
+The figures come from ``ml_sched_tb`` with ``+drain=D`` on the slot timeline with the
+Weil lane load. With D of 11 the checker reports a slot above the 40-cycle limit, so the
+test list's run with D of 20 no longer fits the budget.
 
 Flops
 -----
