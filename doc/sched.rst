@@ -433,8 +433,7 @@ its check. Every result, counter, ``CH_STATUS`` and generation event is compared
      - 13,249 cycles
 
 The figures come from ``ml_sched_tb`` with ``+drain=D`` on the slot timeline with the
-Weil lane load. With D of 11 the checker reports a slot above the 40-cycle limit, so the
-test list's run with D of 20 no longer fits the budget.
+Weil lane load. With D of 11 the checker reports a slot above the 40-cycle limit.
 
 Flops
 -----
