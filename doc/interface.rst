@@ -591,7 +591,7 @@ which for an active channel is the value at the end of its last slot.
      - pending code rate
    * - 11
      - PEND_BLOCK
-     - effective block 15:0 of the pending update
+     - effective block 15:0 of the pending update, code move 17:16 (see *Code moves*)
    * - 12 to 15
      - word 3
      - carrier phase, carrier whole cycles, code fraction, integrated chip count
@@ -1093,8 +1093,10 @@ and the TMBOC slot of that chip, T mod 33 for L1C, in word 5 of the context.
    * - 91:81
      - overlay count (counter 0 field)
 
-The generator millisecond count, slot parity, secondary indices and the dump millisecond
-count run as in LFSR mode. Each composite chip that the generator produces in Weil mode,
+In Weil mode every bit of word 5 outside these fields is 0. A slot at or above 33 runs on
+to its 6-bit wrap, and T at or above N + 7 is not defined. The generator millisecond
+count, slot parity, secondary indices and the dump millisecond count run as in LFSR mode.
+Each composite chip that the generator produces in Weil mode,
 with code index t = T + 5 modulo N + 7 and slot s = the slot of entry 0 plus 5 modulo 33,
 is made as follows.
 
@@ -1192,9 +1194,10 @@ after which firmware wants bit k.
 INIT and SLEW in Weil mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-INIT of a channel on a Weil profile sets T = 0, the slot of entry 0 to 0, the overlay to
-its initial states and count 0, and then produces five chips, so the prompt is chip 2
-and the generator millisecond count is 5. Every other field is set as in LFSR mode.
+INIT of a channel on a Weil profile makes chips 0 to 4 of the code period without
+clocking the overlay at chip 0. It leaves T = 0, the slot of entry 0 at 0 and the overlay
+at its initial states with count 0 (bit 0), so the prompt is chip 2 and the generator
+millisecond count is 5. Every other field is set as in LFSR mode.
 
 SLEW N advances the channel by N chips exactly as N generator steps of the chip rule
 would, with T modulo N + 7, the slot modulo 33, the overlay clocked at each chip 0, and

@@ -1652,7 +1652,7 @@ keeps its scenario in CI:
 Tests that differ from a kept one in more than the seed stay in CI, because each takes a
 path of its own: idle cycles and ready gaps (``engine_random2`` and ``3``,
 ``engine_latch2``, ``engine_cl2``, ``corr_bringup_busy``, ``time_latch_busy``), the
-engine drain (``sched_seed2``, ``sched_drain20``), the acquisition index wrap
+engine drain (``sched_seed2``, ``sched_drain10``), the acquisition index wrap
 (``acq_random2``, ``acq_aided_l5_wrap``) and the independent benches' settings
 (``time_ref_seed1`` to ``3``, ``sym_ref_*``).
 

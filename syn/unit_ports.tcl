@@ -60,7 +60,6 @@ set unit_ports(ml_fe_input,block) {
 }
 set unit_ports(ml_sched,own_logic) {
   eng_drained
-  eng_load_data
   eng_promoted
   eng_sample_data
   eng_sample_last
@@ -156,7 +155,6 @@ set unit_ports(ml_corr,neighbour_logic) {
   dump_raw_log
   dump_valid
   eng_drained
-  eng_load_data
   eng_promoted
   eng_sample_data
   eng_sample_last

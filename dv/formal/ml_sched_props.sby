@@ -28,6 +28,7 @@ order: expose ml_sched_cmd/sched_cmd_load_index ml_sched_cmd/sched_cmd_wait_coun
 cl: expose ml_sched_slew/sched_cl_state ml_sched_slew/sched_cl_channel
 cl: expose ml_sched_slew/sched_cl_generation ml_sched_slew/sched_cl_epoch
 cl: expose ml_sched_slew/sched_cl_lfsr ml_sched_slew/sched_cl_count
+cl: expose ml_sched_slew/sched_cl_state1 ml_sched_slew/sched_cl_overlay
 cl: expose ml_sched_slew/sched_slew_cl_run ml_sched_slew/sched_cl_deliver_s1
 cl: expose ml_sched_slew/sched_slew_count ml_sched_slew/sched_slew_requested
 cl: expose ml_sched_slew/sched_slew_take_s1 ml_sched_slew/sched_slew_last_s1

@@ -319,6 +319,7 @@ module ml_sched_cl_props (
     input wire rst_n,
     input wire slew_begin,
     input wire cmd_cl,
+    input wire cmd_overlay,
     input wire [4:0] cmd_channel,
     input wire [3:0] cmd_generation,
     input wire [15:0] cmd_epoch,
@@ -363,6 +364,9 @@ module ml_sched_cl_props (
   wire [15:0] entry_epoch;
   wire [26:0] entry_lfsr;
   wire [19:0] entry_count;
+  wire [10:0] entry_state1;
+  wire entry_overlay;
+  wire late_event;
   wire cl_run;
   wire deliver_s1;
   wire [3:0] store_count;
@@ -375,6 +379,7 @@ module ml_sched_cl_props (
       .rst_n                 (rst_n),
       .sched_cmd_slew_begin  (slew_begin),
       .sched_cmd_cl          (cmd_cl),
+      .sched_cmd_overlay     (cmd_overlay),
       .sched_cmd_channel     (cmd_channel),
       .sched_cmd_generation  (cmd_generation),
       .sched_cmd_cl_epoch    (cmd_epoch),
@@ -409,6 +414,9 @@ module ml_sched_cl_props (
       .sched_cl_epoch        (entry_epoch),
       .sched_cl_lfsr         (entry_lfsr),
       .sched_cl_count        (entry_count),
+      .sched_cl_state1       (entry_state1),
+      .sched_cl_overlay      (entry_overlay),
+      .sched_entry_late_event(late_event),
       .sched_slew_cl_run     (cl_run),
       .sched_cl_deliver_s1   (deliver_s1),
       .sched_slew_count      (store_count),
@@ -430,6 +438,8 @@ module ml_sched_cl_props (
   reg [15:0] tag_epoch;
   reg [26:0] tag_lfsr;
   reg [19:0] tag_count;
+  reg tag_overlay;
+  reg [10:0] tag_state1;
   reg snoop_pending;
   reg slot_pending;
   reg captured_q;
@@ -482,6 +492,7 @@ module ml_sched_cl_props (
         tag_channel <= cmd_channel;
         tag_generation <= cmd_generation;
         tag_epoch <= cmd_epoch;
+        tag_overlay <= cmd_overlay;
       end else begin
         if (capture) computing <= 1'b0;
         if (owned && discard) begin
@@ -500,6 +511,7 @@ module ml_sched_cl_props (
       if (capture) begin
         tag_lfsr  <= slew_store_data[26:0];
         tag_count <= slew_store_data[100:81];
+        tag_state1 <= tag_overlay ? slew_store_data[37:27] : 11'd0;
       end
     end
   end
@@ -515,7 +527,7 @@ module ml_sched_cl_props (
       slew_free_after_state : assert (!captured_q || slew_state == SLEWC_IDLE);
       entry_delivered_owned : assert (!cl_load_valid || (slot_pending && ready));
       entry_unchanged :
-      assert (!cl_load_valid || cl_load_data == {48'd0, tag_epoch, 12'd0,
+      assert (!cl_load_valid || cl_load_data == {21'd0, tag_state1, 16'd0, tag_epoch, 12'd0,
                                                                 tag_count, 5'd0, tag_lfsr});
       entry_busy : assert (!owned || cl_busy);
     end
@@ -534,7 +546,9 @@ module ml_sched_cl_props (
       assert (ready == (entry_state == 3'd2));
       assert (!owned || (entry_channel == tag_channel && entry_generation == tag_generation &&
                          entry_epoch == tag_epoch));
-      assert (!ready || (entry_lfsr == tag_lfsr && entry_count == tag_count));
+      assert (!ready || (entry_lfsr == tag_lfsr && entry_count == tag_count &&
+                         entry_state1 == tag_state1));
+      assert (!owned || entry_overlay == tag_overlay);
       assert (deliver_s1 == cl_load_valid);
       assert (!cl_load_valid || slot_pending);
     end

@@ -22,6 +22,8 @@ module ml_sched_model_tb;
       .track_sample       (bus.track_sample),
       .track_index        (bus.track_index),
       .profile_bus        (bus.profile_bus),
+      .sched_weil_busy    (),
+      .sched_entry_late_event(),
       .host_cmd_valid     (bus.host_cmd_valid),
       .host_cmd_ready     (bus.host_cmd_ready),
       .host_cmd_data      (bus.host_cmd_data),
