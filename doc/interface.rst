@@ -717,8 +717,8 @@ The data written to ``CH_CL_PHASE`` holds the phase and the epoch.
 The checks follow the usual order. A channel that is not active or parked gives
 BAD_STATE, so a request during a disable (parking with disable pending, or disabled) is
 refused. A request while the slew engine works on INIT, SLEW or another CL state, or
-while the band's entry is computing or waiting, gives BUSY. A phase above 74 or a nonzero
-bit 15:7 gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
+while the band's entry is computing or waiting, gives BUSY. A phase above 74, a nonzero
+bit 15:7 or a channel whose profile is in Weil mode gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
 
 CL state of phase j
 ^^^^^^^^^^^^^^^^^^^

@@ -259,7 +259,8 @@ module ml_sched_cmd (
   wire sched_cmd_nco_legal = sched_cmd_head_data[NCO_MOVE_LSB+:2] != 2'b10;
   wire sched_cmd_slew_legal = sched_cmd_head_data[LANE_BITS-1:ML_SLEW_BITS] == 0;
   wire [CL_PHASE_BITS-1:0] sched_cmd_cl_phase = sched_cmd_head_data[CL_PHASE_LSB+:CL_PHASE_BITS];
-  wire sched_cmd_cl_legal = sched_cmd_head_data[CL_FIELD_BITS-1:CL_PHASE_BITS] == 0 &&
+  wire sched_cmd_cl_legal = !sched_cmd_chan_weil &&
+      sched_cmd_head_data[CL_FIELD_BITS-1:CL_PHASE_BITS] == 0 &&
       sched_cmd_cl_phase <= CL_PHASE_LAST[CL_PHASE_BITS-1:0];
 
   reg sched_cmd_write_value_legal;
