@@ -591,7 +591,7 @@ which for an active channel is the value at the end of its last slot.
      - pending code rate
    * - 11
      - PEND_BLOCK
-     - effective block 15:0 of the pending update
+     - effective block 15:0 of the pending update, code move 17:16 (see *Code moves*)
    * - 12 to 15
      - word 3
      - carrier phase, carrier whole cycles, code fraction, integrated chip count
@@ -717,8 +717,8 @@ The data written to ``CH_CL_PHASE`` holds the phase and the epoch.
 The checks follow the usual order. A channel that is not active or parked gives
 BAD_STATE, so a request during a disable (parking with disable pending, or disabled) is
 refused. A request while the slew engine works on INIT, SLEW or another CL state, or
-while the band's entry is computing or waiting, gives BUSY. A phase above 74 or a nonzero
-bit 15:7 gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
+while the band's entry is computing or waiting, gives BUSY. A phase above 74, a nonzero
+bit 15:7 or a channel whose profile is in Weil mode gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
 
 CL state of phase j
 ^^^^^^^^^^^^^^^^^^^
@@ -1093,8 +1093,10 @@ and the TMBOC slot of that chip, T mod 33 for L1C, in word 5 of the context.
    * - 91:81
      - overlay count (counter 0 field)
 
-The generator millisecond count, slot parity, secondary indices and the dump millisecond
-count run as in LFSR mode. Each composite chip that the generator produces in Weil mode,
+In Weil mode every bit of word 5 outside these fields is 0. A slot at or above 33 runs on
+to its 6-bit wrap, and T at or above N + 7 is not defined. The generator millisecond
+count, slot parity, secondary indices and the dump millisecond count run as in LFSR mode.
+Each composite chip that the generator produces in Weil mode,
 with code index t = T + 5 modulo N + 7 and slot s = the slot of entry 0 plus 5 modulo 33,
 is made as follows.
 
@@ -1192,9 +1194,10 @@ after which firmware wants bit k.
 INIT and SLEW in Weil mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-INIT of a channel on a Weil profile sets T = 0, the slot of entry 0 to 0, the overlay to
-its initial states and count 0, and then produces five chips, so the prompt is chip 2
-and the generator millisecond count is 5. Every other field is set as in LFSR mode.
+INIT of a channel on a Weil profile makes chips 0 to 4 of the code period without
+clocking the overlay at chip 0. It leaves T = 0, the slot of entry 0 at 0 and the overlay
+at its initial states with count 0 (bit 0), so the prompt is chip 2 and the generator
+millisecond count is 5. Every other field is set as in LFSR mode.
 
 SLEW N advances the channel by N chips exactly as N generator steps of the chip rule
 would, with T modulo N + 7, the slot modulo 33, the overlay clocked at each chip 0, and
@@ -1700,7 +1703,9 @@ band). The command word has the source bit 1, the channel and generation of the 
 arguments 0 and 1 from rs and rt, and the data (argument 2) from AUX for ``cmd``.
 ``nco`` sends opcode CMD_NCO with lane 0 and the data EFFBLOCK, so the update takes
 effect at the dump's block plus 8, or late if it waits in the slot past that block (see
-*NCO updates*). ``cmd`` accepts any opcode, and the scheduler rejects or executes it. The
+*NCO updates*). ``cmd`` accepts any opcode, and the scheduler rejects or executes it.
+An update with a code move (see *Code moves*) is therefore sent as ``cmd`` with opcode NCO,
+lane 0 and AUX holding the effective block in bits 15:0 and the move in bits 17:16. The
 scheduler's result returns on ``loop_result_valid``. Results with a status other than OK
 are counted in ``LOOP_RESULT_ERRORS`` and are otherwise not visible to the program.
 
@@ -1729,7 +1734,8 @@ record is being sent waits until the cycle after its beat 3.
      - band, channel, generation
      - the dump being served
    * - 23:16
-     - routine status
+     - routine status (the loop program puts the routine in 19:16 and the latest code
+       move in 21:20)
      - rs[7:0]
    * - 31:24
      - lock flags
@@ -2020,7 +2026,7 @@ used. Gaps are filled with ``nop``. The number of lines is the value for
 - An expression is a number (decimal, ``0x`` hexadecimal or ``0b`` binary, with an
   optional minus sign), a label, a constant, or such terms joined by ``+`` and ``-``.
   Command opcodes may be written by name (``write``, ``enable``, ``disable``, ``park``,
-  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``) and soft kinds as
+  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``, ``overlay``) and soft kinds as
   ``prompt``, ``data_power`` and ``pilot_power``.
 - ``.equ name, expression`` defines a constant. ``.org expression`` continues at that
   address, which must not be below the current one. ``.word expression`` places a raw
