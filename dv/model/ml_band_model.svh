@@ -240,7 +240,8 @@ class ml_band_model;
           if (s != RUN_ACTIVE && s != RUN_PARKED) status = CMD_BAD_STATE;
           else if (slew_busy || cl_open()) status = CMD_BUSY;
           else if (cmd.data[CL_FIELD_BITS-1:CL_PHASE_BITS] != 0 ||
-                   int'(cmd.data[CL_PHASE_LSB+:CL_PHASE_BITS]) > CL_PHASE_LAST)
+                   int'(cmd.data[CL_PHASE_LSB+:CL_PHASE_BITS]) > CL_PHASE_LAST ||
+                   engine.profiles[ctx[c].profile()].weil_mode())
             status = CMD_BAD_VALUE;
           else begin
             slew_busy = 1'b1;

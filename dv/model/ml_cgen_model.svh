@@ -162,7 +162,7 @@ class ml_cgen_model;
     end
     entry[WIN_MS_START_BIT] = (c.gen_ms == 0);
     c.window = {entry, c.window[ML_WINDOW_BITS-1:ML_WINDOW_ENTRY_BITS]};
-    c.set_code_index((c.code_index() + 1) % length, (c.tmboc_slot() + 1) % TMBOC_SLOTS);
+    c.set_code_index((c.code_index() + 1) % length, next_slot(c.tmboc_slot()));
 
     c.gen_ms = c.gen_ms + 1'b1;
     if (c.gen_ms == p.ms_chips) begin
@@ -175,6 +175,11 @@ class ml_cgen_model;
       end
     end
     c.parity = ~c.parity;
+  endfunction
+
+  // A slot at or above 33 runs on to its 6-bit wrap.
+  static function int next_slot(int slot);
+    return slot == TMBOC_SLOTS - 1 ? 0 : (slot + 1) % (1 << TMBOC_SLOT_BITS);
   endfunction
 
   // Generator of a Weil channel after INIT: T and the slot of entry 0 at 0,

@@ -743,8 +743,14 @@ module ml_model_tb;
     cmd.data = 32'h0003_0001;
     result = band.command(cmd);
     check(result[RESULT_STATUS_LSB+:3] == CMD_BUSY, "CL_PHASE while an overlay computes");
+    check(ml_cgen_model::next_slot(32) == 0 && ml_cgen_model::next_slot(33) == 34 &&
+          ml_cgen_model::next_slot(63) == 0, "slot wrap");
     band.finish_slew();
     check(band.cl_state == CL_WAITING && band.cl_count == 1799, "overlay entry ready");
+    cmd.op = CMD_CL_PHASE;
+    cmd.data = 32'h0003_0001;
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BUSY, "CL_PHASE while an overlay waits");
     check(band.status_word(2)[CL_STATUS_LSB+:3] == CL_WAITING, "overlay entry status");
     cmd.op = CMD_NCO;
     cmd.data = 32'h0002_0010;
@@ -758,6 +764,12 @@ module ml_model_tb;
     void'(band.command(cmd));
     check(band.cl_state == CL_DISCARDED && !band.weil_busy(), "DISABLE discards, table free");
     check(band.table_access(1'b1, TABLE_DATA_OFFSET, 32'h5555_5555, read_data), "write after DISABLE");
+    cmd.op = CMD_ENABLE;
+    void'(band.command(cmd));
+    cmd.op = CMD_CL_PHASE;
+    cmd.data = 32'h0003_0001;
+    result = band.command(cmd);
+    check(result[RESULT_STATUS_LSB+:3] == CMD_BAD_VALUE, "CL_PHASE on a Weil channel");
 
     // A non-Weil channel gets BAD_VALUE for OVERLAY
     cmd.channel = 3;
