@@ -931,7 +931,7 @@ With the engine's drain of six cycles the slot overhead is 36 cycles and a full 
 takes 13,152 cycles (``make test TESTS=sched_full_load``). The Weil prime moved the first
 sample to slot cycle 22, so the overhead is now 30 cycles plus the drain, and a drain of
 10 cycles reaches exactly 40 and 13,248 (``sched_l1c2``). A drain of 20 cycles no longer
-fits, and ``sched_drain20`` of the scheduler's own testbench fails its overhead assertion.
+fits, so the scheduler's own testbench runs ``sched_drain10`` in its place.
 
 The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
 the undefined opcodes 10 to 15, and the model answers BAD_VALUE
