@@ -158,18 +158,17 @@ units either way and leaves the stored rate without it.
 
 We read the specification as follows where it leaves room.
 
-- INIT in Weil mode leaves T and the slot at 0 with chips 0 to 4 in the window, all made
-  with overlay bit 0. The five fill chips never clock the overlay.
 - A TMBOC arm on a profile that is not in Weil mode has no slot, so it acts as BOC(1,1).
 - Modulation 3 acts as BPSK everywhere, so a gated correlator on such an arm is accepted.
 - The LFSR restart bits have no effect in Weil mode.
 - A CFG write that changes the profile of a parked channel that has been active since its
   ENABLE is refused with BAD_STATE at the state check, ahead of the value checks.
-- Lane 11 keeps bits 17:0 of the NCO data, so the move reads back in bits 17:16.
 - An overlay entry installs only its 11-bit states, so bits 26:11 of word 5 stay zero.
-  Word 5 of a Weil channel keeps only the Weil fields, and every other bit is stored as 0.
 - The soft symbol of mode 5 follows the formula y = sign(v) x min(\|v\| >> shift, 127)
   as written, so a value that shifts to 0 gives 0 whatever its sign.
+- A CL or overlay state is computed from the context and profile as they were when the
+  request executed, because the slew engine loads them then. A WRITE of INIT0 or INIT1
+  while the state is computed changes only the next request.
 
 .. list-table::
    :header-rows: 1
