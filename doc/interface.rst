@@ -951,8 +951,7 @@ The L1 engine holds one table of 16,384 bits in a single-port SRAM. Bit k of the
 bit k mod 32 of table word k >> 5. For a Weil length N, firmware loads bit k with L(k mod
 N) for k from 0 to N + 63, where L is the Legendre sequence of the prime N: L(0) = 0, and
 for k from 1 to N - 1, L(k) = 1 if k is a square modulo N and 0 otherwise. The 64 bits past
-N repeat bits 0 to 63, so the engine reads every stream without a wrap. N may be at most
-16,320. L1C uses N = 10,223.
+N repeat bits 0 to 63. N may be at most 16,320. L1C uses N = 10,223.
 
 Firmware reaches the table through the table page (``REG_TABLE_BASE``), which the L1 band
 serves.
@@ -1064,8 +1063,8 @@ Lane 40 is written and read like the other configuration lanes (WRITE accepted i
 disabled and parked, bits 31:27 zero). It is kept apart from the channel's ten words, in
 lane c mod 4 of context array word 240 + c / 4, so every channel's context still fits the
 256-word array. When the channel's profile is in Weil mode, a WRITE of lane 8 or 40 also
-needs w from 1 to N - 1 and p from 1 to N, with N of the profile as active at that
-moment, or it gives BAD_VALUE. The other lanes keep their meaning.
+needs w from 1 to N - 1 (and at most 8,191, the 13-bit field) and p from 1 to N, with N
+of the profile as active at that moment, or it gives BAD_VALUE. The other lanes keep their meaning.
 
 Chips of a Weil arm
 ~~~~~~~~~~~~~~~~~~~
@@ -1135,7 +1134,9 @@ modulation m takes the entry's reference times
   otherwise.
 
 q is taken from p before the entry clamp, so a correlator clamped to entry 0 or 4 still
-sees its own subcarrier position. Gated correlators use no subcarrier. A WRITE of a
+sees its own subcarrier position. Gated correlators use no subcarrier. In LFSR mode every
+window entry's TMBOC flag is clear, so a TMBOC arm acts as BOC(1,1). Only the L1 engine
+forms subcarrier signs, and on L2 and L5 every modulation acts as BPSK. A WRITE of a
 correlator lane is refused with BAD_VALUE when a correlator is gated on an arm whose
 modulation is not BPSK, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
 arm that is not TMBOC, judged with the channel's profile as active at that moment.

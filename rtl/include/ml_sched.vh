@@ -14,8 +14,8 @@ localparam [3:0] SEQ_HOLD = 4'd8;  // sched_hold stretches the pass between slot
 
 // SLOT TIMING
 localparam integer SEQ_COUNT_BITS = 10;
-localparam integer SEQ_LOAD_CYCLES = 12;  // ten reads and the read latency
-localparam integer SEQ_BUFFER_FIRST_READ = 10;  // load cycle that reads sample word 0
+localparam integer SEQ_LOAD_CYCLES = 22;  // eleven reads, the read latency and the Weil start
+localparam integer SEQ_BUFFER_FIRST_READ = 20;  // load cycle that reads sample word 0
 localparam integer SEQ_STORE_WORDS = 7;
 localparam integer SEQ_WINDOW_LAST = 500;  // last stream cycle a command may start in
 

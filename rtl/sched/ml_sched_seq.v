@@ -102,10 +102,10 @@ module ml_sched_seq (
   // The load reads the Weil lane and then words 0 to 9, and lasts long enough
   // for the engine to prime its table streams after word 5.
   localparam integer HALF_WORD_BITS = ML_BUFFER_ADDR_BITS - 1;
-  localparam integer SLOT_LOAD_CYCLES = 22;
+  localparam integer SLOT_LOAD_CYCLES = SEQ_LOAD_CYCLES;
   localparam [SEQ_COUNT_BITS-1:0] LOAD_LAST = SLOT_LOAD_CYCLES[SEQ_COUNT_BITS-1:0] - 1'b1;
   localparam [SEQ_COUNT_BITS-1:0] LOAD_READS = ML_CTX_WORDS[SEQ_COUNT_BITS-1:0] + 1'b1;
-  localparam [SEQ_COUNT_BITS-1:0] BUFFER_FIRST_READ = LOAD_LAST - 1'b1;
+  localparam [SEQ_COUNT_BITS-1:0] BUFFER_FIRST_READ = SEQ_BUFFER_FIRST_READ[SEQ_COUNT_BITS-1:0];
   localparam [ML_CTX_INDEX_BITS-1:0] WEIL_INDEX = CTX_W_WEIL[ML_CTX_INDEX_BITS-1:0];
   localparam [ML_CTX_ADDR_BITS-1:0] WEIL_BASE = CTX_WEIL_BASE[ML_CTX_ADDR_BITS-1:0];
   localparam [SEQ_COUNT_BITS-1:0] STREAM_LAST = ML_BLOCK_SAMPLES[SEQ_COUNT_BITS-1:0] - 1'b1;
