@@ -217,8 +217,10 @@ For each channel of a pass the scheduler runs one slot.
    ``eng_generation`` (4), ``eng_activate``, ``eng_pending``, ``eng_replaced`` and
    ``eng_overrun`` are valid with it and held until the next slot start. ``eng_activate`` marks the channel's first
    block after activation.
-2. Words 0 to 9 follow in order on ``eng_load_valid``, ``eng_load_index`` (4) and
-   ``eng_load_data`` (128), at most one a cycle.
+2. Index 11 (the channel's Weil lane in bits 31:0) and then words 0 to 9 follow in order
+   on ``eng_load_valid``, ``eng_load_index`` (4) and ``eng_load_data`` (128), at most one
+   a cycle. In Weil mode the first sample comes at least 14 cycles after word 5, which
+   the engine needs to start its table streams.
 3. The 512 samples follow on ``eng_sample_valid``, ``eng_sample_data`` (8),
    ``eng_sample_index`` (9) and ``eng_sample_last``. There may be idle cycles between
    samples.

@@ -812,9 +812,9 @@ SRAM powers up with random contents. Every test prepares all 24 channels first.
      - 24 active channels with NCO updates and READs for four full passes. Every slot and
        pass in every test is checked against 40 cycles of overhead and 13,248 cycles.
 
-With the engine's drain of six cycles the slot overhead is 26 cycles and a full pass
-takes 12,912 cycles. The overhead is 20 cycles plus the drain, so a drain of 20 cycles
-reaches exactly 40 and 13,248.
+With the engine's drain of seven cycles the slot overhead is 37 cycles and a full pass
+takes 13,177 cycles. The overhead is 30 cycles plus the drain, so a drain of 10 cycles
+reaches exactly 40 cycles a slot.
 
 The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
 the undefined opcodes 10 to 15, and the model answers BAD_VALUE
