@@ -926,11 +926,12 @@ is enabled again. The engine stub also checks that a Weil channel's slot loads i
 and the pulses of ``sched_entry_late_event`` are counted against the model's late
 entries.
 
-With the engine's drain of six cycles the slot overhead is 36 cycles and a full pass
+With the bench's drain of six cycles the slot overhead is 36 cycles and a full pass
 takes 13,152 cycles (``make test TESTS=sched_full_load``). The Weil prime moved the first
-sample to slot cycle 22, so the overhead is now 30 cycles plus the drain, and a drain of
-10 cycles reaches exactly 40 and 13,248 (``sched_l1c2``). A drain of 20 cycles no longer
-fits, so the scheduler's own testbench runs ``sched_drain10`` in its place.
+sample to slot cycle 22, so the overhead is now 30 cycles plus the drain. The engine's
+drain of seven cycles gives 37, and a drain of 10 cycles reaches exactly 40 cycles a slot
+and 13,248 a pass (``sched_l1c2``). A drain of 20 cycles no longer fits, so the
+scheduler's own testbench runs ``sched_drain10`` in its place.
 
 The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
 the undefined opcodes 10 to 15, and the model answers BAD_VALUE

@@ -146,11 +146,13 @@ class ml_engine_model;
     return ml_cgen_model::window_reference(c, e, arm);
   endfunction
 
-  // Reference of correlator j with its subcarrier, for any profile
+  // Reference of correlator j with its subcarrier. Only the L1 engine forms
+  // subcarriers, and on L2 and L5 every modulation acts as BPSK.
   function int correlator_reference(ml_ctx c, ml_profile p, int j, int position);
     int arm = c.corr_arm(j);
     if (!c.corr_gated(j)) begin
       int e = clamp(floor256(position), -2, 2) + 2;
+      if (band != ML_BAND_L1) return entry_reference(c, p, e, arm);
       return entry_reference(c, p, e, arm) * subcarrier(c, p, j, e, position);
     end else begin
       int e = clamp(floor256(position + 128), -1, 2);
