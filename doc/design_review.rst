@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before any RTL was written by reviewers who had no part in
 it. They worked concrete cases through the plan and reported only faults they could show.
-A second reading of the plan against the requirements added four cases (S1 to S4). Each
+A second reading of the plan against the requirements added four cases (S1 to S4), and
+the L1C addition was reviewed the same way before its RTL (L1 to L4). Each
 row gives the failing case, its severity, the fix and the test or run that covers it.
 Tests are named as in the lists of ``dv/tests``, and a test named without a make
 target runs in CI.
@@ -147,3 +148,53 @@ target runs in CI.
        channels, and the result waits in a pending entry owned by the slew engine,
        tagged with generation and epoch, which the engine installs.
      - ``top_cl_phase`` (request on an active channel, entry owned by the slew engine and installed by the engine), ``sched_random1`` (acceptance rules, BUSY and discard), ``slew_seed1``
+   * - L1
+     - Overlay taps taken from the four code profiles. A fourth L1C satellite shares
+       another's taps with its own start state, so its overlay is another sequence, the
+       wiped pilot flips sign on half the dumps and the PLL slips. The slew engine's
+       overlay states are wrong the same way.
+     - high
+     - Overlay taps sit in the channel's context beside the overlay initial states
+       (INIT0 and INIT1 in Weil mode). Profiles keep only what every satellite shares:
+       TMBOC mask, pad, Weil length and overlay length.
+     - ``top_l1c_sky`` (24 L1 channels, 16 of them L1C on their own Weil and insertion
+       indices and overlay polynomials, more satellites than profiles, every dump bit
+       exact), ``make l1c-long`` (``top_l1c_sky_40ms``), ``engine_l1c1``,
+       ``slew_l1c1`` (overlay states after INIT, SLEW and a phase request against the
+       model)
+   * - L2
+     - A side-peak correction half a chip back needs the generator to step backwards,
+       which neither the generator nor the slew engine can do. Dropping the borrow loses
+       lock, and keeping it only in the integrated count leaves a one-chip range error.
+     - medium
+     - The move is a code rate offset of 2^22 a sample over exactly the block of the
+       update's promotion, so everything only advances and the integrated chip count stays
+       the integral of the rates used.
+     - ``engine_weil1`` (moves both ways, integrated chip count against the rate
+       integral), ``engine_l1c1``, ``loop_l1c_side_peak`` (channels half a chip early and
+       late on a side peak moved toward the main peak, code within 0.05 chip after),
+       ``make l1c-long`` (``top_l1c_side_peak``)
+   * - L3
+     - A channel switched from C/A to L1C keeps its generation. Its queued C/A dump runs
+       the L1C routine, a C/A symbol enters the L1C stream, and the old routine's rate
+       update lands four blocks into L1C tracking.
+     - medium
+     - A profile change is accepted only on a disabled channel, or on a parked one that
+       has not been active since its ENABLE, so a channel that tracked goes through
+       DISABLE and ENABLE and a new generation first.
+     - ``top_l1c_switch`` (C/A to L1C and back on one channel number with a dump queued
+       and an update pending, nothing of the old signal in the new track),
+       ``sched_l1c1`` (profile changes before the first activation accepted, refused
+       after it), ``sched_weil``
+   * - L4
+     - New fields put in spare lanes of a word with another writer. Command writes then
+       zero the engine's TMBOC slot and overlay, or the engine's slot-end store
+       overwrites a rate update written during the channel's pass, lost with no flag.
+     - low
+     - Engine state of Weil mode lives in the engine-owned word 5, configuration in
+       command-owned lanes, and the pilot's Weil lane in words 240 to 245 of the array,
+       which only commands write.
+     - ``top_l1c_corners`` (rate updates and configuration writes during an L1C channel's
+       own pass, every dump and update as the model), ``sched_weil`` (lane 40 of each of
+       the 24 channels written without touching its neighbours)
+
