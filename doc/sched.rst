@@ -112,6 +112,7 @@ not, so the slot overhead does not depend on the signal.
 The next slot starts at cycle 542 + D, so the slot overhead is 30 + D cycles. With the
 engine's D of 7 it is 37 cycles, and 24 channels take 24 x 549 + 1 = 13,177 cycles of
 the 13,312 of a block, within the 13,248 that the budget of 40 cycles a slot allows.
+The budget allows D up to 10.
 
 We did not overlap the prime with the outgoing channel's drain and store. That would
 need the next channel before the selection in the last cycle of the slot, and the run
