@@ -1031,8 +1031,9 @@ LFSRs), pad 0x16 (the chips 0, 1, 1, 0, 1, 0, 0), N = 10,223, overlay length 1,8
 ``ms_chips`` 1,023, code period 10 ms, both arm slot masks 3 and no secondary codes.
 
 In Weil mode the code length is N + 7 chips, which must equal ``ms_chips`` times the code
-period. The three LFSRs are not clocked per chip. LFSR 0 and 1 serve as the overlay
-generators (see *Overlay*), and an arm that is not a Weil arm has reference 0.
+period. The three LFSRs are not clocked per chip and their restart bits have no effect.
+LFSR 0 and 1 serve as the overlay generators (see *Overlay*), and an arm that is not a
+Weil arm has reference 0.
 
 Channel settings in Weil mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1136,7 +1137,8 @@ modulation m takes the entry's reference times
 q is taken from p before the entry clamp, so a correlator clamped to entry 0 or 4 still
 sees its own subcarrier position. Gated correlators use no subcarrier. In LFSR mode every
 window entry's TMBOC flag is clear, so a TMBOC arm acts as BOC(1,1). Only the L1 engine
-forms subcarrier signs, and on L2 and L5 every modulation acts as BPSK. A WRITE of a
+forms subcarrier signs, and on L2 and L5 every modulation acts as BPSK. Modulation 3 acts
+as BPSK for these rules too. A WRITE of a
 correlator lane is refused with BAD_VALUE when a correlator is gated on an arm whose
 modulation is not BPSK, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
 arm that is not TMBOC, judged with the channel's profile as active at that moment.
@@ -3015,8 +3017,9 @@ processor passes the data-arm prompt of each dump, and a value is placed by its 
 like any other, with a zero value for a missing epoch.
 
 A value v becomes the soft symbol y = sign(v) x min(\|v\| >> shift, 127), an 8-bit two's
-complement number from -127 to 127, with the shift of the channel configuration. A
-negative v gives a negative y, and a zero value gives y = 0, the erasure. Eight symbols
+complement number from -127 to 127, with the shift of the channel configuration. y has
+the sign of v unless \|v\| >> shift is 0, which gives 0, and a missing value gives y = 0,
+the erasure. Eight symbols
 fill a decoded record with source 3 (see *Records*). Symbols that do not yet fill a
 record are lost when the state is reset (new generation, mode or short flag, or a
 distance above ``SYM_GAP_MAX``). ``SYM_STATUS`` shows only the started bit
