@@ -26,7 +26,7 @@ UNITS = {
     "ml_corr": (["rtl/corr/"], "engine_random1"),
     "ml_cgen": (["rtl/cgen/ml_cgen.v", "rtl/cgen/ml_cgen_step.v"], "engine_random1"),
     "ml_cgen_slew": (["rtl/cgen/ml_cgen_slew"], "slew_model1"),
-    "ml_cgen_weil": (["rtl/cgen/ml_cgen_weil"], "engine_l1c1,engine_weil1"),
+    "ml_cgen_weil": (["rtl/cgen/ml_cgen_weil"], "engine_l1c1"),
     "ml_host": (["rtl/host/"], "host_seed1"),
     "ml_loop": (["rtl/loop/"], "loop_smoke_isa,loop_smoke_dumps,loop_smoke_mailbox,loop_smoke_limit,"
                 "loop_smoke_halt,loop_smoke_units"),

@@ -7,7 +7,7 @@ bounded
 stream: mode prove
 stream: depth 3
 reach: mode cover
-reach: depth 56
+reach: depth 80
 bounded: mode bmc
 bounded: depth 24
 
