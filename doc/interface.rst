@@ -591,7 +591,7 @@ which for an active channel is the value at the end of its last slot.
      - pending code rate
    * - 11
      - PEND_BLOCK
-     - effective block 15:0 of the pending update
+     - effective block 15:0 of the pending update, code move 17:16 (see *Code moves*)
    * - 12 to 15
      - word 3
      - carrier phase, carrier whole cycles, code fraction, integrated chip count
@@ -717,8 +717,8 @@ The data written to ``CH_CL_PHASE`` holds the phase and the epoch.
 The checks follow the usual order. A channel that is not active or parked gives
 BAD_STATE, so a request during a disable (parking with disable pending, or disabled) is
 refused. A request while the slew engine works on INIT, SLEW or another CL state, or
-while the band's entry is computing or waiting, gives BUSY. A phase above 74 or a nonzero
-bit 15:7 gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
+while the band's entry is computing or waiting, gives BUSY. A phase above 74, a nonzero
+bit 15:7 or a channel whose profile is in Weil mode gives BAD_VALUE. The result is given when the slew engine starts, as for INIT.
 
 CL state of phase j
 ^^^^^^^^^^^^^^^^^^^
@@ -951,8 +951,7 @@ The L1 engine holds one table of 16,384 bits in a single-port SRAM. Bit k of the
 bit k mod 32 of table word k >> 5. For a Weil length N, firmware loads bit k with L(k mod
 N) for k from 0 to N + 63, where L is the Legendre sequence of the prime N: L(0) = 0, and
 for k from 1 to N - 1, L(k) = 1 if k is a square modulo N and 0 otherwise. The 64 bits past
-N repeat bits 0 to 63, so the engine reads every stream without a wrap. N may be at most
-16,320. L1C uses N = 10,223.
+N repeat bits 0 to 63. N may be at most 16,320. L1C uses N = 10,223.
 
 Firmware reaches the table through the table page (``REG_TABLE_BASE``), which the L1 band
 serves.
@@ -1032,8 +1031,9 @@ LFSRs), pad 0x16 (the chips 0, 1, 1, 0, 1, 0, 0), N = 10,223, overlay length 1,8
 ``ms_chips`` 1,023, code period 10 ms, both arm slot masks 3 and no secondary codes.
 
 In Weil mode the code length is N + 7 chips, which must equal ``ms_chips`` times the code
-period. The three LFSRs are not clocked per chip. LFSR 0 and 1 serve as the overlay
-generators (see *Overlay*), and an arm that is not a Weil arm has reference 0.
+period. The three LFSRs are not clocked per chip and their restart bits have no effect.
+LFSR 0 and 1 serve as the overlay generators (see *Overlay*), and an arm that is not a
+Weil arm has reference 0.
 
 Channel settings in Weil mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1064,8 +1064,8 @@ Lane 40 is written and read like the other configuration lanes (WRITE accepted i
 disabled and parked, bits 31:27 zero). It is kept apart from the channel's ten words, in
 lane c mod 4 of context array word 240 + c / 4, so every channel's context still fits the
 256-word array. When the channel's profile is in Weil mode, a WRITE of lane 8 or 40 also
-needs w from 1 to N - 1 and p from 1 to N, with N of the profile as active at that
-moment, or it gives BAD_VALUE. The other lanes keep their meaning.
+needs w from 1 to N - 1 (and at most 8,191, the 13-bit field) and p from 1 to N, with N
+of the profile as active at that moment, or it gives BAD_VALUE. The other lanes keep their meaning.
 
 Chips of a Weil arm
 ~~~~~~~~~~~~~~~~~~~
@@ -1093,8 +1093,10 @@ and the TMBOC slot of that chip, T mod 33 for L1C, in word 5 of the context.
    * - 91:81
      - overlay count (counter 0 field)
 
-The generator millisecond count, slot parity, secondary indices and the dump millisecond
-count run as in LFSR mode. Each composite chip that the generator produces in Weil mode,
+In Weil mode every bit of word 5 outside these fields is 0. A slot at or above 33 runs on
+to its 6-bit wrap, and T at or above N + 7 is not defined. The generator millisecond
+count, slot parity, secondary indices and the dump millisecond count run as in LFSR mode.
+Each composite chip that the generator produces in Weil mode,
 with code index t = T + 5 modulo N + 7 and slot s = the slot of entry 0 plus 5 modulo 33,
 is made as follows.
 
@@ -1133,7 +1135,10 @@ modulation m takes the entry's reference times
   otherwise.
 
 q is taken from p before the entry clamp, so a correlator clamped to entry 0 or 4 still
-sees its own subcarrier position. Gated correlators use no subcarrier. A WRITE of a
+sees its own subcarrier position. Gated correlators use no subcarrier. In LFSR mode every
+window entry's TMBOC flag is clear, so a TMBOC arm acts as BOC(1,1). Only the L1 engine
+forms subcarrier signs, and on L2 and L5 every modulation acts as BPSK. Modulation 3 acts
+as BPSK for these rules too. A WRITE of a
 correlator lane is refused with BAD_VALUE when a correlator is gated on an arm whose
 modulation is not BPSK, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
 arm that is not TMBOC, judged with the channel's profile as active at that moment.
@@ -1192,9 +1197,10 @@ after which firmware wants bit k.
 INIT and SLEW in Weil mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-INIT of a channel on a Weil profile sets T = 0, the slot of entry 0 to 0, the overlay to
-its initial states and count 0, and then produces five chips, so the prompt is chip 2
-and the generator millisecond count is 5. Every other field is set as in LFSR mode.
+INIT of a channel on a Weil profile makes chips 0 to 4 of the code period without
+clocking the overlay at chip 0. It leaves T = 0, the slot of entry 0 at 0 and the overlay
+at its initial states with count 0 (bit 0), so the prompt is chip 2 and the generator
+millisecond count is 5. Every other field is set as in LFSR mode.
 
 SLEW N advances the channel by N chips exactly as N generator steps of the chip rule
 would, with T modulo N + 7, the slot modulo 33, the overlay clocked at each chip 0, and
@@ -1700,7 +1706,9 @@ band). The command word has the source bit 1, the channel and generation of the 
 arguments 0 and 1 from rs and rt, and the data (argument 2) from AUX for ``cmd``.
 ``nco`` sends opcode CMD_NCO with lane 0 and the data EFFBLOCK, so the update takes
 effect at the dump's block plus 8, or late if it waits in the slot past that block (see
-*NCO updates*). ``cmd`` accepts any opcode, and the scheduler rejects or executes it. The
+*NCO updates*). ``cmd`` accepts any opcode, and the scheduler rejects or executes it.
+An update with a code move (see *Code moves*) is therefore sent as ``cmd`` with opcode NCO,
+lane 0 and AUX holding the effective block in bits 15:0 and the move in bits 17:16. The
 scheduler's result returns on ``loop_result_valid``. Results with a status other than OK
 are counted in ``LOOP_RESULT_ERRORS`` and are otherwise not visible to the program.
 
@@ -1729,7 +1737,8 @@ record is being sent waits until the cycle after its beat 3.
      - band, channel, generation
      - the dump being served
    * - 23:16
-     - routine status
+     - routine status (the loop program puts the routine in 19:16 and the latest code
+       move in 21:20)
      - rs[7:0]
    * - 31:24
      - lock flags
@@ -2020,7 +2029,7 @@ used. Gaps are filled with ``nop``. The number of lines is the value for
 - An expression is a number (decimal, ``0x`` hexadecimal or ``0b`` binary, with an
   optional minus sign), a label, a constant, or such terms joined by ``+`` and ``-``.
   Command opcodes may be written by name (``write``, ``enable``, ``disable``, ``park``,
-  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``) and soft kinds as
+  ``init``, ``slew``, ``start``, ``nco``, ``cl_phase``, ``read``, ``overlay``) and soft kinds as
   ``prompt``, ``data_power`` and ``pilot_power``.
 - ``.equ name, expression`` defines a constant. ``.org expression`` continues at that
   address, which must not be below the current one. ``.word expression`` places a raw
@@ -3008,8 +3017,9 @@ processor passes the data-arm prompt of each dump, and a value is placed by its 
 like any other, with a zero value for a missing epoch.
 
 A value v becomes the soft symbol y = sign(v) x min(\|v\| >> shift, 127), an 8-bit two's
-complement number from -127 to 127, with the shift of the channel configuration. A
-negative v gives a negative y, and a zero value gives y = 0, the erasure. Eight symbols
+complement number from -127 to 127, with the shift of the channel configuration. y has
+the sign of v unless \|v\| >> shift is 0, which gives 0, and a missing value gives y = 0,
+the erasure. Eight symbols
 fill a decoded record with source 3 (see *Records*). Symbols that do not yet fill a
 record are lost when the state is reset (new generation, mode or short flag, or a
 distance above ``SYM_GAP_MAX``). ``SYM_STATUS`` shows only the started bit

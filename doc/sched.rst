@@ -112,6 +112,7 @@ not, so the slot overhead does not depend on the signal.
 The next slot starts at cycle 542 + D, so the slot overhead is 30 + D cycles. With the
 engine's D of 7 it is 37 cycles, and 24 channels take 24 x 549 + 1 = 13,177 cycles of
 the 13,312 of a block, within the 13,248 that the budget of 40 cycles a slot allows.
+The budget allows D up to 10.
 
 We did not overlap the prime with the outgoing channel's drain and store. That would
 need the next channel before the selection in the last cycle of the slot, and the run
@@ -423,16 +424,17 @@ its check. Every result, counter, ``CH_STATUS`` and generation event is compared
      - Worst slot overhead
      - Pass of 24 channels, ``sched_pass_start`` to the end of the last store
    * - 1
-     - 21 cycles
-     - 12,793 cycles
-   * - 6 (``ml_corr``)
-     - 26 cycles
-     - 12,913 cycles
-   * - 20
+     - 31 cycles
+     - 13,033 cycles
+   * - 7 (``ml_corr``)
+     - 37 cycles
+     - 13,177 cycles
+   * - 10
      - 40 cycles
      - 13,249 cycles
 
-With D of 21 the checker reports a slot above the 40-cycle limit.
+The figures come from ``ml_sched_tb`` with ``+drain=D`` on the slot timeline with the
+Weil lane load. With D of 11 the checker reports a slot above the 40-cycle limit.
 
 Flops
 -----

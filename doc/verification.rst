@@ -158,18 +158,17 @@ units either way and leaves the stored rate without it.
 
 We read the specification as follows where it leaves room.
 
-- INIT in Weil mode leaves T and the slot at 0 with chips 0 to 4 in the window, all made
-  with overlay bit 0. The five fill chips never clock the overlay.
 - A TMBOC arm on a profile that is not in Weil mode has no slot, so it acts as BOC(1,1).
 - Modulation 3 acts as BPSK everywhere, so a gated correlator on such an arm is accepted.
 - The LFSR restart bits have no effect in Weil mode.
 - A CFG write that changes the profile of a parked channel that has been active since its
   ENABLE is refused with BAD_STATE at the state check, ahead of the value checks.
-- Lane 11 keeps bits 17:0 of the NCO data, so the move reads back in bits 17:16.
 - An overlay entry installs only its 11-bit states, so bits 26:11 of word 5 stay zero.
-  Word 5 of a Weil channel keeps only the Weil fields, and every other bit is stored as 0.
 - The soft symbol of mode 5 follows the formula y = sign(v) x min(\|v\| >> shift, 127)
   as written, so a value that shifts to 0 gives 0 whatever its sign.
+- A CL or overlay state is computed from the context and profile as they were when the
+  request executed, because the slew engine loads them then. A WRITE of INIT0 or INIT1
+  while the state is computed changes only the next request.
 
 .. list-table::
    :header-rows: 1
@@ -927,11 +926,12 @@ is enabled again. The engine stub also checks that a Weil channel's slot loads i
 and the pulses of ``sched_entry_late_event`` are counted against the model's late
 entries.
 
-With the engine's drain of six cycles the slot overhead is 36 cycles and a full pass
+With the bench's drain of six cycles the slot overhead is 36 cycles and a full pass
 takes 13,152 cycles (``make test TESTS=sched_full_load``). The Weil prime moved the first
-sample to slot cycle 22, so the overhead is now 30 cycles plus the drain, and a drain of
-10 cycles reaches exactly 40 and 13,248 (``sched_l1c2``). A drain of 20 cycles no longer
-fits, and ``sched_drain20`` of the scheduler's own testbench fails its overhead assertion.
+sample to slot cycle 22, so the overhead is now 30 cycles plus the drain. The engine's
+drain of seven cycles gives 37, and a drain of 10 cycles reaches exactly 40 cycles a slot
+and 13,248 a pass (``sched_l1c2``). A drain of 20 cycles no longer fits, so the
+scheduler's own testbench runs ``sched_drain10`` in its place.
 
 The two random runs are listed as known failures. ``ml_sched`` answers UNSUPPORTED for
 the undefined opcodes 10 to 15, and the model answers BAD_VALUE
@@ -1769,7 +1769,7 @@ keeps its scenario in CI:
 Tests that differ from a kept one in more than the seed stay in CI, because each takes a
 path of its own: idle cycles and ready gaps (``engine_random2`` and ``3``,
 ``engine_latch2``, ``engine_cl2``, ``corr_bringup_busy``, ``time_latch_busy``), the
-engine drain (``sched_seed2``, ``sched_drain20``), the acquisition index wrap
+engine drain (``sched_seed2``, ``sched_drain10``), the acquisition index wrap
 (``acq_random2``, ``acq_aided_l5_wrap``) and the independent benches' settings
 (``time_ref_seed1`` to ``3``, ``sym_ref_*``).
 
