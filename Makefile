@@ -77,9 +77,10 @@ uc5-long:
 l1c-loop-long:
 	TEST_LIST=dv/tests/l1c_loop_long.list TEST_TIMEOUT=3600 scripts/run_tests.sh
 
-# L1C at the top level: the 40 ms L1 sky, the handover and the side peaks, outside CI
+# L1C at the top level outside CI: the L1 sky over 40 ms, the corner run with six
+# overlay periods, the C/A-to-L1C handover and the side peaks
 l1c-long:
-	TEST_LIST=dv/tests/l1c_long.list TEST_TIMEOUT=7200 scripts/run_tests.sh
+	TEST_LIST=dv/tests/l1c_long.list TEST_TIMEOUT=21600 scripts/run_tests.sh
 
 # Aided CM search at the top level, outside CI because it simulates 26 ms
 acq-top-long:
