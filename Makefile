@@ -127,16 +127,18 @@ place:
 	  RESULTS_DIR=$(CURDIR)/build/syn/results/asap7/ml_baseband/base \
 	  openroad -no_init -exit syn/report_place.tcl | grep -v WARNING | tee build/syn/place_timing.txt
 
-# Layout of every unit with the OpenROAD flow on ASAP7, two units at a time, each from
+# Layout of every unit with the OpenROAD flow on ASAP7, one unit at a time, each from
 # syn/config.mk and syn/constraints.sdc, then the table of their sign-off figures,
-# outside CI (several hours). A unit whose flow fails leaves its reports missing, and
+# outside CI (most of a day). A unit whose flow fails leaves its reports missing, and
 # the table then fails it. The acquisition unit waits for the FFT and the spectrum,
-# which enter it as hardened blocks.
+# which enter it as hardened blocks. Detailed routing of the larger units takes 10 to
+# 15 GB, so PNR_JOBS=2 suits only a machine with twice that free.
 PNR_UNITS ?= fft acq_spectrum acq fe fe_input sched corr cgen_slew loop sym time host
+PNR_JOBS ?= 1
 
 pnr:
 	mkdir -p build/pnr
-	$(MAKE) -k -j 2 $(addprefix pnr-,$(PNR_UNITS)) || true
+	$(MAKE) -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_UNITS)) || true
 	python3 scripts/pnr_report.py build/pnr $(PNR_UNITS) >build/pnr/summary.txt; \
 	  status=$$?; cat build/pnr/summary.txt; exit $$status
 

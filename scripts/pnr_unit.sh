@@ -8,7 +8,7 @@ mkdir -p "$work"
 # The flow's makefile names some files only as by-products of other steps, so it
 # runs serially even when make pnr runs two units side by side.
 flow=(env -u MAKEFLAGS -u MFLAGS make -C syn -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" UNIT="$unit"
-  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-3}")
+  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-2}")
 
 echo "pnr: $unit started $(date -u +%H:%M)"
 if ! "${flow[@]}" finish >"$work/$unit.log" 2>&1; then

@@ -69,10 +69,24 @@ $(foreach b,$(HARD_BLOCKS),$(eval $(call hard_abstract,$(b))))
 endif
 
 # FLOORPLAN
-# The FFT holds 32 SRAM macros and the whole block 117, so the FFT, the acquisition
-# unit around it and the block keep the lower utilization that leaves the macro placer
-# room.
-ifneq ($(filter baseband acq fft,$(UNIT)),)
+# The whole block holds 117 SRAM macros, so it and the acquisition unit keep the lower
+# utilization that leaves the macro placer room. In the FFT and the symbol path the
+# macros take most of the area, and the macro placer left 10 um around each of them on
+# a die far larger than the logic needs (232 by 232 um for the FFT), which took the
+# detailed router past 10 GB. Their macros are placed by syn/macro_place.tcl instead, in
+# abutting columns, and the die is sized around them. The aspect ratio makes the core
+# just taller than a column of four FFT macros or one decision RAM of the symbol path.
+ifeq ($(UNIT),fft)
+export CORE_UTILIZATION = 70
+export CORE_ASPECT_RATIO = 1.55
+else ifeq ($(UNIT),sym)
+export CORE_UTILIZATION = 60
+export CORE_ASPECT_RATIO = 1.5
+endif
+ifneq ($(filter fft sym,$(UNIT)),)
+export PLACE_DENSITY = 0.6
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
+else ifneq ($(filter baseband acq,$(UNIT)),)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.5
 else
