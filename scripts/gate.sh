@@ -11,8 +11,11 @@ if [[ ! -f $netlist ]]; then
   exit 1
 fi
 
-# The Verilator file list names the netlist by this link
-ln -sfn "$(realpath "$netlist")" "$out/netlist.v"
+# GATE NETLIST
+# Yosys writes one module for each instance of a kept module, and those of the same
+# text are merged.
+rm -f "$out/netlist.v"
+python3 dv/gate/ml_gate_netlist.py "$netlist" "$out/netlist.v"
 
 # RESET FROM UNKNOWN STATE
 # Icarus reads the platform's cell models as they are, UDP flip-flops included.
@@ -33,14 +36,36 @@ for reset in core sample; do
 done
 
 # TRACKING TEST ON THE NETLIST
-# Verilator takes no UDP table, so the combinational cell files are copied without
-# their primitive blocks, and the flip-flops come from the platform's dff.v and
-# dv/gate/ml_gate_flops.v.
-awk '/^primitive/ { skip = 1 } !skip { print } /^endprimitive/ { skip = 0 }' \
-  "$cells"/asap7sc7p5t_{SIMPLE,AO,OA,INVBUF}_RVT_*.v >"$out/cells_verilator.v"
-cp "$cells/dff.v" "$out/dff.v"
+# Verilator inlines every cell instance into its unit before it optimizes, and that
+# step grows faster than the cell count: with the cell models as modules the FFT alone
+# (39,000 cells) spends 13 s of 73 s there, and the whole block had not finished after
+# 35 minutes. Yosys therefore replaces each cell by the function that the platform's
+# Liberty gives it (the fast corner, which has the same functions as the others) and
+# keeps the units as modules. The SRAM macros stay instances of our models.
+libraries=$FLOW_HOME/platforms/asap7/lib/NLDM
+functions=()
+for library in "$libraries"/asap7sc7p5t_{SIMPLE,AO,OA}_RVT_FF_nldm_211120.lib.gz \
+  "$libraries"/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz; do
+  zcat "$library" >"$out/$(basename "$library" .gz)"
+  functions+=("$out/$(basename "$library" .gz)")
+done
+functions+=("$libraries/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib")
+# The clock gates and latches of the library have no function that Yosys reads, and
+# the netlist uses none of them.
+yosys -q -l "$out/netlist_logic.log" -p "
+  read_liberty -lib $(echo "$libraries"/fake*.lib);
+  read_liberty -ignore_miss_func ${functions[*]};
+  read_verilog $out/netlist.v;
+  hierarchy -check -top ml_baseband;
+  flatten;
+  opt_clean;
+  write_verilog -noattr $out/netlist_logic.v"
+if grep -q "_ASAP7_75t_" "$out/netlist_logic.v"; then
+  echo "gate: cells left in $out/netlist_logic.v"
+  exit 1
+fi
 if ! TEST_LIST=dv/gate/gate_tests.list BUILD_ROOT=$out/tests TEST_TIMEOUT=${TEST_TIMEOUT:-7200} \
-  scripts/run_tests.sh; then
+  JOBS=${JOBS:-2} scripts/run_tests.sh; then
   status=1
 fi
 exit $status

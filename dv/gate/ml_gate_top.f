@@ -2,10 +2,7 @@ dv/tb/ml_tb_waivers.vlt
 dv/gate/ml_gate_waivers.vlt
 --timescale 1ps/10fs
 +define+ML_GATE_NETLIST
-build/gate/netlist.v
-build/gate/cells_verilator.v
-build/gate/dff.v
-dv/gate/ml_gate_flops.v
+build/gate/netlist_logic.v
 -f dv/sim/ml_macros.f
 +incdir+rtl/include
 +incdir+dv/model
