@@ -76,12 +76,17 @@ endif
 # detailed router past 10 GB. Their macros are placed by syn/macro_place.tcl instead, in
 # abutting columns, and the die is sized around them. The aspect ratio makes the core
 # just taller than a column of four FFT macros or one decision RAM of the symbol path.
+# The symbol path does not route yet on these floorplans. In both runs (pairs, then
+# single columns) the detailed router could not reach the pins of the macros whose pin
+# edge lay within about 1 um of a boundary of its 3.99 um routing cells.
 ifeq ($(UNIT),fft)
 export CORE_UTILIZATION = 70
 export CORE_ASPECT_RATIO = 1.55
+export MACRO_PAIRS = 1
 else ifeq ($(UNIT),sym)
 export CORE_UTILIZATION = 60
 export CORE_ASPECT_RATIO = 1.5
+export MACRO_PAIRS = 0
 endif
 ifneq ($(filter fft sym,$(UNIT)),)
 export PLACE_DENSITY = 0.6
