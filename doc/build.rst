@@ -364,17 +364,48 @@ Each unit goes through the stock OpenROAD flow on ASAP7 up to the final report, 
 (``UNIT=corr`` lays out ``ml_corr``). ``scripts/pnr_unit.sh`` runs one unit and then
 ``syn/report_route.tcl``, which times the final database with the extracted parasitics
 and propagated clocks at the slow (WC) and the fast (BC) corner and counts the cells,
-the area and the routed and unrouted signal nets. ``make pnr`` runs two units at a time
-with three cores each and ends with ``scripts/pnr_report.py``, whose table is written to
+the area and the routed and unrouted signal nets. ``make pnr`` runs one unit at a time
+with two cores (``PNR_JOBS`` and ``NUM_CORES`` change that) and ends with
+``scripts/pnr_report.py``, whose table is written to
 ``build/pnr/summary.txt``. A unit passes when every signal net is routed, the detailed
 router's DRC report is empty and no setup or hold slack is negative at either corner.
 A missing report, a line of the sign-off report that does not parse or a missing figure
 fails the unit. ``PNR_UNITS`` selects units, for example
 ``make pnr PNR_UNITS="loop time"``.
 
-The FFT holds 32 SRAM macros, so it and the acquisition unit keep the 30 % utilization
-and 0.5 placement density of the whole-block floorplan. The other units are placed at
-40 % and 0.6.
+The acquisition unit keeps the 30 % utilization and 0.5 placement density of the
+whole-block floorplan, and most other units are placed at 40 % and 0.6. The FFT and the
+symbol path have floorplans of their own (see *Macro floorplans*).
+
+Macro floorplans
+~~~~~~~~~~~~~~~~
+
+In ``ml_fft`` (32 macros of 256x32) and ``ml_sym`` (two 2048x39, six 256x64 and nine
+register files of 32x46) the SRAM macros take most of the area. The macro placer keeps
+5 um around every macro and needs a core several times the area of the cells, so at
+30 % utilization it put the FFT on a die of 232 by 232 um with the macros spread over
+all of it, and the detailed router reached 14.1 GB within a tenth of its first pass.
+Detailed routing memory grows with the die, so for these two units
+``syn/macro_place.tcl`` places the macros before the macro placer runs, which then
+finds nothing left to place:
+
+- Every macro has its pins on its left edge, which faces a channel of standard cells.
+  In the FFT the macros go in back-to-back pairs, the left one in R0 and the right one
+  mirrored (MY), so both rows of pins face a channel (``MACRO_PAIRS = 1``). In the
+  symbol path every macro stays in R0 in a column of its own (``MACRO_PAIRS = 0``),
+  which was its second floorplan (see *What has been run*).
+- Macros of one size are stacked without a gap into columns as tall as the core
+  allows, the tallest size first and each size in the order of the instance names. In
+  the FFT that puts the eight macros of one bank in one column.
+- The columns are centred in the core height and the channels share the width the
+  macros leave.
+
+The core is then sized by ``CORE_UTILIZATION`` and ``CORE_ASPECT_RATIO`` so that one
+column (four FFT macros, or one decision RAM of the symbol path) fits its height with
+about 9 um of cell rows above and below it. The FFT is placed at 70 % and 1.55, which
+gives a die of 123 by 190 um and channels of 10.9 um. The symbol path is placed at 60 %
+and 1.5, which gives 125 by 186 um and channels of 7.1 um. Both keep a placement
+density of 0.6.
 
 Hardened blocks
 ~~~~~~~~~~~~~~~
@@ -553,10 +584,58 @@ same RTL of those units.
      - 14.6
      - pass, 94 minutes
 
-Every unit that finished has 0 DRC. ``ml_fft`` reached 14.1 GB within the first tenth of
-its first routing pass and was stopped to keep the memory of the unit beside it.
-``ml_sym`` was killed by the kernel above 10 GB in two earlier runs and was not started
-again, and ``ml_acq`` waits for the FFT's layout as a hardened block. Before the paths
+Every unit that finished has 0 DRC. On the floorplans of the macro placer ``ml_fft``
+reached 14.1 GB within the first tenth of its first routing pass and was stopped, and
+``ml_sym`` was killed by the kernel above 10 GB in two runs. Both were then run alone on
+the floorplans of *Macro floorplans*, with two cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and run
+     - Floorplan
+     - Global route
+     - Detailed route
+     - Result
+   * - ``ml_fft``, first
+     - 123 by 190 um, pairs of macros overlapping by 44 nm (a rounding fault of the
+       script, since fixed)
+     - no overflow
+     - 8.0 GB at 40 % of the first pass
+     - stopped for the overlap
+   * - ``ml_fft``, second
+     - 123 by 190 um, pairs abutting
+     - no overflow, 29.6 % of the resources used, 51.5 % on M3
+     - first pass in 31 minutes at 10.5 GB with 12,021 violations, second pass at
+       70 % with 7,365 violations, 11.6 GB at most
+     - killed by the kernel for memory after 59 minutes of routing, when other jobs
+       filled the machine
+   * - ``ml_sym``, first
+     - 125 by 186 um, pairs of macros
+     - no overflow, 9.7 % used
+     - 10.0 GB at most, 30 pins of mirrored macros (the low decision RAM and four
+       register files) unreachable
+     - stopped by the router after 6.5 minutes
+   * - ``ml_sym``, second
+     - 125 by 186 um, single columns in R0
+     - no overflow, 11.4 % used
+     - 8.5 GB at most, 20 pins of the high decision RAM unreachable
+     - stopped by the router after 7 minutes
+
+Every unreachable pin of ``ml_sym`` is a pin on the access side of a macro whose access
+point the router put on a boundary of its routing cells (x = 51.87 um in the first run,
+7.98 um in the second, both multiples of the 3.99 um cell). The macros of the FFT and
+the other macros of the symbol path, whose pins lie elsewhere in a cell, were reached.
+The macro placer keeps macro pins on the routing grid, and ``syn/macro_place.tcl`` does
+not yet, so the next run of ``ml_sym`` should move each column to put its pin edge in
+the middle of a routing cell.
+
+On the estimated parasitics of clock tree synthesis and global routing, the repair of
+``ml_fft`` ended with no negative setup or hold slack (81 hold buffers after global
+routing), so the smaller die costs no timing there. Its routing needs about 11.5 GB, so
+it must run alone on a machine that keeps that much free for well over an hour.
+``ml_acq`` waits for the FFT's layout as a hardened block, and ``ml_acq_spectrum`` was
+not laid out again. Before the paths
 straight through a unit were registered, every negative figure was such a path
 (``ml_sched`` -168.0 ps, ``ml_loop`` -208.6 ps, ``ml_time`` -231.2 ps,
 ``ml_acq_spectrum`` -357.2 ps at WC). Those paths are gone from the RTL, and the port
@@ -580,15 +659,29 @@ Gate-level checks
   ``rst_sample_n`` alone while the core runs and keeps checking. A run from unknown
   state with only ``rst_sample_n`` pulsed is not a check, because the core is never
   reset and its outputs stay unknown by design.
-- Verilator cannot read the UDP tables of the platform's flip-flop models, so
-  ``scripts/gate.sh`` copies the combinational cell files without their primitive
-  blocks, and the flip-flops come from the platform's ``dff.v`` and
-  ``dv/gate/ml_gate_flops.v``. The specify blocks of the cells are dropped, so the
-  simulation has no delays. The top-level testbench runs ``gate_full_sky`` from
-  ``dv/gate/gate_tests.list`` on the netlist: 72 channels over 1 ms, with every dump,
-  loop status record, symbol record and measurement record and the acquisition record
-  compared with the model, and the loop, symbol and command counters checked. The bound
-  checkers of ``dv/sva`` look inside the units and are left out.
+- Yosys writes one module for each instance of a kept module, named after its instance
+  path. ``dv/gate/ml_gate_netlist.py`` merges the copies whose text is the same once
+  their own children are merged and gives every module a plain name (``ml_fe_dc``, or
+  ``ml_fe_hist_0`` and ``ml_fe_hist_1`` for two different copies). The netlist of the
+  whole block goes from 264 modules to 98. The three copies of the FFT multiplier, of
+  ``ml_fe_dc`` or of ``ml_sched_seq`` become one, but the band units themselves
+  (``ml_fe``, ``ml_sched``, ``ml_corr``, ``ml_cgen_slew``) differ in their synthesized
+  text from band to band and stay as three modules each. Both simulators start from
+  the merged netlist.
+- Verilator inlines every cell instance into its module before it optimizes, and that
+  step grows faster than the cell count. With the cell models as modules the netlist of
+  ``ml_fft`` alone (39,000 cells) spends 13 s of a 73 s conversion inlining, and the
+  whole block had not finished after 35 minutes. For Verilator, ``scripts/gate.sh``
+  therefore has Yosys replace every cell by the function that the platform's Liberty
+  files give it (the FF corner, whose functions are those of every corner), keeping
+  the modules of the netlist, and writes ``build/gate/netlist_logic.v``. The SRAM
+  macros stay instances of our models. The simulation has no delays. The top-level
+  testbench runs ``gate_full_sky`` from ``dv/gate/gate_tests.list`` on that netlist:
+  72 channels over 1 ms, with every dump, loop status record, symbol record and
+  measurement record and the acquisition record compared with the model, and the loop,
+  symbol and command counters checked. The bound checkers of ``dv/sva`` look inside the
+  units and are left out. The Verilator build has no time limit, and ``JOBS`` (2 by
+  default) sets its compile jobs.
 - The testbench reads buses inside the block only through the probe wires of
   ``dv/tb/ml_tb_top.sv`` (``probe_loop_cmd_*`` and ``probe_loop_job_*``). The netlist
   holds those buses only as single bits, so ``dv/gate/ml_gate_top.f`` defines
@@ -599,18 +692,29 @@ Gate-level checks
   are compared with the model. ``top_loop_queue`` and the use case 4 tests watch the
   same buses, so they are not run on gates, and a gate build fails them at once.
 
-We ran ``scripts/gate.sh`` with two jobs on the netlist of the whole block from ``make
-synth`` (356,973 cells in 263 modules) at a load average of about 13. Icarus compiled
-the reset testbench in under a minute, and both cases passed, the core reset in about
-2.5 minutes and the sample reset in about 4. The Verilator build of ``gate_full_sky``
-did not finish. Two builds were stopped after 21 and 35 minutes, and a
-``verilator --lint-only`` of ``dv/gate/ml_gate_top.f`` after 11 minutes, because the
-available memory of the machine had fallen under 4 GB with layout runs beside them.
-Each was still inside Verilator at 3.5 GB and had reported nothing. The lint run does
-no optimization, so the front end of Verilator alone takes longer than 11 minutes on
-this netlist. For comparison, Verilator converts the netlist of ``ml_corr``
-alone (24,281 cells) in 23 s. No C++ was compiled, so ``gate_full_sky`` has still not
-run on the netlist.
+We ran the gate checks on the netlist of the whole block from ``make synth``
+(356,973 cells in 264 modules, 98 after merging) on the shared eight-core machine at
+load averages of 13 to 19:
+
+- Icarus compiled the reset testbench on the merged netlist in a few minutes, and
+  both cases passed, the core reset in about 2.5 minutes and the sample reset in about
+  4.
+- With the cell models as modules, Verilator did not finish. An earlier build of the
+  netlist as Yosys writes it was stopped after 35 minutes, and a ``--lint-only`` run
+  after 12 minutes at 3.4 GB. A build of the merged netlist in which the units were
+  kept apart from inlining (``no_inline_module``) ran for 22 minutes at 2.8 GB without
+  output and was stopped. A profile showed it in a single loop that walks a list of
+  nodes. Hierarchical Verilation (``--hierarchical``) stops at once, because Verilator
+  does not build a hierarchical block with ``--timing``, which the testbench needs.
+- With the cells replaced by their Liberty functions, Verilator converts the netlist of
+  ``ml_fft`` in 130 s at a load of 19. The build of the whole block was stopped after
+  15 minutes at 5.9 GB, when the free memory of the machine fell under 2 GB beside a
+  detailed routing run. It has not been run to the end.
+
+``gate_full_sky`` has therefore still not run on the netlist. Icarus cannot take its
+place, because it does not parse the classes of the reference model in ``dv/model``
+(``ml_engine_model.svh`` is the first file it rejects), so the top-level testbench runs
+only in Verilator.
 
 The gate build of the testbench can run on the RTL, with ``ML_GATE_NETLIST`` defined
 and ``dv/sva`` left out (``dv/gate/ml_gate_rtl.f``), through ``make gate-rtl``. With the settings of
