@@ -707,9 +707,13 @@ load averages of 13 to 19:
   nodes. Hierarchical Verilation (``--hierarchical``) stops at once, because Verilator
   does not build a hierarchical block with ``--timing``, which the testbench needs.
 - With the cells replaced by their Liberty functions, Verilator converts the netlist of
-  ``ml_fft`` in 130 s at a load of 19. The build of the whole block was stopped after
-  15 minutes at 5.9 GB, when the free memory of the machine fell under 2 GB beside a
-  detailed routing run. It has not been run to the end.
+  ``ml_fft`` in 130 s at a load of 19. A first build of the whole block was stopped
+  after 15 minutes at 5.9 GB, when the free memory of the machine fell under 2 GB beside
+  a detailed routing run. Run alone, Verilator converted the whole block and the
+  testbench in about 14 minutes at 7.9 GB at most and wrote 289 MB of C++, and then
+  stopped on its one warning, a loop of ``acq_loop_data`` through ``ml_acq``, which
+  ``dv/gate/ml_gate_waivers.vlt`` now waives. The build has not been repeated with the
+  waiver, and the C++ has not been compiled to the end.
 
 ``gate_full_sky`` has therefore still not run on the netlist. Icarus cannot take its
 place, because it does not parse the classes of the reference model in ``dv/model``
