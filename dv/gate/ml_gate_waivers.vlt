@@ -1,9 +1,10 @@
 `verilator_config
 
-// The netlist and the platform's cell models are not written to our lint rules
-lint_off -file "*/netlist.v"
-lint_off -file "*/cells_verilator.v"
-lint_off -file "*/dff.v"
+// The netlist that Yosys writes is not written to our lint rules
+lint_off -file "*/netlist_logic.v"
 
-// Simulation here has no delays, so the specify blocks of the cells are dropped
-lint_off -rule SPECIFYIGN -file "*/cells_verilator.v"
+// In the netlist some bits of a unit's output bus feed logic inside the unit that drives
+// other bits of the same bus, which Verilator reports as a loop of the whole bus
+// (acq_loop_data of ml_acq). It evaluates such a bus until it settles, so only speed is
+// lost.
+lint_off -rule UNOPTFLAT -file "*/netlist_logic.v"
