@@ -1255,8 +1255,9 @@ that changes slowly with the code Doppler. On C/A and CM it is 1/80 chip. ``top_
 (``make loop-top-long``) pulls in from 100 Hz and half a chip over 450 ms and has not
 been run.
 
-The use case 5 tests close the loop the same way. CI runs ``top_uc5_tone`` (known),
-``make top-extended`` the other two, and ``make uc5-long`` all three over 40 ms.
+The use case 5 tests close the loop the same way. CI runs all three, ``top_uc5_tone``
+(known) over 6 ms and the other two over 4 ms, the shortest span that gives their checks
+four status records and three full dumps, and ``make uc5-long`` runs all three over 40 ms.
 
 .. list-table::
    :header-rows: 1
