@@ -4,8 +4,10 @@ Mylonite-GNSS is a triple-band GPS baseband IP for RTK receivers. It tracks 72 c
 24 on each of L1 C/A, L2C and L5, with three block-serial correlation engines whose
 channel state lives in SRAM. One microcoded processor closes every carrier and code loop,
 an FFT unit acquires, a time-shared K=7 Viterbi decoder forms the data bits, and a time
-base latches all 72 channels at one instant. It is written in Verilog-2005 for a 531.96
-MHz core clock on ASAP7 and a 40.92 MHz sample clock.
+base latches all 72 channels at one instant. The L1 engine also tracks L1C, with a Weil
+code generator fed from a Legendre table, BOC(1,1) and TMBOC subcarriers on every
+correlator and the pilot's overlay code. It is written in Verilog-2005 for a 531.96 MHz
+core clock on ASAP7 and a 40.92 MHz sample clock.
 
 ```
  rf_l1/l2/l5 (clk_sample, 4-bit I/Q)
@@ -45,13 +47,16 @@ or hang is known. Every figure in the table below names the make target that mea
 it, and a figure taken on an earlier state of the RTL says so.
 
 The release misses one of its own criteria, because `make pnr` passes for 9 of the 12
-units. The other three did not finish on a 24 GB machine (see known issues). The block
-elaborates to 36,151 flop bits and synthesizes to 35,007 flip-flops against the budget of
-40,000, with +175.8 ps of setup slack after synthesis.
-The long simulations of this release (`make sym-top-long`, `make full-sky-long`, `make
-uc5-long`, `make loop-long`) ran on the RTL before the last change, which makes the ring
-drop counter count two intake drops in one cycle as two. No record is dropped in those
-runs.
+units. The other three did not finish on a 24 GB machine after two more attempts each
+(see known issues). The long simulations of release 1.0 ran on the RTL before the L1C
+change, and those of use cases 1, 2 and 5 and of the decoding runs on the RTL before the
+ring drop counter's last change. No record is dropped in those runs. After the L1C change
+the CI tests of every band still compare every LFSR-mode dump with the model and pass.
+
+L1C tracking is the first feature after release 1.0. Its RTL, specification, model and
+unit and top-level tests are in, and CI runs them. Its layout, the top-level handover and
+side-peak runs and the 40 ms L1 sky run have not been made (see known issues). The block
+elaborates to 38,419 flop bits against the budget of 40,000.
 
 ## Build and test
 
@@ -73,8 +78,9 @@ Long runs stay outside CI: `make full-sky-long` (use case 1 over 40 ms), `make
 loop-long` (use case 2), `make multipath-long` (use case 3), `make acq-trials` (use case
 4, 200 C/A trials), `make uc4-long` (use case 4, the handovers), `make uc5-long` (use
 case 5), `make sym-top-long` (decoded bits at the top level), `make loop-top-long`,
-`make acq-top-long`, `make acq-aided-trials`, `make extended` (further seeds of CI
-tests), `make top-extended` (top-level tests whose feature a CI test checks), `make coverage`, `make m05-proof`, `make synth`, `make place`, `make pnr` and
+`make acq-top-long`, `make acq-aided-trials`, `make l1c-loop-long` (the L1C pilot
+through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make extended`
+(further seeds of CI tests), `make top-extended` (top-level tests whose feature a CI test checks), `make coverage`, `make m05-proof`, `make synth`, `make place`, `make pnr` and
 `make gate`.
 
 ## What works today
@@ -114,23 +120,34 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
   resolution, timestamped events and the measurement latch of all 72 channels.
 - Host: AXI4-Lite register map with unit pages, three 64-byte record rings written by an
   AXI4 manager from seven intakes, and the level interrupt.
+- L1C on the L1 engine: a 16,384-bit Legendre table in one SRAM, loaded and read back
+  through a register page and locked while an L1C channel runs, a Weil generator for
+  either arm with the 7-chip pad at each arm's own insertion index, per-correlator
+  BOC(1,1), BOC(6,1) and TMBOC subcarrier signs at each correlator's own position with a
+  BOC(1,1)-only choice, the pilot overlay from one or two LFSRs with per-satellite taps
+  in the context, overlay phase requests installed at a named primary epoch, INIT and
+  SLEW in Weil mode, half-chip code moves as a one-block code rate offset, profile
+  changes only under a new generation, and uncoded 100 sps soft symbols from the symbol
+  path. The loop program hands a C/A channel with bit sync over to L1C, runs Costas on
+  the pilot until the overlay is installed and then the third-order PLL with FLL assist,
+  the carrier-aided code loop, C/N0, lock and side-peak moves.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 36,151, plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic) | `make elab` |
+| Flop bits at elaboration | under 40,000 | 38,419 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
 | Flip-flops after synthesis | under 40,000 | 35,007 (14,408 with asynchronous reset, 20,599 without), 361,343 cells and 125 SRAM macros | `make synth` |
 | Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +175.8 ps, in the loop's CORDIC (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
 | Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 9 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB) and `ml_loop` (30,247, 15,586 um^2, +84.8 / +269.8, +41.8 / +6.3, 14.6 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
-| Worst slot overhead (context, fill, drain) | at most 40 cycles | 26 cycles | `make test TESTS=sched_full_load` |
-| Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 12,912 cycles | `make test TESTS=sched_full_load` |
+| Worst slot overhead (context, fill, drain) | at most 40 cycles | 37 cycles on every band (26 before L1C: the Weil lane load and the engine's 14-cycle Weil start add 10, the subcarrier stage 1) | `make test TESTS=top_l1c_sky` |
+| Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 13,177 cycles, over 430 full passes with 16 L1C channels | `make test TESTS=top_l1c_sky` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
 | Use case 1: full sky with the loop closed (72 channels tracked by the loop program, soft values to the symbol path, an aided L5 job, measurement latches, three rings read) | 40 ms, every record bit exact, no overrun, drop or late update | 40 ms: 2,920 dumps, 760 loop status, 727 symbol, 1 acquisition and 120 measurement records bit exact (442,460 checks); no overrun, mailbox drop, refusal or late update; worst loop update 13,650 cycles (1.03 blocks) after its dump's block against 8 blocks; worst `LOOP_QUEUE` 2; worst ring levels 4, 24 and 1; 72 of 72 channels locked; 1,410 s of CPU. CI runs the same test over 3 ms | `make full-sky-long` |
 | Use case 2: RMS carrier phase error of the CL PLL through 29.8 Hz/s and 9.6 Hz/s^2 over 60 s, against thermal-plus-dynamic theory | within 20%, no cycle slip | 45 dB-Hz 3.69 deg against 3.19 (1.16), 35 dB-Hz 5.60 against 5.16 (1.09), 28 dB-Hz 11.88 against 10.55 (1.13), no slip | `make loop-long` |
 | CL loop noise bandwidth, gains designed in z with the update delay | 8 Hz | designed 8.30 Hz; measured 8.23 Hz from a phase-step response and 8.48 Hz from the phase-error variance at 45 dB-Hz (see known issues) | `make test TESTS=loop_bandwidth` |
-| Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.0289 against 0.0299 chip (0.97), with Doppler 0.0275 against 0.0305 (0.90), on an earlier state of the block, not rerun for this release | `make multipath-long` |
-| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), every record bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz; measured before the spectrum's registered output and not rerun for this release | `make acq-trials` |
+| Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.02894 against 0.02989 chip (0.97), with Doppler 0.02753 against 0.03046 (0.90), flanks 0.02233 against 0.02989 (0.75), on the release 1.0 RTL before the L1C change | `make multipath-long` |
+| Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), 200 of 200 records bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz; on the release 1.0 RTL (the acquisition unit is unchanged by L1C) | `make acq-trials` |
 | Use case 5: pulses blanked while the loop program tracks | every dump bit exact, right blank counts, lock held | over 40 ms: 10,622 blank codes in the band, 10,398 counted by the 40 dumps, 71 dumps bit exact with their blank counts, lock in 38 of 38 records, 6.82 deg RMS against a bound of 9.55 (theory 7.44) | `make uc5-long` (`top_uc5_pulses_40ms`) |
 | Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error within its bound | over 40 ms: 33.4 dB suppression, notch 5.3 kHz from the tone, 122 dumps bit exact, lock in 38 of 38 records, 10.74 deg RMS against a bound of 10.89 (theory 8.49); over the 6 ms CI run 15.7 deg against 12.2 (listed known) | `make uc5-long` (`top_uc5_tone_40ms`) |
 | Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | over 40 ms: the pulled channel flagged in 38 of 38 records, the strong channel and the true weak channel in none of 39; 141 dumps bit exact; strong channel 2.76 deg RMS against 2.94; on the loop bench flagged at 50 of 50 samples in 11 seeds, at most 0.93 Hz from the line | `make uc5-long` (`top_uc5_xcorr_40ms`), `make test TESTS=loop_xcorr` |
@@ -150,13 +167,23 @@ tests), `make top-extended` (top-level tests whose feature a CI test checks), `m
 | Aided CM search on a predicted CM epoch, 5 bins, 2,048 lags, 20 ms coherent | within 3 ms | 2.21 ms after the last snapshot sample, peak at the predicted lag within 0.02 chip | `make test TESTS=acq_aided_cm_epoch` |
 | Aided L5 search, 5 bins, 2,048 lags, 1 ms at 20.46 Msps | within 2 ms | 1.15 ms after the last snapshot sample | `make test TESTS=acq_smoke_l5` |
 | Aided L5 search, ten milliseconds summed in power | within 35 ms | 29.25 ms from the first snapshot sample to the record in every trial | `make acq-aided-trials` |
-| Aided L5, ten milliseconds, at 40 dB-Hz found within half a chip and one bin | 95 % at 40 dB-Hz or below | 16 of 16 run (seeds 1 to 16 of 50), every record bit exact; 34 seeds not run | `make acq-aided-trials` |
-| Aided CM at 33 dB-Hz found within half a chip and one bin | none in the requirements | 49 of 50 before the CM snapshot moved onto a predicted epoch; not rerun | `make acq-aided-trials` |
+| Aided L5, ten milliseconds, at 40 dB-Hz found within half a chip and one bin | 95 % at 40 dB-Hz or below | 50 of 50, lag errors -0.380 to +0.342 chip, bin errors within 0.25 bin, every record bit exact, record 29.25 ms after the first sample in every trial; on the release 1.0 RTL | `make acq-aided-trials` |
+| Aided CM at 33 dB-Hz found within half a chip and one bin | none in the requirements | 49 of 50 with the CM snapshot on a predicted epoch (the miss is seed 29, 50 chips off), every record bit exact; on the release 1.0 RTL | `make acq-aided-trials` |
 | Loop routine, longest of the program | at most 1,200 cycles | 998 cycles (L2 detect with the cross-correlation scan) | `make test TESTS=loop_burst` |
 | 72 dumps in one block serviced by the loop | within 8 blocks | worst update 46,963 cycles after its dump (3.53 blocks), no mailbox drop | `make test TESTS=loop_burst` |
 | Handovers on the loop bench: CL phase resolved, code within 0.1 chip, carrier locked | right phase, no slip | CL phase found at 0.86 s; worst code error after handover 0.0149 chip (L2C) and 0.0241 chip (L5), no slip, measured before this release; the bench now also checks the status record of the new routine at the next dump after each change, and all three pass with the aided settings of this release | `make test TESTS="loop_handover_cl loop_handover_l2 loop_handover_l5"` |
 | Viterbi throughput | 48 channels at 100 symbols/s with ten times margin | 16.8 M symbols/s, 351 times the need | `make test TESTS=sym_throughput` |
-| Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 52; 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
+| L1 full sky with L1C (24 L1 channels: 16 L1C satellites on their own Weil and insertion indices and overlay polynomials, more than the four profiles, and 8 C/A; pilot and data, TMBOC and BOC(1,1)-only references; host-driven NCO updates) | every dump bit exact, no overrun | 3 ms: 178 dumps bit exact against the model, 117 of them from the L1C channels, no overrun; the 40 ms run (`top_l1c_sky_40ms`) has not been made | `make test TESTS=top_l1c_sky`, `make l1c-long` |
+| TMBOC against BOC(1,1)-only pilot reference | reported | prompt power with the BOC(1,1)-only reference over the TMBOC reference 0.828 (0.812 on the profile reference), against 0.772 for the BOC(6,1) share of 4/33 lost; we think the half-band filter takes part of the BOC(6,1) power; data over pilot power 0.332 | `make test TESTS=top_l1c_tmboc` |
+| L1C corner cases at the top: an epoch on a block's last sample, the pad across a dump, SLEW across the code end, overlay requests on time and late, writes during the channel's own pass, the table lock | every dump bit exact, outcomes as specified | first L1C epochs at positions 510, 511 and 0; SLEW across the code end after INIT and after tracking with code index, slot, overlay state and count as computed in the test; the on-time overlay request installed (pilot sign wrong in 9 dumps before, constant in 21 after, 21 data symbols as sent); the late one reported late with interrupt bit 30; 10 of 10 commands in the channel's own slot; table writes refused while L1C channels run | `make test TESTS=top_l1c_corners` |
+| C/A to L1C and back on one channel number (review case L3) | nothing of the old signal in the new track | each signal's dumps with their own generation, the pending update of the old signal never promoted on the new track, a profile change after activation refused with BAD_STATE | `make test TESTS=top_l1c_switch` |
+| L1C engine against the model | every dump bit exact | 24 random channels with random Weil and insertion indices (including 1 and N), code ends, pads, overlay cuts, moves on time, late and replaced, overlay entries and table-page refusals: about 400 to 560 dumps a seed bit exact; a directed run against an independent Weil implementation at every subcarrier position (1,793 checks a seed) | `make test TESTS="engine_l1c1 engine_l1c2 engine_weil1 engine_weil2"` |
+| L1C pilot PLL through the use case 2 dynamics (29.8 Hz/s, 9.6 Hz/s^2), 60 s on the loop bench's correlation-domain model | within 20 % of thermal-plus-dynamic theory, no slip (the project's own target) | 45 dB-Hz 3.71 deg against 3.10 (1.196), 35 dB-Hz 4.99 against 4.52 (1.104), 28 dB-Hz 9.10 against 8.59 (1.060), no slip, no code move; a second 45 dB-Hz seed gives 1.212 and is listed known; 4 s in CI 1.157 | `make l1c-loop-long`, `make test TESTS=loop_l1c_uc2_short` |
+| Side peaks on the loop bench, channels half a chip early and late on a BOC(1,1) side peak | moved toward the main peak, code error then under 0.05 chip at 45 dB-Hz | 4 moves, each the right way, worst code error after them 0.0063 chip, no slip, no move on the channel on the main peak, with the command port held for 50 ms | `make test TESTS=loop_l1c_side_peak` |
+| C/A to L1C handover on the loop bench, then Costas to PLL after the overlay install | code within 0.1 chip, data signs right | from 3,014 chips ahead and 5,091 behind: done in 0.08 and 0.10 s, worst code error 0.038 and 0.042 chip; 128 of 128 data symbols right; routine 8 or 9 as the true sign says | `make test TESTS="loop_l1c_handover loop_l1c_handover_back loop_l1c_switch"` |
+| Longest L1C loop routine | at most 1,200 cycles | 794 cycles | `make test TESTS=loop_l1c_burst` |
+| L1C soft symbols (symbol-path mode 5) | every record as the specification | 131 records against a reference in the test, with erasures, generation changes and gaps; 539 records against the independent symbol reference | `make test TESTS="sym_l1c sym_ref_l1c"` |
+| Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 62 (the slot load is ten cycles longer with L1C); 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
 | Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of line points (1,470 of 1,472) and 99.1 % of branch points (1,916 of 1,934) of `rtl/`, merged from the 127 unit tests of the CI list; 55 of 55 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
 | Mutants caught or waived | every row of the table (35) | 33 killed, M05 and M06 waived as equivalent (the rows are deliberate test bugs applied to a copy) | `make ci` |
 | `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,178 s (20 minutes), passed, with 152 tests (2 listed known), 35 mutants, lint, elab and formal, beside one long simulation and one layout run. Two cores: 4,567 s (76 minutes), passed, measured once on an earlier state of the block with about 600 s of CPU fewer in its tests, on two cores kept free with `taskset` while layout ran on the other six | `bash .ci/run` |
@@ -171,28 +198,64 @@ loop closed in the testbench.
 
 Release criteria not met:
 
-- `make pnr` passes for 9 of the 12 units, after four attempts at most units. Detailed
-  routing needs more memory than a 24 GB machine keeps free beside a second run:
-  `ml_fft` reached 14.1 GB within the first tenth of its first routing iteration and was
-  stopped, `ml_sym` was killed above 10 GB in two earlier attempts and not started
-  again, and `ml_acq` needs the FFT's layout as a hardened block and was not
-  started. The units that passed peaked at 4.4 to 14.6 GB in routing (`ml_loop`), so the FFT and the
-  symbol path need a machine with more memory or one routing run at a time.
-  The port delays of each unit come from the logic on both sides of each port
-  (`syn/unit_ports.tcl`, written by `scripts/port_classes.py` from the elaborated block),
-  as [doc/build.rst](doc/build.rst) sets out. In an earlier attempt every negative setup
-  figure was a path straight through a unit from an input port to an output port. Those
-  paths are now registered in the RTL, and `make lint` fails on any new one that its
-  ports leave less than a quarter of the period. Every unit that finished meets setup
-  and hold at both corners.
+- `make pnr` passes for 9 of the 12 units. `ml_fft` and `ml_sym` failed two more
+  attempts each, on floorplans that stack their macros in abutting columns with the die
+  sized around them (`syn/macro_place.tcl`) and two routing threads. The FFT's routing
+  memory fell from 14.1 GB at a tenth of its first pass to 8.0 GB at four tenths, and its
+  second attempt passed clock tree and global routing with no negative setup and reached
+  70 % of its second routing pass with 7,365 violations at 11.6 GB, when it was killed
+  for memory beside other jobs. The symbol path's router stopped twice on 30 and 20 macro
+  pins that it could not reach, each with its access point on a boundary of the router's
+  routing cells (8.5 to 10.0 GB). We think the column placement must keep those pins off
+  the boundaries, which has not been tried. `ml_acq` needs the FFT as a hardened block
+  and was not started, and neither was `ml_acq_spectrum` on this machine. A reduced size
+  of the FFT needs a size parameter on `ml_fft`, which it does not have. The units that
+  passed peaked at 4.4 to 14.6 GB in routing (`ml_loop`). The port delays of each unit
+  come from the logic on both sides of each port (`syn/unit_ports.tcl`, written by
+  `scripts/port_classes.py` from the elaborated block), as [doc/build.rst](doc/build.rst)
+  sets out, and `make lint` fails on any path straight through a unit that its ports
+  leave less than a quarter of the period. Every unit that finished meets setup and hold
+  at both corners. None of the units changed for L1C (`ml_corr`, `ml_cgen_slew`,
+  `ml_sched`, `ml_loop`, `ml_sym`, `ml_host`) has been laid out again on its L1C RTL, so
+  their layout figures above are of release 1.0.
 - The synthesized netlist of the whole block leaves reset with every control output
   known: started from unknown state in Icarus, the core reset alone and the sample reset
-  alone both pass (`make gate`). The top-level testbench now reads the block's internal
-  nets through probe wires that the gate build ties off, and a test that needs them
-  fails at once in that build. The gate build passes `gate_rtl_full_sky` on the RTL
-  (`make gate-rtl`), but Verilator did not finish reading the netlist of the whole block
-  (357,000 cells) within 35 minutes and 3.5 GB on a loaded machine, so no tracking test
-  has run on gates.
+  alone both pass (`make gate`, on the netlist of release 1.0). No tracking test has run
+  on gates. `make gate` now merges identical modules (264 to 98, but the band units
+  synthesize differently per band and stay three) and gives Verilator each cell as its
+  Liberty function. The conversion finished in 14 minutes at 7.9 GB and wrote 289 MB of
+  C++, and the compile was stopped for memory at 31 of about 270 files. Verilator
+  refuses `--hierarchical` together with `--timing`, and Icarus cannot read the model's
+  classes, so the test cannot run there over a shorter span either.
+- Long runs of use case 4 and the decoding runs were started on the release 1.0 RTL and
+  stopped unfinished on a loaded machine: `top_uc4_l5` and `top_uc4_l2` at about 86 ms,
+  `top_sym_wrong_pair` (220 ms) at 60 ms and `top_loop_track_long` at 61 ms of 450 ms.
+  They check at the end of the run, so they have no figure. Each needs 2 to 4 CPU hours.
+
+L1C, not yet made:
+
+- The top-level handover (`top_l1c_handover`, a C/A channel with bit sync handed over to
+  L1C through the loop program, the overlay installed and every data symbol's sign
+  checked) ran 200 ms of signal on an earlier integration and reached PLL tracking with
+  the overlay bit installed, then failed on a fault of the test itself, which is fixed
+  but not run again. The side-peak run at the top (`top_l1c_side_peak`) has never run to
+  the end. Both take about an hour of CPU and stay in `make l1c-long` with the 40 ms L1
+  sky run, which has not been made. Their loop-bench versions pass in CI. The handover
+  is therefore not in CI as planned.
+- The Weil start (14 cycles after word 5) does not overlap the outgoing channel's drain
+  and store, so every slot of every band costs 37 cycles of the 40 allowed.
+- The L1 engine grew by 910 flop bits, mostly the four table streams, the Weil
+  generator and the table page. No synthesis timing of the L1C engine has been read.
+- `top_l1c_corners` takes about 780 s of CPU in CI, and the two-core CI time has not
+  been measured again with the L1C tests.
+- L1C soft symbols are not checked at the top level, and symbols that do not yet fill a
+  record are lost when the channel's symbol state resets.
+- A half-chip move held in the loop's command slot for more than four dumps would cost a
+  half-cycle slip, and the loop bench's L1C model leaves out the engine's 20 samples a
+  chip and the front-end filter.
+- After a core reset the scheduler's copy of each channel's profile is 0 while the CFG
+  lane in SRAM is unknown, so a channel enabled without a CFG write counts as profile 0
+  for the new checks and the table lock.
 
 Tests listed as known failures:
 
@@ -218,6 +281,11 @@ Tests listed as known failures:
   test uses 24-step windows over 220 ms. That run (about 2.5 CPU hours) has not been
   made. The 44 ms version (`top_sym_wrong_pair_44ms`) passed on the RTL before the
   message level. `top_sym_real` (1.4 s of signal, about ten CPU hours) has never run.
+- `loop_l1c_uc2_45b` (`make l1c-loop-long`): the L1C pilot PLL at 45 dB-Hz on a second
+  seed gives 1.212 of theory against the project's limit of 1.20. Over seeds 43 to 50
+  the ratio runs from 1.150 to 1.212. The CL gains (8.30 Hz) are used for the pilot, and
+  a bandwidth of 8.87 Hz gave 1.03 to 1.07 but lies further from 8 Hz, so the gains are
+  unchanged.
 
 Measured gaps and weaknesses:
 
@@ -234,12 +302,11 @@ Measured gaps and weaknesses:
   to the end.
   `top_uc4_l5` (`make uc4-long`) has not been rerun with the ten-millisecond aided L5
   job, and the CI test `top_uc4_l5_handover` posts a one-millisecond job to stay short.
-- Aided L5 with ten milliseconds was found in 16 of 16 trials at 40 dB-Hz, every record
-  bit exact (`make acq-aided-trials`), but only 16 of the 50 seeds ran, so the 95 %
-  figure is not established. The aided CM trials have not been rerun since the CM
-  snapshot moved onto a predicted epoch. The rule that makes a later millisecond LATE
-  cannot be provoked, because a millisecond's search (1.15 ms) always ends before the
-  next start (3 ms). `top_acq_aided_l5_weak` (`make acq-top-long`) has not been run.
+- The rule that makes a later millisecond of an aided L5 job LATE cannot be provoked,
+  because a millisecond's search (1.15 ms) always ends before the next start (3 ms).
+  `top_acq_aided_l5_weak` (`make acq-top-long`) passes on the release 1.0 RTL with its
+  record bit exact, lag error 0.019 chip and the job idle 29.25 ms after its first
+  sample, and `top_acq_aided_cm` with lag error -0.169 chip.
 - An NCO update that reaches the scheduler after its effective block is promoted at the
   next pass and the dump reports it late, and the loop program does not react to that
   flag. `top_loop_late_nco` makes updates late by stopping the loop processor while dumps
