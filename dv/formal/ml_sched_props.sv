@@ -5,7 +5,7 @@ module ml_sched_props (
     input wire [115:0] host_cmd_data,
     input wire loop_cmd_valid,
     input wire [115:0] loop_cmd_data,
-    input wire [863:0] profile_bus,
+    input wire [1155:0] profile_bus,  // four profiles of PBUS_BITS
     input wire [2:0] chan_state,
     input wire [3:0] chan_generation,
     input wire window,

@@ -20,7 +20,8 @@ module ml_acq_smoke_tb;
   wire          acq_reg_done;
   wire          acq_reg_error;
   wire  [ 31:0] acq_reg_read_data;
-  logic [863:0] profile_bus = 0;
+  `include "ml_profile.vh"
+  logic [4*PBUS_BITS-1:0] profile_bus = 0;
   logic [  2:0] acq_valid = 0;
   logic [ 23:0] acq_sample = 0;
   logic [ 95:0] acq_index = 0;
@@ -671,10 +672,10 @@ module ml_acq_smoke_tb;
     begin
       automatic profile_t other = ca_profile;
       other.ms_chips = 10230;
-      profile_bus[216+:216] = profile_bits(other);
+      profile_bus[PBUS_BITS+:216] = profile_bits(other);
     end
-    profile_bus[432+:216] = profile_bits(l2c_profile);
-    profile_bus[648+:216] = profile_bits(l5_profile);
+    profile_bus[2*PBUS_BITS+:216] = profile_bits(l2c_profile);
+    profile_bus[3*PBUS_BITS+:216] = profile_bits(l5_profile);
 
     repeat (5) @(posedge clk);
     rst_n <= 1;
