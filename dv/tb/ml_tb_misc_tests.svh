@@ -1004,7 +1004,7 @@ task automatic test_l5_xb_restart(int seed);
     if (chips <= 0) chips += L5MsChips;
     firmware.slew(ML_BAND_L5, channel, chips);
     firmware.wait_state(ML_BAND_L5, channel, RUN_PARKED, 400000);
-    for (int lane = 12; lane < CTX_LANES; lane++)
+    for (int lane = 12; lane < CTX_LANE_WEIL; lane++)
     firmware.lane_read(ML_BAND_L5, channel, lane, lanes_slewed[lane]);
     check_equal($sformatf("chip count of channel %0d after a slew of %0d", channel, chips),
                 lanes_slewed[15], lanes[15] + 32'(chips));
@@ -1014,7 +1014,8 @@ task automatic test_l5_xb_restart(int seed);
       ml_model_pkg::ml_ctx context_model = new();
       for (int lane = 0; lane < CTX_LANES; lane++) context_model.write_lane(lane, lanes[lane]);
       ml_model_pkg::ml_cgen_model::slew(context_model, profile, chips);
-      for (int lane = ML_CTX_CONFIG_WORDS * ML_CTX_LANES; lane < CTX_LANES; lane++)
+      // Lane 40 is configuration and holds SRAM power-up contents on an L5 channel.
+      for (int lane = ML_CTX_CONFIG_WORDS * ML_CTX_LANES; lane < CTX_LANE_WEIL; lane++)
       check_equal($sformatf("lane %0d of channel %0d after a slew of %0d", lane, channel, chips),
                   lanes_slewed[lane], context_model.read_lane(lane));
     end
