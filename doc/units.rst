@@ -162,7 +162,7 @@ its slew port drives ``ml_cgen_slew``.
    * - ``host_result_valid``, ``host_result_data``
      - out
      - 1, 45
-     - one result for each host command, in order
+     - one result for each host command, in order, with data 0 unless an executed READ
    * - ``loop_cmd_valid``, ``loop_cmd_ready``, ``loop_cmd_data``
      - in, out, in
      - 1, 1, 116

@@ -889,6 +889,8 @@ module ml_sched_tb;
       fail("result source");
     if (result[RESULT_OP_LSB+:4] != command.op || result[RESULT_CHANNEL_LSB+:5] != 5'(channel))
       fail("result op or channel");
+    if ((command.op != CMD_READ || status != int'(CMD_OK)) && result[RESULT_DATA_LSB+:32] != 0)
+      fail($sformatf("result data %h of a command other than an executed READ", result[31:0]));
     if (status != int'(CMD_OK)) return;
     if (command.op inside {CMD_ENABLE, CMD_DISABLE} && channel == e_channel && entry_open())
       e_state = int'(CL_DISCARDED);
