@@ -7,6 +7,7 @@ module ml_corr_checker (
     input logic         eng_activate,
     input logic         eng_pending,
     input logic         corr_promote,
+    input logic         corr_promote_late,
     input logic         eng_load_valid,
     input logic [  3:0] eng_load_index,
     input logic [127:0] eng_load_data,
@@ -187,6 +188,9 @@ module ml_corr_checker (
   assert property (@(posedge clk) disable iff (!rst_n) corr_promote |-> promotion_allowed)
   else $error("promotion flag set without a pending update loaded in this slot");
 
+  assert property (@(posedge clk) disable iff (!rst_n) corr_promote_late |-> corr_promote)
+  else $error("late flag set without a promotion");
+
   // ACCUMULATOR HEADROOM
   // The product is recovered from the new and old sums. A channel's sample
   // count is known from its activation or its first dump on.
@@ -319,6 +323,7 @@ bind ml_corr ml_corr_checker u_corr_checker (
     .eng_activate       (eng_activate),
     .eng_pending        (eng_pending),
     .corr_promote       (corr_promote),
+    .corr_promote_late  (corr_promote_late),
     .eng_load_valid     (eng_load_valid),
     .eng_load_index     (eng_load_index),
     .eng_load_data      (eng_load_data),
