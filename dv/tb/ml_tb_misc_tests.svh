@@ -995,7 +995,7 @@ task automatic test_l5_xb_restart(int seed);
   for (int channel = 0; channel < XbChannels; channel++) begin
     longint unsigned chips_since_init, prompt_in_ms;
     int chips;
-    for (int lane = 0; lane < CTX_LANES; lane++)
+    for (int lane = 0; lane < CTX_LANE_WEIL; lane++)
     firmware.lane_read(ML_BAND_L5, channel, lane, lanes[lane]);
     chips_since_init = longint'(lanes[15] - chip_count[channel]);
     prompt_in_ms = (2 + chips_since_init) % L5MsChips;
