@@ -56,7 +56,8 @@ the CI tests of every band still compare every LFSR-mode dump with the model and
 L1C tracking is the first feature after release 1.0. Its RTL, specification, model and
 unit and top-level tests are in, and CI runs them. Its layout, the top-level handover and
 side-peak runs and the 40 ms L1 sky run have not been made (see known issues). The block
-elaborates to 38,419 flop bits against the budget of 40,000.
+elaborates to 38,419 flop bits and synthesizes to 37,093 flip-flops against the budget
+of 40,000, with +177.3 ps of setup slack after synthesis.
 
 ## Build and test
 
@@ -137,8 +138,8 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Flop bits at elaboration | under 40,000 | 38,419 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
-| Flip-flops after synthesis | under 40,000 | 35,007 (14,408 with asynchronous reset, 20,599 without), 361,343 cells and 125 SRAM macros | `make synth` |
-| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +175.8 ps, in the loop's CORDIC (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
+| Flip-flops after synthesis | under 40,000 | 37,093 (35,007 before L1C), 381,746 cells and 126 SRAM macros | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +177.3 ps, in the loop's CORDIC, with the L1C RTL (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
 | Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 9 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB) and `ml_loop` (30,247, 15,586 um^2, +84.8 / +269.8, +41.8 / +6.3, 14.6 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 37 cycles on every band (26 before L1C: the Weil lane load and the engine's 14-cycle Weil start add 10, the subcarrier stage 1) | `make test TESTS=top_l1c_sky` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 13,177 cycles, over 430 full passes with 16 L1C channels | `make test TESTS=top_l1c_sky` |
