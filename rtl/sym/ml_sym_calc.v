@@ -296,7 +296,8 @@ module ml_sym_calc (
 
   // MESSAGE WINDOW
   wire [SYM_STAT_BITS+6:0] growth_scaled = {7'd0, w2_growth} << set_coded_shift;
-  assign window_pass = growth_scaled < {7'd0, w2_magnitude} && w2_magnitude >= set_message_limit;
+  assign window_pass = growth_scaled < {7'd0, w2_magnitude} &&
+      w2_magnitude >= set_message_limit;
   assign message_after = window_pass ? SYM_MESSAGE_CODED :
       w2_fail ? SYM_MESSAGE_UNCODED : w2_message;
   assign pair_after = window_pass ? w2_pair : !w2_pair;
