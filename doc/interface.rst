@@ -1192,7 +1192,9 @@ instead of being clocked, so the code period that starts there uses bit k. The s
 none, computing, waiting, installed, late and discarded and their rules are those of
 *CL phase requests*, with the primary epoch in place of the CM epoch. With a 10 ms dump
 period every integration ends on a primary epoch, and E is the epoch field of the dump
-after which firmware wants bit k.
+after which firmware wants bit k. Once ``CH_STATUS`` shows the entry installed, firmware
+tells the loop program through the channel's X3 word, as the loop program's note sets
+out, and the program then moves from Costas to the PLL on the wiped pilot.
 
 INIT and SLEW in Weil mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
