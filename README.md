@@ -185,9 +185,9 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 | Longest L1C loop routine | at most 1,200 cycles | 794 cycles | `make test TESTS=loop_l1c_burst` |
 | L1C soft symbols (symbol-path mode 5) | every record as the specification | 131 records against a reference in the test, with erasures, generation changes and gaps; 539 records against the independent symbol reference | `make test TESTS="sym_l1c sym_ref_l1c"` |
 | Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 62 (the slot load is ten cycles longer with L1C); 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
-| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.9 % of line points (1,470 of 1,472) and 99.1 % of branch points (1,916 of 1,934) of `rtl/`, merged from the 127 unit tests of the CI list; 55 of 55 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
-| Mutants caught or waived | every row of the table (35) | 33 killed, M05 and M06 waived as equivalent (the rows are deliberate test bugs applied to a copy) | `make ci` |
-| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: 1,178 s (20 minutes), passed, with 152 tests (2 listed known), 35 mutants, lint, elab and formal, beside one long simulation and one layout run. Two cores: 4,567 s (76 minutes), passed, measured once on an earlier state of the block with about 600 s of CPU fewer in its tests, on two cores kept free with `taskset` while layout ran on the other six | `bash .ci/run` |
+| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.8 % of line points (1,580 of 1,583) and 99.1 % of branch points (2,113 of 2,132) of `rtl/`, merged from the 144 unit tests of the CI list; 60 of 60 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
+| Mutants caught or waived | every row of the table (47) | 45 killed, M05 and M06 waived as equivalent; the 12 rows drawn for the L1C units (M38 to M49) are all killed, M40 by the engine checker's late-flag assertion, M42 by the scheduler bench's result-data check and M49 by `sym_ref_events`, each added after the row first survived (the rows are deliberate test bugs applied to a copy) | `make ci` |
+| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: about 29 minutes, passed, with 176 tests (2 listed known), 47 mutants, lint, elab and formal, on an otherwise idle machine. Two cores: 4,567 s (76 minutes) on an earlier state of the block, not measured again with the L1C tests, which add about 2,000 s of CPU | `bash .ci/run` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
