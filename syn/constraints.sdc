@@ -79,31 +79,33 @@ if {$design ne "ml_baseband"} {
   set block_ports $unit_ports($design,block)
 }
 
-# Pins of the block keep 30 % of the period outside. A neighbour's register launches
-# a few tens of picoseconds after the edge, and a receiving register needs no time
-# after it.
+# Pins of the block keep 30 % of the period outside. Every port, of a unit or of the
+# block, is held for 1 % of the period after the edge: the driving side must not change
+# its output before then, and the receiving side is credited exactly that much. The
+# smallest clock-to-output of a fast-corner flop (about 32 ps) less the clock skew
+# covers it, so a registered output meets it with no hold buffer.
+set port_hold [expr {0.01 * $core_period}]
 foreach port $core_inputs {
   set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
   if {$design eq "ml_baseband" || $bus in $block_ports} {
     set_input_delay -clock clk_core -max [expr {0.3 * $core_period}] $port
-    set_input_delay -clock clk_core -min [expr {0.02 * $core_period}] $port
+    set_input_delay -clock clk_core -min $port_hold $port
   } else {
     set share [driver_share [expr {$bus in $neighbour_logic}] [expr {$bus in $own_logic}]]
     set_input_delay -clock clk_core {*}$reference_pin -max [expr {$share * $core_period}] \
       $port
-    set_input_delay -clock clk_core {*}$reference_pin -min [expr {0.02 * $core_period}] \
-      $port
+    set_input_delay -clock clk_core {*}$reference_pin -min $port_hold $port
   }
 }
 foreach port [all_outputs] {
   set bus [regsub {\[[0-9]+\]$} [get_full_name $port] {}]
   if {$design eq "ml_baseband" || $bus in $block_ports} {
     set_output_delay -clock clk_core -max [expr {0.3 * $core_period}] $port
-    set_output_delay -clock clk_core -min 0.0 $port
+    set_output_delay -clock clk_core -min [expr {-$port_hold}] $port
   } else {
     set share [driver_share [expr {$bus in $own_logic}] [expr {$bus in $neighbour_logic}]]
     set_output_delay -clock clk_core {*}$reference_pin \
       -max [expr {(1.0 - $share) * $core_period}] $port
-    set_output_delay -clock clk_core {*}$reference_pin -min 0.0 $port
+    set_output_delay -clock clk_core {*}$reference_pin -min [expr {-$port_hold}] $port
   }
 }
