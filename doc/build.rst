@@ -368,7 +368,9 @@ the area and the routed and unrouted signal nets. ``make pnr`` runs one unit at 
 with two cores (``PNR_JOBS`` and ``NUM_CORES`` change that) and ends with
 ``scripts/pnr_report.py``, whose table is written to
 ``build/pnr/summary.txt``. A unit passes when every signal net is routed, the detailed
-router's DRC report is empty and no setup or hold slack is negative at either corner.
+router's DRC report is empty, no setup or hold slack is negative at either corner and no
+input port is credited more hold time than every output port keeps, as the final
+constraints written by the flow (``6_final.sdc``) give them.
 A missing report, a line of the sign-off report that does not parse or a missing figure
 fails the unit. ``PNR_UNITS`` selects units, for example
 ``make pnr PNR_UNITS="loop time"``.

@@ -8,6 +8,8 @@ FIELDS = ["cells", "area", "routed_nets", "unrouted_nets", "setup_WC", "hold_WC"
 SUMMARY_LINE = re.compile(r"^signoff (\w+) (-?[0-9]+(?:\.[0-9]+)?)$")
 TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*"
                        r"Peak memory: (\d+)KB\.")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay (-?[0-9.]+) -clock \[get_clocks \{(\w+)\}\] "
+                        r"-(min|max) ")
 STEPS = ["1_2_yosys", "2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route",
          "6_report"]
 
@@ -44,6 +46,34 @@ def read_unit(work, unit):
     else:
         errors.append("missing " + drc)
 
+    # A receiving port may be credited no more hold time than every driving port
+    # keeps, as the constraints apply them to the final database.
+    sdc = os.path.join(work, "results", "asap7", design, "base", "6_final.sdc")
+    credits = []
+    guarantees = []
+    if os.path.exists(sdc):
+        for line in open(sdc):
+            if not line.startswith(("set_input_delay", "set_output_delay")):
+                continue
+            match = PORT_DELAY.match(line)
+            if not match:
+                errors.append("unparsed line in %s: %r" % (sdc, line.rstrip("\n")))
+                continue
+            kind, delay, clock, bound = match.groups()
+            if clock != "clk_core" or bound != "min":
+                continue
+            if kind == "input":
+                credits.append(float(delay))
+            else:
+                guarantees.append(-float(delay))
+        if not credits or not guarantees:
+            errors.append("no minimum port delays of clk_core in " + sdc)
+        else:
+            figures["hold_credit"] = max(credits)
+            figures["hold_kept"] = min(guarantees)
+    else:
+        errors.append("missing " + sdc)
+
     seconds = 0.0
     peak = 0
     for step in STEPS:
@@ -70,6 +100,9 @@ def read_unit(work, unit):
             errors.append("%d unrouted nets" % figures["unrouted_nets"])
         if figures["drc"] > 0:
             errors.append("%d DRC violations" % figures["drc"])
+        if figures["hold_credit"] > figures["hold_kept"]:
+            errors.append("inputs credited %.1f ps of hold, outputs keep %.1f ps" %
+                          (figures["hold_credit"], figures["hold_kept"]))
         for field in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
             if figures[field] < 0:
                 errors.append("negative %s slack %.1f ps" % (field.replace("_", " at "),
@@ -82,9 +115,9 @@ def main():
     units = sys.argv[2:]
     if not units:
         sys.exit("pnr_report: no unit given")
-    header = "%-12s %7s %9s %8s %8s %8s %8s %5s %7s %6s %6s  %s" % (
-        "unit", "cells", "area_um2", "setupWC", "holdWC", "setupBC", "holdBC", "drc",
-        "nets", "min", "peakGB", "result")
+    header = "%-12s %7s %9s %8s %8s %8s %8s %11s %5s %7s %6s %6s  %s" % (
+        "unit", "cells", "area_um2", "setupWC", "holdWC", "setupBC", "holdBC", "portHold",
+        "drc", "nets", "min", "peakGB", "result")
     print(header)
     failed = 0
     for unit in units:
@@ -93,10 +126,13 @@ def main():
         def get(key, form):
             return form % figures[key] if key in figures else "-"
 
-        print("%-12s %7s %9s %8s %8s %8s %8s %5s %7s %6s %6s  %s" % (
+        port_hold = "-"
+        if "hold_credit" in figures:
+            port_hold = "%.1f/%.1f" % (figures["hold_credit"], figures["hold_kept"])
+        print("%-12s %7s %9s %8s %8s %8s %8s %11s %5s %7s %6s %6s  %s" % (
             unit, get("cells", "%d"), get("area", "%.0f"), get("setup_WC", "%.1f"),
             get("hold_WC", "%.1f"), get("setup_BC", "%.1f"), get("hold_BC", "%.1f"),
-            get("drc", "%d"), get("routed_nets", "%d"), get("minutes", "%.0f"),
+            port_hold, get("drc", "%d"), get("routed_nets", "%d"), get("minutes", "%.0f"),
             get("peak_gb", "%.1f"), "pass" if not errors else "FAIL"))
         for error in errors:
             print("  %s: %s" % (unit, error))
