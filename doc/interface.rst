@@ -3170,8 +3170,9 @@ The page is 0x0700 to 0x07FF. Other addresses in the page return SLVERR.
      - decoder steps
 
 Counters are 16 bits and saturate. Transition bins saturate at 63, and a
-``SYNC_THRESHOLD`` of 0 acts as 1. A window length of 0 stands for 256. SYM_CONFIG refuses band 3 and channels 24 to
-31 in SYM_SELECT with SLVERR.
+``SYNC_THRESHOLD`` of 0 acts as 1. A window length of 0 stands for 256. SYM_CONFIG
+accesses and SYM_STATUS reads refuse band 3 and channels 24 to 31 in SYM_SELECT with
+SLVERR.
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
