@@ -1137,11 +1137,13 @@ modulation m takes the entry's reference times
 q is taken from p before the entry clamp, so a correlator clamped to entry 0 or 4 still
 sees its own subcarrier position. Gated correlators use no subcarrier. In LFSR mode every
 window entry's TMBOC flag is clear, so a TMBOC arm acts as BOC(1,1). Only the L1 engine
-forms subcarrier signs, and on L2 and L5 every modulation acts as BPSK. Modulation 3 acts
-as BPSK for these rules too. A WRITE of a
-correlator lane is refused with BAD_VALUE when a correlator is gated on an arm whose
-modulation is not BPSK, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
-arm that is not TMBOC, judged with the channel's profile as active at that moment.
+forms subcarrier signs, so on L2 and L5 every modulation correlates as BPSK.
+
+A WRITE of a correlator lane is refused with BAD_VALUE when a correlator is gated on an
+arm of modulation 1 or 2, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
+arm whose modulation is not 2. The rule reads the arm modulation fields of the channel's
+profile as active at that moment, on every band, so on L2 and L5 a gated correlator on
+an arm of modulation 1 or 2 is refused too.
 
 Overlay
 ~~~~~~~
