@@ -635,7 +635,9 @@ When an active channel's context is loaded for the pass over block b and the pen
 is set with (b - E) mod 2^16 < 2^15, the pending rates are promoted. Phase advances from
 the first sample of block b onward use them, so the phase used by that first sample is
 still the one advanced at the old rate. If b is not E in its low 16 bits, the update is
-late. The pending bit is cleared. The next dump reports late and replaced. An update
+late. The pending bit is cleared. The replaced flag travels with the pending update, and
+the first dump after the promotion reports the late and replaced flags of the update it
+promoted. An update
 that reaches the context after the channel was loaded for block E is therefore applied
 at block E+1 and reported late.
 
@@ -4167,8 +4169,9 @@ Dump record (type 1)
    * - 107 + 54k + 26 : 107 + 54k
      - correlator k quadrature accumulator
 
-The late, replaced and overrun flags report events between the previous dump and this
-one. A dump carries a channel's generation at the time it was made, so software drops
+The late and replaced flags belong to the NCO update promoted since the previous dump (see
+*NCO updates*). The overrun flag reports a block dropped after the start of the previous
+dump's slot and before the start of this dump's slot. A dump carries a channel's generation at the time it was made, so software drops
 dumps of an earlier generation.
 
 Other records
