@@ -4169,10 +4169,10 @@ Dump record (type 1)
    * - 107 + 54k + 26 : 107 + 54k
      - correlator k quadrature accumulator
 
-The late and replaced flags belong to the NCO updates promoted since the previous dump (see
-*NCO updates*). The overrun flag reports a block dropped after the start of the previous
-dump's slot and before the start of this dump's slot. A dump carries a channel's generation at the time it was made, so software drops
-dumps of an earlier generation.
+The late and replaced flags belong to the NCO updates promoted since the previous dump
+(see *NCO updates*). The overrun flag reports a block dropped after the start of the
+previous dump's slot and before the start of this dump's slot. A dump carries a channel's
+generation at the time it was made, so software drops dumps of an earlier generation.
 
 Other records
 ~~~~~~~~~~~~~
