@@ -534,22 +534,24 @@ ENABLE and every move to disabled clear the channel's pending, replaced, overrun
 disable pending bits. INIT clears the pending, replaced and overrun bits.
 
 INIT and SLEW use the band's one slew engine and are rejected with BUSY while it works on
-another channel. SLEW with N of 2^24 or more is rejected with BAD_VALUE. A WRITE is
-checked before it is written.
+another channel. SLEW with N of 2^24 or more is rejected with BAD_VALUE.
+
+A WRITE is checked before it is written. A WRITE of CFG that changes the profile field of
+a channel that has been active since its ENABLE gives BAD_STATE, decided at the state
+check ahead of BUSY and the value checks (see *Signal changes*). Every other check below
+gives BAD_VALUE.
 
 - CFG: reserved bits 31:20 zero, dump period legal for the selected profile as it is
   active at that moment, dither shift at most 8.
 - Correlator lanes: reserved bits zero and each offset in -512 to 512.
 - INIT lanes and lane 40: bits 31:27 zero, and in Weil mode the w and p ranges of
   *Channel settings in Weil mode*.
-- CFG: a change of the profile field only in the disabled state, or in parked before the
-  channel's first activation since ENABLE (see *Signal changes*).
 - Correlator lanes: the subcarrier rules of *Subcarriers*.
 - Lanes 1, 9, 10 and 11 are written only by START and NCO, and a WRITE to them is
   BAD_VALUE.
 
-Any violation gives BAD_VALUE. A write to a lane from 12 to 39 or above 40 is refused by the host
-port with SLVERR and never becomes a command.
+A write to a lane from 12 to 39 or above 40 is refused by the host port with SLVERR and
+never becomes a command.
 
 Context
 ~~~~~~~
