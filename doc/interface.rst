@@ -538,8 +538,8 @@ another channel. SLEW with N of 2^24 or more is rejected with BAD_VALUE.
 
 A WRITE is checked before it is written. A WRITE of CFG that changes the profile field of
 a channel that has been active since its ENABLE gives BAD_STATE, decided at the state
-check ahead of BUSY and the value checks (see *Signal changes*). Every other check below
-gives BAD_VALUE.
+check ahead of BUSY and the value checks (see *Signal changes*). A violation of any check
+below gives BAD_VALUE.
 
 - CFG: reserved bits 31:20 zero, dump period legal for the selected profile as it is
   active at that moment, dither shift at most 8.
