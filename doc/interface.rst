@@ -456,7 +456,9 @@ opcode, channel, source and a 16-bit count of executed commands). A rejected com
 changes nothing, increments ``REG_CMD_REJECTS`` + 4 x band and sets interrupt bit
 ``IRQ_REJECT_LSB`` + band. The loop processor's commands carry the channel's generation,
 and one whose generation does not match is dropped with status STALE and counted in
-``REG_STALE_DROPS`` (host commands carry none).
+``REG_STALE_DROPS`` (host commands carry none). A dropped command still produces a
+result with status STALE, which advances the count in ``REG_CMD_STATUS`` and counts in
+``LOOP_RESULT_ERRORS``.
 
 .. list-table::
    :header-rows: 1
@@ -517,9 +519,9 @@ and one whose generation does not match is dropped with status STALE and counted
 Statuses are OK (0), BAD_STATE (1), BAD_VALUE (2), BUSY (3), STALE (4) and UNSUPPORTED
 (5). A command in a state not listed is rejected with BAD_STATE. When a command breaks
 several rules, the first check in this order decides its status: STALE, UNSUPPORTED
-(the undefined opcodes 11 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
-value checks (BAD_VALUE). STALE is counted only in ``REG_STALE_DROPS`` and is not a
-reject. The loop processor uses only its reserved entries. The result of INIT and SLEW is
+(the undefined opcodes 11 to 15, which only the loop port can carry), a lane that cannot
+be written or read (BAD_VALUE), BAD_STATE, BUSY, then the value checks (BAD_VALUE). STALE
+is not a reject and leaves ``REG_CMD_REJECTS`` and its interrupt alone. The loop processor uses only its reserved entries. The result of INIT and SLEW is
 given when the slew engine starts, so software waits for the parked state in
 ``CH_STATUS`` before it relies on the new context.
 
