@@ -1997,7 +1997,7 @@ The loop page is 0x0600 to 0x06FF. Counters are 32 bits and saturate.
      - 0
      - references in the dispatch queue, 7:0
 
-``LOOP_PROG_SIZE`` values above 2,048 are taken as 2,048. Writes to the control store and
+``LOOP_PROG_SIZE`` values above 2,048 are taken, and read back, as 2,048. Writes to the control store and
 the data RAM set bits 38:32 of the RAM word to 0, and they are never read.
 
 Interrupts
