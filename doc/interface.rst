@@ -2802,7 +2802,8 @@ Modes and dump periods
 
 Every channel has a configuration written through ``SYM_CONFIG``: a mode, a short flag
 and a quantization shift. The short flag states that the channel dumps every 1 ms. A
-configuration that the table does not list is refused with SLVERR and changes nothing.
+configuration that the table does not list, or a write with any of bits 31:8 set, is
+refused with SLVERR and changes nothing.
 
 .. list-table::
    :header-rows: 1
