@@ -2869,7 +2869,8 @@ The channel state carries the generation and mode it was built under. When a val
 finds state of another generation or mode, the state is reset before the value is used.
 A reset state that had taken a value of an earlier generation counts as stale state
 (``SYM_STALE`` and a pulse). ``SYM_STATUS`` reads 0 for a channel whose state is of an
-earlier generation.
+earlier generation. Until a value resets a channel's state, ``SYM_STATUS`` shows that
+state under the mode it was built with, also after the configured mode has changed.
 
 The loop processor passes no value for the first dump after activation, because its
 epoch field holds the start block and its integration is partial.
