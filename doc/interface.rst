@@ -760,7 +760,10 @@ counter 0 take the entry, and CL is not clocked on that slot, so the next CL chi
 Until the first dump after activation the epoch count holds the start block, and an entry
 is judged against that value like any other count. Firmware therefore makes a request
 after the first dump. PARK followed by START activates the channel again and restarts the
-epoch count, so a waiting entry of that channel should be requested again.
+epoch count, and a waiting entry of that channel is judged against the restarted count. A
+request while the entry waits gives BUSY, so firmware discards the entry by DISABLE and
+ENABLE before it requests again. While the channel stays parked, its waiting entry keeps
+every CL and overlay request of the band BUSY.
 
 Outcome
 ^^^^^^^
