@@ -290,7 +290,8 @@ but the output is 0 and neither theta nor D changes.
 
 A disabled section passes x unchanged. It holds t = 0 and D = 0, and theta equals its
 start value, the 10-bit NOTCH_CTRL field placed in theta bits 19:10. A section that is
-enabled starts from that state. With the state bounded by 32 times the largest input
+enabled starts from that state. A section enabled by a commit starts from the start value
+committed with it. With the state bounded by 32 times the largest input
 magnitude, s and t never leave 16 bits.
 
 The sine table has 256 entries, T[i] = floor(2047 sin(2 pi (i + 0.5) / 1024) + 0.5). With
