@@ -3365,8 +3365,26 @@ later events are dropped and counted. Measurement records are never dropped by
 ``ml_time``. A ring that is full or disabled still takes records at its intake and
 drops and counts them there.
 
-In a measurement record the header bits 15:4 and bits 63:62 and 511:496 are 0. In an
-event record bits 15:4 and 511:78 are 0. The layouts are under *Records*.
+A measurement record holds a 64-bit header and three entries, entry k (0 to 2) at bits
+64 + 144k to 207 + 144k. Bits 511:496 are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Measurement record header
+   * - 3:0
+     - type, 4
+   * - 15:4
+     - 0
+   * - 47:16
+     - latch block L
+   * - 56:48
+     - latch position P
+   * - 61:57
+     - record number r within the latch, 0 to 23
+   * - 63:62
+     - 0
 
 .. list-table::
    :header-rows: 1
@@ -3391,6 +3409,28 @@ event record bits 15:4 and 511:78 are 0. The layouts are under *Records*.
      - carrier whole cycles
    * - 143:112
      - carrier phase
+
+An event record carries the count and time of the event that took the slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Event record field
+   * - 3:0
+     - type, 5
+   * - 15:4
+     - 0
+   * - 31:16
+     - event count, including this event
+   * - 63:32
+     - block of the event's tracking sample
+   * - 72:64
+     - position of that sample in its block
+   * - 77:73
+     - core cycle within the tracking sample
+   * - 511:78
+     - 0
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -4207,11 +4247,11 @@ Every other record is specified with the unit that writes it.
    * - 4
      - measurement
      - measurement
-     - *Time base and measurements*
+     - *Time base and measurements*, *Records and the measurement ring*
    * - 5
      - event
      - measurement
-     - *Time base and measurements*
+     - *Time base and measurements*, *Records and the measurement ring*
    * - 6
      - acquisition result
      - acquisition
