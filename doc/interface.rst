@@ -821,7 +821,7 @@ T_k, a short-cycle count L_k (0 for none), a 2-bit slot mask (bit 0 clocks it on
 composite chips, bit 1 on odd ones) and a millisecond restart bit. Each arm has a 3-bit
 select mask of LFSRs summed into it, a 2-bit slot mask, and a secondary code of up to 20
 bits with its length. The profile also gives the composite chips a millisecond
-(``ms_chips``, 1,023 or 10,230) and the code period in milliseconds.
+(``ms_chips``, 1,023 or 10,230 for the GPS signals) and the code period in milliseconds.
 
 The Galois step of a state s with taps T is s >> 1 if bit 0 of s is 0 and
 (s >> 1) XOR T if it is 1. The output bit is bit 0 of s before the step.
@@ -841,13 +841,21 @@ slot parity P and generator millisecond count M, is made as follows.
    takes the Galois step and the counter increments.
 4. M increments. When it reaches ``ms_chips`` it becomes 0, every LFSR with its restart
    bit set takes its initial state and counter 0 (overriding step 3), and each secondary
-   index with a non-zero length increments modulo the length.
+   index with a non-zero length increments, or becomes 0 if it was the length minus one.
 5. P toggles.
 
 The generator millisecond count, the short-cycle counters and the secondary indices wrap
 at their field widths. A secondary index past bit 19 reads 0. A generator millisecond
 count at or above ``ms_chips`` (possible only after a profile change) runs on to its
-14-bit wrap without a millisecond end.
+14-bit wrap without a millisecond end. A secondary index at or above its length (possible
+only after a profile change) likewise counts on at each millisecond end to its 5-bit wrap.
+With ``ms_chips`` 0 a millisecond ends only at the 14-bit wrap of the generator
+millisecond count, every 16,384 chips.
+
+A profile may use any ``ms_chips`` from 0 to 16,383. Values 1 to 7 slow SLEW to one chip a
+cycle (see *Init and slew*), and in Weil mode the code length fixes the value (see *Weil
+mode*). Small values are also limited by the spacing of one channel's dumps (see
+*Dumps*).
 
 Window entry 2 is the prompt chip, entries 0 and 1 are the two chips before it and 3 and 4
 the two after. References are coded 00 for 0, 01 for +1 and 11 for -1, and 10 reads
@@ -931,8 +939,12 @@ the first of the next block (the advance of the block's last sample made it), th
 is emitted at the end of the channel's slot and labelled with position 0 of the next
 block. An epoch may fall on any sample of a block, including the last.
 
-Dumps of one channel are at least 20,460 samples apart, so at most one falls in a block.
-The engine holds two records and drains each as four 128-bit beats. It never stalls.
+The engine takes at most one dump of a channel in a slot. Firmware therefore keeps the
+dump epochs of one channel at least 512 samples apart, which for a dump period of d
+milliseconds and a code rate r needs d x ``ms_chips`` x 2^32 / r >= 512, with ``ms_chips``
+0 counted as 16,384. With the GPS chip rates a millisecond is 20,460 samples on every
+profile of *Code generator*. The engine holds two records and drains each as four 128-bit
+beats. It never stalls.
 
 Activation at block b clears the accumulators, counts and flags, sets the started flag
 and puts the low 16 bits of b in the epoch field. A promotion or overrun in the same slot
