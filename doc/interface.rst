@@ -99,9 +99,35 @@ The AXI4 manager has ``awvalid``, ``awready``, ``awid[1:0]``, ``awaddr[31:0]``,
 is bits 8k+7 to 8k of the record, so beat j carries record bits 128j+127 to 128j. The
 manager never issues a read.
 
-Input and output delays are specified against ``clk_core`` for every core port and
-against ``clk_sample`` for the six RF inputs. ``event_in`` is asynchronous and passes a
-synchronizer.
+The table gives the timing at the block's pins, measured from the clock edge at the pin,
+with T the core period (1,879.8 ps) and Ts = 13 T (24,437.4 ps) the sample period. The
+integration must keep every input within its limits, and the block keeps every output
+within its own, so a register outside that receives an output needs at most 18.8 ps of
+hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pins
+     - Clock
+     - Valid after the edge, at most
+     - Held after the edge, at least
+   * - ``rf_*``
+     - ``clk_sample``
+     - 0.4 Ts (9,775 ps)
+     - 0.05 Ts (1,222 ps)
+   * - ``rst_core_n``, ``rst_sample_n``, ``event_in``
+     - none
+     - asynchronous
+     -
+   * - every other input
+     - ``clk_core``
+     - 0.3 T (564 ps)
+     - 0.01 T (18.8 ps)
+   * - every output
+     - ``clk_core``
+     - 0.7 T (1,316 ps), leaving 0.3 T outside
+     - 0.01 T (18.8 ps)
 
 Clocks and resets
 -----------------
