@@ -246,7 +246,7 @@ L1C, not yet made:
 - The Weil start (14 cycles after word 5) does not overlap the outgoing channel's drain
   and store, so every slot of every band costs 37 cycles of the 40 allowed.
 - The L1 engine grew by 910 flop bits, mostly the four table streams, the Weil
-  generator and the table page. No synthesis timing of the L1C engine has been read.
+  generator and the table page.
 - `top_l1c_corners` takes about 780 s of CPU in CI, and the two-core CI time has not
   been measured again with the L1C tests.
 - L1C soft symbols are not checked at the top level, and symbols that do not yet fill a
