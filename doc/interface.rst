@@ -316,9 +316,9 @@ but the output is 0 and neither theta nor D changes.
 
 A disabled section passes x unchanged. It holds t = 0 and D = 0, and theta equals its
 start value, the 10-bit NOTCH_CTRL field placed in theta bits 19:10. A section that is
-enabled starts from that state. A section enabled by a commit starts from the start value
-committed with it. With the state bounded by 32 times the largest input
-magnitude, s and t never leave 16 bits.
+enabled starts from that state, and a section enabled by a commit starts from the start
+value committed with it. With the state bounded by 32 times the largest input magnitude,
+s and t never leave 16 bits.
 
 The sine table has 256 entries, T[i] = floor(2047 sin(2 pi (i + 0.5) / 1024) + 0.5). With
 p = theta[19:10], q = p[9:8] and i = p[7:0], the zero is
@@ -548,9 +548,10 @@ Statuses are OK (0), BAD_STATE (1), BAD_VALUE (2), BUSY (3), STALE (4) and UNSUP
 several rules, the first check in this order decides its status: STALE, UNSUPPORTED
 (the undefined opcodes 11 to 15, which only the loop port can carry), a lane that cannot
 be written or read (BAD_VALUE), BAD_STATE, BUSY, then the value checks (BAD_VALUE). STALE
-is not a reject and leaves ``REG_CMD_REJECTS`` and its interrupt alone. The loop processor uses only its reserved entries. The result of INIT and SLEW is
-given when the slew engine starts, so software waits for the parked state in
-``CH_STATUS`` before it relies on the new context.
+is not a reject and leaves ``REG_CMD_REJECTS`` and its interrupt alone. The loop
+processor uses only its reserved entries. The result of INIT and SLEW is given when the
+slew engine starts, so software waits for the parked state in ``CH_STATUS`` before it
+relies on the new context.
 
 Park and disable take effect only outside the channel's slot. A channel that is in the
 engine (from the start of its context load to the end of its store) goes to parking and
@@ -668,9 +669,8 @@ the first sample of block b onward use them, so the phase used by that first sam
 still the one advanced at the old rate. If b is not E in its low 16 bits, the update is
 late. The pending bit is cleared. The replaced flag travels with the pending update, and
 the first dump after the promotion reports the late and replaced flags of the update it
-promoted. An update
-that reaches the context after the channel was loaded for block E is therefore applied
-at block E+1 and reported late.
+promoted. An update that reaches the context after the channel was loaded for block E is
+therefore applied at block E+1 and reported late.
 
 An NCO command that reaches the context after the channel was loaded is not taken by
 that load's promotion, even if the promotion clears the pending bit in the same or a later
@@ -2039,8 +2039,9 @@ The loop page is 0x0600 to 0x06FF. Counters are 32 bits and saturate.
      - 0
      - references in the dispatch queue, 7:0
 
-``LOOP_PROG_SIZE`` values above 2,048 are taken, and read back, as 2,048. Writes to the control store and
-the data RAM set bits 38:32 of the RAM word to 0, and they are never read.
+``LOOP_PROG_SIZE`` values above 2,048 are taken, and read back, as 2,048. Writes to the
+control store and the data RAM set bits 38:32 of the RAM word to 0, and they are never
+read.
 
 Interrupts
 ~~~~~~~~~~
