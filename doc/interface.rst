@@ -120,7 +120,7 @@ hold.
      - none
      - asynchronous
      -
-   * - every other input
+   * - every other input but the clocks
      - ``clk_core``
      - 0.3 T (564 ps)
      - 0.01 T (18.8 ps)
