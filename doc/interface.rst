@@ -99,9 +99,35 @@ The AXI4 manager has ``awvalid``, ``awready``, ``awid[1:0]``, ``awaddr[31:0]``,
 is bits 8k+7 to 8k of the record, so beat j carries record bits 128j+127 to 128j. The
 manager never issues a read.
 
-Input and output delays are specified against ``clk_core`` for every core port and
-against ``clk_sample`` for the six RF inputs. ``event_in`` is asynchronous and passes a
-synchronizer.
+The table gives the timing at the block's pins, measured from the clock edge at the pin,
+with T the core period (1,879.8 ps) and Ts = 13 T (24,437.4 ps) the sample period. The
+integration must keep every input within its limits, and the block keeps every output
+within its own, so a register outside that receives an output needs at most 18.8 ps of
+hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pins
+     - Clock
+     - Valid after the edge, at most
+     - Held after the edge, at least
+   * - ``rf_*``
+     - ``clk_sample``
+     - 0.4 Ts (9,775 ps)
+     - 0.05 Ts (1,222 ps)
+   * - ``rst_core_n``, ``rst_sample_n``, ``event_in``
+     - none
+     - asynchronous
+     -
+   * - every other input but the clocks
+     - ``clk_core``
+     - 0.3 T (564 ps)
+     - 0.01 T (18.8 ps)
+   * - every output
+     - ``clk_core``
+     - 0.7 T (1,316 ps), leaving 0.3 T outside
+     - 0.01 T (18.8 ps)
 
 Clocks and resets
 -----------------
@@ -290,8 +316,9 @@ but the output is 0 and neither theta nor D changes.
 
 A disabled section passes x unchanged. It holds t = 0 and D = 0, and theta equals its
 start value, the 10-bit NOTCH_CTRL field placed in theta bits 19:10. A section that is
-enabled starts from that state. With the state bounded by 32 times the largest input
-magnitude, s and t never leave 16 bits.
+enabled starts from that state, and a section enabled by a commit starts from the start
+value committed with it. With the state bounded by 32 times the largest input magnitude,
+s and t never leave 16 bits.
 
 The sine table has 256 entries, T[i] = floor(2047 sin(2 pi (i + 0.5) / 1024) + 0.5). With
 p = theta[19:10], q = p[9:8] and i = p[7:0], the zero is
@@ -456,7 +483,9 @@ opcode, channel, source and a 16-bit count of executed commands). A rejected com
 changes nothing, increments ``REG_CMD_REJECTS`` + 4 x band and sets interrupt bit
 ``IRQ_REJECT_LSB`` + band. The loop processor's commands carry the channel's generation,
 and one whose generation does not match is dropped with status STALE and counted in
-``REG_STALE_DROPS`` (host commands carry none).
+``REG_STALE_DROPS`` (host commands carry none). A dropped command still produces a
+result with status STALE, which advances the count in ``REG_CMD_STATUS`` and counts in
+``LOOP_RESULT_ERRORS``.
 
 .. list-table::
    :header-rows: 1
@@ -517,11 +546,12 @@ and one whose generation does not match is dropped with status STALE and counted
 Statuses are OK (0), BAD_STATE (1), BAD_VALUE (2), BUSY (3), STALE (4) and UNSUPPORTED
 (5). A command in a state not listed is rejected with BAD_STATE. When a command breaks
 several rules, the first check in this order decides its status: STALE, UNSUPPORTED
-(the undefined opcodes 11 to 15, which only the loop port can carry), a lane that cannot be written or read (BAD_VALUE), BAD_STATE, BUSY, then the
-value checks (BAD_VALUE). STALE is counted only in ``REG_STALE_DROPS`` and is not a
-reject. The loop processor uses only its reserved entries. The result of INIT and SLEW is
-given when the slew engine starts, so software waits for the parked state in
-``CH_STATUS`` before it relies on the new context.
+(the undefined opcodes 11 to 15, which only the loop port can carry), a lane that cannot
+be written or read (BAD_VALUE), BAD_STATE, BUSY, then the value checks (BAD_VALUE). STALE
+is not a reject and leaves ``REG_CMD_REJECTS`` and its interrupt alone. The loop
+processor uses only its reserved entries. The result of INIT and SLEW is given when the
+slew engine starts, so software waits for the parked state in ``CH_STATUS`` before it
+relies on the new context.
 
 Park and disable take effect only outside the channel's slot. A channel that is in the
 engine (from the start of its context load to the end of its store) goes to parking and
@@ -534,22 +564,24 @@ ENABLE and every move to disabled clear the channel's pending, replaced, overrun
 disable pending bits. INIT clears the pending, replaced and overrun bits.
 
 INIT and SLEW use the band's one slew engine and are rejected with BUSY while it works on
-another channel. SLEW with N of 2^24 or more is rejected with BAD_VALUE. A WRITE is
-checked before it is written.
+another channel. SLEW with N of 2^24 or more is rejected with BAD_VALUE.
+
+A WRITE is checked before it is written. A WRITE of CFG that changes the profile field of
+a channel that has been active since its ENABLE gives BAD_STATE, decided at the state
+check ahead of BUSY and the value checks (see *Signal changes*). A violation of any check
+below gives BAD_VALUE.
 
 - CFG: reserved bits 31:20 zero, dump period legal for the selected profile as it is
   active at that moment, dither shift at most 8.
 - Correlator lanes: reserved bits zero and each offset in -512 to 512.
 - INIT lanes and lane 40: bits 31:27 zero, and in Weil mode the w and p ranges of
   *Channel settings in Weil mode*.
-- CFG: a change of the profile field only in the disabled state, or in parked before the
-  channel's first activation since ENABLE (see *Signal changes*).
 - Correlator lanes: the subcarrier rules of *Subcarriers*.
 - Lanes 1, 9, 10 and 11 are written only by START and NCO, and a WRITE to them is
   BAD_VALUE.
 
-Any violation gives BAD_VALUE. A write to a lane from 12 to 39 or above 40 is refused by the host
-port with SLVERR and never becomes a command.
+A write to a lane from 12 to 39 or above 40 is refused by the host port with SLVERR and
+never becomes a command.
 
 Context
 ~~~~~~~
@@ -635,9 +667,10 @@ When an active channel's context is loaded for the pass over block b and the pen
 is set with (b - E) mod 2^16 < 2^15, the pending rates are promoted. Phase advances from
 the first sample of block b onward use them, so the phase used by that first sample is
 still the one advanced at the old rate. If b is not E in its low 16 bits, the update is
-late. The pending bit is cleared. The next dump reports late and replaced. An update
-that reaches the context after the channel was loaded for block E is therefore applied
-at block E+1 and reported late.
+late. The pending bit is cleared. The replaced flag travels with the pending update, and
+the first dump after the promotion reports the late and replaced flags of the update it
+promoted. An update that reaches the context after the channel was loaded for block E is
+therefore applied at block E+1 and reported late.
 
 An NCO command that reaches the context after the channel was loaded is not taken by
 that load's promotion, even if the promotion clears the pending bit in the same or a later
@@ -754,7 +787,10 @@ counter 0 take the entry, and CL is not clocked on that slot, so the next CL chi
 Until the first dump after activation the epoch count holds the start block, and an entry
 is judged against that value like any other count. Firmware therefore makes a request
 after the first dump. PARK followed by START activates the channel again and restarts the
-epoch count, so a waiting entry of that channel should be requested again.
+epoch count, and a waiting entry of that channel is judged against the restarted count. A
+request while the entry waits gives BUSY, so firmware discards the entry by DISABLE and
+ENABLE before it requests again. While the channel stays parked, its waiting entry keeps
+every CL and overlay request of the band BUSY.
 
 Outcome
 ^^^^^^^
@@ -811,7 +847,7 @@ T_k, a short-cycle count L_k (0 for none), a 2-bit slot mask (bit 0 clocks it on
 composite chips, bit 1 on odd ones) and a millisecond restart bit. Each arm has a 3-bit
 select mask of LFSRs summed into it, a 2-bit slot mask, and a secondary code of up to 20
 bits with its length. The profile also gives the composite chips a millisecond
-(``ms_chips``, 1,023 or 10,230) and the code period in milliseconds.
+(``ms_chips``, 1,023 or 10,230 for the GPS signals) and the code period in milliseconds.
 
 The Galois step of a state s with taps T is s >> 1 if bit 0 of s is 0 and
 (s >> 1) XOR T if it is 1. The output bit is bit 0 of s before the step.
@@ -831,13 +867,21 @@ slot parity P and generator millisecond count M, is made as follows.
    takes the Galois step and the counter increments.
 4. M increments. When it reaches ``ms_chips`` it becomes 0, every LFSR with its restart
    bit set takes its initial state and counter 0 (overriding step 3), and each secondary
-   index with a non-zero length increments modulo the length.
+   index with a non-zero length increments, or becomes 0 if it was the length minus one.
 5. P toggles.
 
 The generator millisecond count, the short-cycle counters and the secondary indices wrap
 at their field widths. A secondary index past bit 19 reads 0. A generator millisecond
 count at or above ``ms_chips`` (possible only after a profile change) runs on to its
-14-bit wrap without a millisecond end.
+14-bit wrap without a millisecond end. A secondary index at or above its length (possible
+only after a profile change) likewise counts on at each millisecond end to its 5-bit wrap.
+With ``ms_chips`` 0 a millisecond ends only at the 14-bit wrap of the generator
+millisecond count, every 16,384 chips.
+
+A profile may use any ``ms_chips`` from 0 to 16,383. Values 1 to 7 slow SLEW to one chip a
+cycle (see *Init and slew*), and in Weil mode the code length fixes the value (see *Weil
+mode*). Small values are also limited by the spacing of one channel's dumps (see
+*Dumps*).
 
 Window entry 2 is the prompt chip, entries 0 and 1 are the two chips before it and 3 and 4
 the two after. References are coded 00 for 0, 01 for +1 and 11 for -1, and 10 reads
@@ -921,8 +965,12 @@ the first of the next block (the advance of the block's last sample made it), th
 is emitted at the end of the channel's slot and labelled with position 0 of the next
 block. An epoch may fall on any sample of a block, including the last.
 
-Dumps of one channel are at least 20,460 samples apart, so at most one falls in a block.
-The engine holds two records and drains each as four 128-bit beats. It never stalls.
+The engine takes at most one dump of a channel in a slot. Firmware therefore keeps the
+dump epochs of one channel at least 512 samples apart, which for a dump period of d
+milliseconds and a code rate r needs d x ``ms_chips`` x 2^32 / r >= 512, with ``ms_chips``
+0 counted as 16,384. With the GPS chip rates a millisecond is 20,460 samples on every
+profile of *Code generator*. The engine holds two records and drains each as four 128-bit
+beats. It never stalls.
 
 Activation at block b clears the accumulators, counts and flags, sets the started flag
 and puts the low 16 bits of b in the epoch field. A promotion or overrun in the same slot
@@ -1137,11 +1185,13 @@ modulation m takes the entry's reference times
 q is taken from p before the entry clamp, so a correlator clamped to entry 0 or 4 still
 sees its own subcarrier position. Gated correlators use no subcarrier. In LFSR mode every
 window entry's TMBOC flag is clear, so a TMBOC arm acts as BOC(1,1). Only the L1 engine
-forms subcarrier signs, and on L2 and L5 every modulation acts as BPSK. Modulation 3 acts
-as BPSK for these rules too. A WRITE of a
-correlator lane is refused with BAD_VALUE when a correlator is gated on an arm whose
-modulation is not BPSK, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
-arm that is not TMBOC, judged with the channel's profile as active at that moment.
+forms subcarrier signs, so on L2 and L5 every modulation correlates as BPSK.
+
+A WRITE of a correlator lane is refused with BAD_VALUE when a correlator is gated on an
+arm of modulation 1 or 2, or has its BOC(1,1)-only bit (bit 13 of its field) set on an
+arm whose modulation is not 2. The rule reads the arm modulation fields of the channel's
+profile as active at that moment, on every band, so on L2 and L5 a gated correlator on
+an arm of modulation 1 or 2 is refused too.
 
 Overlay
 ~~~~~~~
@@ -1989,8 +2039,9 @@ The loop page is 0x0600 to 0x06FF. Counters are 32 bits and saturate.
      - 0
      - references in the dispatch queue, 7:0
 
-``LOOP_PROG_SIZE`` values above 2,048 are taken as 2,048. Writes to the control store and
-the data RAM set bits 38:32 of the RAM word to 0, and they are never read.
+``LOOP_PROG_SIZE`` values above 2,048 are taken, and read back, as 2,048. Writes to the
+control store and the data RAM set bits 38:32 of the RAM word to 0, and they are never
+read.
 
 Interrupts
 ~~~~~~~~~~
@@ -2794,7 +2845,8 @@ Modes and dump periods
 
 Every channel has a configuration written through ``SYM_CONFIG``: a mode, a short flag
 and a quantization shift. The short flag states that the channel dumps every 1 ms. A
-configuration that the table does not list is refused with SLVERR and changes nothing.
+configuration that the table does not list, or a write with any of bits 31:8 set, is
+refused with SLVERR and changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -2860,7 +2912,8 @@ The channel state carries the generation and mode it was built under. When a val
 finds state of another generation or mode, the state is reset before the value is used.
 A reset state that had taken a value of an earlier generation counts as stale state
 (``SYM_STALE`` and a pulse). ``SYM_STATUS`` reads 0 for a channel whose state is of an
-earlier generation.
+earlier generation. Until a value resets a channel's state, ``SYM_STATUS`` shows that
+state under the mode it was built with, also after the configured mode has changed.
 
 The loop processor passes no value for the first dump after activation, because its
 epoch field holds the start block and its integration is partial.
@@ -3170,8 +3223,9 @@ The page is 0x0700 to 0x07FF. Other addresses in the page return SLVERR.
      - decoder steps
 
 Counters are 16 bits and saturate. Transition bins saturate at 63, and a
-``SYNC_THRESHOLD`` of 0 acts as 1. A window length of 0 stands for 256. SYM_CONFIG refuses band 3 and channels 24 to
-31 in SYM_SELECT with SLVERR.
+``SYNC_THRESHOLD`` of 0 acts as 1. A window length of 0 stands for 256. SYM_CONFIG
+accesses and SYM_STATUS reads refuse band 3 and channels 24 to 31 in SYM_SELECT with
+SLVERR.
 
 Interrupt events
 ~~~~~~~~~~~~~~~~
@@ -3350,8 +3404,26 @@ later events are dropped and counted. Measurement records are never dropped by
 ``ml_time``. A ring that is full or disabled still takes records at its intake and
 drops and counts them there.
 
-In a measurement record the header bits 15:4 and bits 63:62 and 511:496 are 0. In an
-event record bits 15:4 and 511:78 are 0. The layouts are under *Records*.
+A measurement record holds a 64-bit header and three entries, entry k (0 to 2) at bits
+64 + 144k to 207 + 144k. Bits 511:496 are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Measurement record header
+   * - 3:0
+     - type, 4
+   * - 15:4
+     - 0
+   * - 47:16
+     - latch block L
+   * - 56:48
+     - latch position P
+   * - 61:57
+     - record number r within the latch, 0 to 23
+   * - 63:62
+     - 0
 
 .. list-table::
    :header-rows: 1
@@ -3376,6 +3448,28 @@ event record bits 15:4 and 511:78 are 0. The layouts are under *Records*.
      - carrier whole cycles
    * - 143:112
      - carrier phase
+
+An event record carries the count and time of the event that took the slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Event record field
+   * - 3:0
+     - type, 5
+   * - 15:4
+     - 0
+   * - 31:16
+     - event count, including this event
+   * - 63:32
+     - block of the event's tracking sample
+   * - 72:64
+     - position of that sample in its block
+   * - 77:73
+     - core cycle within the tracking sample
+   * - 511:78
+     - 0
 
 Register access
 ~~~~~~~~~~~~~~~
@@ -4164,9 +4258,10 @@ Dump record (type 1)
    * - 107 + 54k + 26 : 107 + 54k
      - correlator k quadrature accumulator
 
-The late, replaced and overrun flags report events between the previous dump and this
-one. A dump carries a channel's generation at the time it was made, so software drops
-dumps of an earlier generation.
+The late and replaced flags belong to the NCO updates promoted since the previous dump
+(see *NCO updates*). The overrun flag reports a block dropped after the start of the
+previous dump's slot and before the start of this dump's slot. A dump carries a channel's
+generation at the time it was made, so software drops dumps of an earlier generation.
 
 Other records
 ~~~~~~~~~~~~~
@@ -4191,11 +4286,11 @@ Every other record is specified with the unit that writes it.
    * - 4
      - measurement
      - measurement
-     - *Time base and measurements*
+     - *Time base and measurements*, *Records and the measurement ring*
    * - 5
      - event
      - measurement
-     - *Time base and measurements*
+     - *Time base and measurements*, *Records and the measurement ring*
    * - 6
      - acquisition result
      - acquisition
