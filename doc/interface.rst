@@ -687,7 +687,8 @@ count (``REG_CMD_ARG2``) as they were when the INIT was written.
 - Each LFSR takes its initial state and its short-cycle counter 0. The generator
   millisecond count, slot parity and secondary indices are 0. The window is cleared.
 - The generator then produces five composite chips into the window, so the prompt is
-  chip 2 of the code period and the generator millisecond count is 5.
+  chip 2 of the code period and the generator millisecond count is 5 (5 modulo
+  ``ms_chips`` for ``ms_chips`` from 1 to 5).
 - The dump millisecond count is 0, the integrated chip count, code fraction and carrier
   phase take the arguments, the carrier whole cycles are 0.
 - The active rates take the pending rates in lanes 9 and 10, and the pending and
@@ -2872,7 +2873,7 @@ refused with SLVERR and changes nothing.
    * - 2
      - L2C CM
      - L2
-     - 20 ms (one CM period)
+     - 20 ms (one CM period), short flag 0
      - 1
      - 0
    * - 3
