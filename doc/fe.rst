@@ -155,7 +155,13 @@ has finished with them.
 
 Section 1 writes its tQ in phase 0 of the next slot, before its residual in phase 3 needs
 it. A disabled section forces t and D to 0 and loads theta from its start field in every
-cycle, so a section enabled at a commit starts from a clean state.
+cycle. Because the enable rises at the copy edge, ``ml_fe_regs`` hands the notch the start
+of the shadow copy in the ``cfg_apply`` cycle instead of the active one. A section enabled
+by a commit therefore leaves the copy edge with t = 0, D = 0 and the start committed with
+it, and input 1024 B is the first it processes. A running section does not read its start,
+so a commit that changes only the start of an enabled section leaves it where it is. A
+commit that disables a section clears t and D and loads the start in phase 0, before the
+residual of input 1024 B.
 
 Histograms
 ----------
@@ -194,9 +200,10 @@ Unit page
 
 ``ml_fe_regs`` decodes bits 5:2 of the address. A write reaches the shadow at the edge
 that ends the request cycle, and ``cfg_apply`` copies all four shadows to the active set
-at its own edge. The histogram restart is the compare of the histogram shadow with its
-active copy in the ``cfg_apply`` cycle. Every access is answered in the next cycle, except
-a HIST_DATA read, which waits for phase 8 and is answered two cycles later.
+at its own edge. In the ``cfg_apply`` cycle the notch start outputs already carry the
+shadow copy (see *Notch*). The histogram restart is the compare of the histogram shadow
+with its active copy in the ``cfg_apply`` cycle. Every access is answered in the next
+cycle, except a HIST_DATA read, which waits for phase 8 and is answered two cycles later.
 
 Schedule
 --------

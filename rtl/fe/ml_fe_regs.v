@@ -49,7 +49,7 @@ module ml_fe_regs (
   output wire [FE_HOLD_BITS-1:0] regs_blank_hold;
   output wire [SECTIONS-1:0] regs_notch_enable;
   output wire [SECTIONS*FE_NOTCH_RATE_BITS-1:0] regs_notch_rate;
-  output wire [SECTIONS*FE_NOTCH_START_BITS-1:0] regs_notch_start;
+  output wire [SECTIONS*FE_NOTCH_START_BITS-1:0] regs_notch_start;  // shadow in the cfg_apply cycle
   output wire regs_hist_enable;
   output wire [FE_HIST_LENGTH_BITS-1:0] regs_hist_length;
   output wire regs_hist_restart;
@@ -102,6 +102,8 @@ module ml_fe_regs (
   reg  [FE_NOTCH_SETTING_BITS-1:0] regs_notch1_active;
   reg  [ FE_HIST_SETTING_BITS-1:0] regs_hist_shadow;
   reg  [ FE_HIST_SETTING_BITS-1:0] regs_hist_active;
+  wire [  FE_NOTCH_START_BITS-1:0] notch0_start_active;
+  wire [  FE_NOTCH_START_BITS-1:0] notch1_start_active;
 
   assign blank_written = {
     ureg_write_data[FE_BLANK_HOLD_LSB+:FE_HOLD_BITS],
@@ -146,14 +148,28 @@ module ml_fe_regs (
   end
 
   assign {regs_blank_hold, regs_blank_threshold, regs_blank_enable} = regs_blank_active;
-  assign {regs_notch_start[FE_NOTCH_START_BITS-1:0], regs_notch_rate[FE_NOTCH_RATE_BITS-1:0],
-          regs_notch_enable[0]} = regs_notch0_active;
-  assign {regs_notch_start[FE_NOTCH_START_BITS+:FE_NOTCH_START_BITS],
-          regs_notch_rate[FE_NOTCH_RATE_BITS+:FE_NOTCH_RATE_BITS], regs_notch_enable[1]} =
-      regs_notch1_active;
+  assign {notch0_start_active, regs_notch_rate[FE_NOTCH_RATE_BITS-1:0], regs_notch_enable[0]} =
+      regs_notch0_active;
+  assign {notch1_start_active, regs_notch_rate[FE_NOTCH_RATE_BITS+:FE_NOTCH_RATE_BITS],
+          regs_notch_enable[1]} = regs_notch1_active;
   assign {regs_hist_length, regs_hist_enable} = regs_hist_active;
   assign regs_hist_restart = cfg_apply && regs_hist_shadow != regs_hist_active;
   assign regs_hist_read_request = read_hist;
+
+  // NOTCH START
+  // The notch loads theta from its start only while the section is disabled,
+  // and a commit raises the enable at the copy edge. The start therefore comes
+  // from the shadow in the cfg_apply cycle, so that a section enabled by the
+  // commit leaves that edge with the start committed with it.
+  wire [FE_NOTCH_START_BITS-1:0] notch0_start_shadow;
+  wire [FE_NOTCH_START_BITS-1:0] notch1_start_shadow;
+
+  assign notch0_start_shadow = regs_notch0_shadow[FE_NOTCH_SETTING_BITS-1-:FE_NOTCH_START_BITS];
+  assign notch1_start_shadow = regs_notch1_shadow[FE_NOTCH_SETTING_BITS-1-:FE_NOTCH_START_BITS];
+  assign regs_notch_start[FE_NOTCH_START_BITS-1:0] =
+      cfg_apply ? notch0_start_shadow : notch0_start_active;
+  assign regs_notch_start[FE_NOTCH_START_BITS+:FE_NOTCH_START_BITS] =
+      cfg_apply ? notch1_start_shadow : notch1_start_active;
 
   // HISTOGRAM INDEX
   always @(posedge clk or negedge rst_n) begin
