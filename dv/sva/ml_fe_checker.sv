@@ -20,7 +20,12 @@ module ml_fe_checker (
     fe_reg_read_data,
     acq_valid,
     acq_sample,
-    acq_index
+    acq_index,
+    cfg_apply,
+    regs_notch_enable,
+    regs_notch_start,
+    notch_theta,
+    notch_depth
 );
 
   `include "ml_sizes.vh"
@@ -47,6 +52,11 @@ module ml_fe_checker (
   input logic acq_valid;
   input logic [ML_SAMPLE_BITS-1:0] acq_sample;
   input logic [ML_INDEX_BITS-1:0] acq_index;
+  input logic cfg_apply;
+  input logic [FE_NOTCH_SECTIONS-1:0] regs_notch_enable;
+  input logic [FE_NOTCH_SECTIONS*FE_NOTCH_START_BITS-1:0] regs_notch_start;
+  input logic [FE_NOTCH_SECTIONS*FE_NOTCH_THETA_BITS-1:0] notch_theta;
+  input logic [FE_NOTCH_SECTIONS*FE_NOTCH_DEPTH_BITS-1:0] notch_depth;
 
   localparam logic [ML_SAMPLE_PART_BITS-1:0] MarkI = ML_SAMPLE_MARK_I[ML_SAMPLE_PART_BITS-1:0];
   localparam logic [ML_SAMPLE_BITS-1:0] GapCode = {
@@ -136,6 +146,30 @@ module ml_fe_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_input_valid && fe_input_gap |=> fe_marked);
 
+  // NOTCH START
+  // A section disabled in the last cycle holds its start and D = 0, which
+  // includes the first cycle of a section enabled by a commit. The start
+  // port shows the shadow in the cfg_apply cycle, so that cycle is left out.
+  for (genvar section = 0; section < FE_NOTCH_SECTIONS; section++) begin : g_notch
+    logic [FE_NOTCH_START_BITS-1:0] start;
+    logic [FE_NOTCH_THETA_BITS-1:0] theta;
+    logic [FE_NOTCH_DEPTH_BITS-1:0] depth;
+
+    assign start = regs_notch_start[section*FE_NOTCH_START_BITS+:FE_NOTCH_START_BITS];
+    assign theta = notch_theta[section*FE_NOTCH_THETA_BITS+:FE_NOTCH_THETA_BITS];
+    assign depth = notch_depth[section*FE_NOTCH_DEPTH_BITS+:FE_NOTCH_DEPTH_BITS];
+
+    a_notch_start :
+    assert property (@(posedge clk) disable iff (!rst_n) !cfg_apply && !$past(
+        regs_notch_enable[section]
+    ) |-> theta == {start, {(FE_NOTCH_THETA_BITS - FE_NOTCH_START_BITS) {1'b0}}} && depth == '0);
+
+    cover_fe_notch_enabled_at_start :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(
+        regs_notch_enable[section]
+    ) && start != '0);
+  end
+
   // CIC STREAM
   a_acq_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) acq_valid == $past(
@@ -201,25 +235,30 @@ module ml_fe_checker (
 endmodule
 
 bind ml_fe ml_fe_checker u_ml_fe_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .fe_slot_phase   (fe_slot_phase),
-    .fe_input_valid  (fe_input_valid),
-    .fe_input_gap    (fe_input_gap),
-    .fe_input_index  (fe_input_index),
-    .fe_cycle        (fe_cycle),
-    .dc_y_valid      (dc_y_valid),
-    .notch_out_valid (notch_out_valid),
-    .track_valid     (track_valid),
-    .track_sample    (track_sample),
-    .track_index     (track_index),
-    .fe_marked       (fe_marked),
-    .blank_window    (blank_window),
-    .fe_reg_request  (fe_reg_request),
-    .fe_reg_done     (fe_reg_done),
-    .fe_reg_error    (fe_reg_error),
-    .fe_reg_read_data(fe_reg_read_data),
-    .acq_valid       (acq_valid),
-    .acq_sample      (acq_sample),
-    .acq_index       (acq_index)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .fe_slot_phase    (fe_slot_phase),
+    .fe_input_valid   (fe_input_valid),
+    .fe_input_gap     (fe_input_gap),
+    .fe_input_index   (fe_input_index),
+    .fe_cycle         (fe_cycle),
+    .dc_y_valid       (dc_y_valid),
+    .notch_out_valid  (notch_out_valid),
+    .track_valid      (track_valid),
+    .track_sample     (track_sample),
+    .track_index      (track_index),
+    .fe_marked        (fe_marked),
+    .blank_window     (blank_window),
+    .fe_reg_request   (fe_reg_request),
+    .fe_reg_done      (fe_reg_done),
+    .fe_reg_error     (fe_reg_error),
+    .fe_reg_read_data (fe_reg_read_data),
+    .acq_valid        (acq_valid),
+    .acq_sample       (acq_sample),
+    .acq_index        (acq_index),
+    .cfg_apply        (cfg_apply),
+    .regs_notch_enable(regs_notch_enable),
+    .regs_notch_start (regs_notch_start),
+    .notch_theta      (notch_theta),
+    .notch_depth      (notch_depth)
 );
