@@ -49,6 +49,13 @@ class ml_fe_notch_model;
     endcase
   endfunction
 
+  // State of a disabled section
+  function void hold(bit [9:0] value);
+    t = '{0, 0};
+    depth = 0;
+    theta = {value, 10'd0};
+  endfunction
+
   // One input in y units, returns the section output
   function void step(int x[2], bit marked, output int y[2]);
     int e[2];
@@ -58,9 +65,7 @@ class ml_fe_notch_model;
     int sn;
     int a;
     if (!enable) begin
-      t = '{0, 0};
-      depth = 0;
-      theta = {start, 10'd0};
+      hold(start);
       y = x;
       return;
     end
@@ -148,7 +153,10 @@ class ml_fe_band_model;
     bit [4:0] old_hist = {unit_regs[3][11:8], unit_regs[3][0]};
     bit [4:0] new_hist = {regs[3][11:8], regs[3][0]};
     unit_regs = regs;
+    // A section enabled by this commit starts from the start value committed with it, and
+    // one that stays enabled runs on from its own state.
     for (int section = 0; section < 2; section++) begin
+      if (!notch[section].enable) notch[section].hold(regs[1+section][25:16]);
       notch[section].enable = regs[1+section][0];
       notch[section].rate = regs[1+section][7:4];
       notch[section].start = regs[1+section][25:16];
