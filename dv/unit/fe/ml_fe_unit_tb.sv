@@ -658,6 +658,201 @@ module ml_fe_unit_tb;
     end
   endtask
 
+  // Notch start taken at the enabling commit
+  int start_checks = 0;
+
+  function automatic int theta_distance(bit [31:0] first, bit [31:0] second);
+    bit [19:0] difference = 20'(first - second);
+    bit [19:0] magnitude = difference[19] ? 20'(~difference + 20'd1) : difference;
+    return int'(magnitude);
+  endfunction
+
+  task automatic wait_late_in_block(int position);
+    while (slot % longint'(BlockInputs) > longint'(position)) run_slots(1);
+    while (slot % longint'(BlockInputs) < longint'(position)) run_slots(1);
+  endtask
+
+  // Both sections of every band. A FREQ read must lie within 2^R an input of its
+  // reference theta, counted from the reference input.
+  task automatic read_all_notches(output bit [31:0] theta[Bands][2],
+                                  output longint unsigned at[Bands][2]);
+    bit [31:0] depth;
+    for (int band = 0; band < Bands; band++)
+      for (int section = 0; section < 2; section++) begin
+        read_notch(band, section, theta[band][section], depth);
+        at[band][section] = slot;
+      end
+  endtask
+
+  function automatic void check_near(int band, int section, bit [31:0] theta, bit [31:0] reference,
+                                     longint unsigned inputs, int rate, string what);
+    longint bound = longint'(inputs) << rate;
+    start_checks++;
+    check(longint'(theta_distance(theta, reference)) <= bound, $sformatf(
+          "band %0d section %0d %s: FREQ %05h, %0d from %05h after %0d inputs at rate %0d",
+          band,
+          section,
+          what,
+          theta,
+          theta_distance(
+              theta, reference
+          ),
+          reference,
+          inputs,
+          rate
+          ));
+  endfunction
+
+  task automatic test_notch_enable_start();
+    bit [31:0] theta[Bands][2];
+    bit [31:0] previous[Bands][2];
+    longint unsigned at[Bands][2];
+    longint unsigned previous_at[Bands][2];
+    longint unsigned boundary;
+    bit [31:0] active[Bands][2];
+    bit [31:0] value;
+    int enables = 0;
+    int run_ons = 0;
+    int reenables = 0;
+    int write_pairs = 0;
+    gap_per_mille = 2;
+    for (int band = 0; band < Bands; band++) begin
+      noise_sigma[band] = 1.5;
+      tone_frequency[band][0] = 300.0e3 / 40.92e6 * (band == 1 ? -1.0 : 1.0);
+      tone_amplitude[band][0] = 3.0;
+      tone_frequency[band][1] = 0.05 + 0.1 * band;
+      tone_amplitude[band][1] = band == 0 ? 0.0 : 2.5;
+      for (int section = 0; section < 2; section++) active[band][section] = '0;
+    end
+    run_slots(2 * BlockInputs + $urandom_range(BlockInputs));
+
+    // FIRST ENABLE AFTER RESET
+    // Band 0 enables section 0 at the 300 kHz tone, band 1 section 1 alone, band 2 both
+    for (int band = 0; band < Bands; band++)
+      for (int section = 0; section < 2; section++) begin
+        int start = section == 0 ? 8 : 1024 - 8;
+        bit enable = band == 2 || band == section;
+        if (band == 1) start = 1024 - 8;
+        if (band == 2 && section == 1) start = 1 + int'(tone_frequency[2][1] * 1024.0 + 0.5);
+        active[band][section] = notch_ctrl(enable, 4 + $urandom_range(4), start);
+        reg_write(band, section == 0 ? FE_NOTCH0_CTRL_OFFSET : FE_NOTCH1_CTRL_OFFSET,
+                  active[band][section]);
+      end
+    commit();
+    boundary = (slot + 1) / longint'(BlockInputs);
+    read_all_notches(theta, at);
+    for (int band = 0; band < Bands; band++)
+      for (int section = 0; section < 2; section++) begin
+        bit enabled = active[band][section][0];
+        check_near(band, section, theta[band][section], 32'(active[band][section][25:16]) << 10,
+                   enabled ? at[band][section] - boundary * BlockInputs + 1 : 0,
+                   enabled ? int'(active[band][section][7:4]) : 0, "after the first commit");
+        if (enabled) enables++;
+      end
+    run_slots(BlockInputs + $urandom_range(BlockInputs));
+
+    // RANDOM COMMITS
+    for (int round = 0; round < 10; round++) begin
+      bit [31:0] next[Bands][2];
+      bit [31:0] first_write[Bands][2];
+      bit double_write[Bands][2];
+      bit apply_write = round == 4;
+      run_slots($urandom_range(BlockInputs));
+      for (int band = 0; band < Bands; band++)
+      for (int section = 0; section < 2; section++) begin
+        int choice = $urandom_range(5);
+        int rate = 4 + $urandom_range(5);
+        int start = $urandom_range(1023);
+        bit enabled = active[band][section][0];
+        double_write[band][section] = 0;
+        next[band][section] = active[band][section];
+        if (round == 0 && band == 0 && section == 0) choice = 2;
+        if (round == 1 && band == 0 && section == 0) choice = 3;
+        if (round == 2 && band == 0 && section == 0) choice = 0;
+        if (round == 3 && band == 0 && section == 0) choice = 4;
+        case (choice)
+          0: next[band][section] = notch_ctrl(!enabled, rate, start);
+          1: next[band][section] = notch_ctrl(enabled, rate, start);
+          2: next[band][section] = notch_ctrl(enabled, int'(active[band][section][7:4]), start);
+          3: begin
+            // Disable then re-enable before one commit, so only the second write is copied
+            first_write[band][section] = notch_ctrl(0, rate, $urandom_range(1023));
+            next[band][section] = notch_ctrl(1, rate, start);
+            double_write[band][section] = 1;
+          end
+          4: next[band][section] = notch_ctrl(1, rate, start);
+          default: ;
+        endcase
+      end
+      for (int band = 0; band < Bands; band++)
+      for (int section = 0; section < 2; section++) begin
+        bit [5:0] offset = section == 0 ? FE_NOTCH0_CTRL_OFFSET : FE_NOTCH1_CTRL_OFFSET;
+        if (double_write[band][section]) begin
+          reg_write(band, offset, first_write[band][section]);
+          run_slots($urandom_range(20));
+          write_pairs++;
+        end
+        if (next[band][section] != active[band][section] || double_write[band][section])
+          reg_write(band, offset, next[band][section]);
+      end
+      wait_late_in_block(980 - $urandom_range(40));
+      read_all_notches(previous, previous_at);
+      if (apply_write) begin
+        // A start written in the copy cycle waits for the next commit
+        fork
+          commit();
+          reg_write(0, FE_NOTCH1_CTRL_OFFSET, notch_ctrl(1, 5, 200 + $urandom_range(100)), 1'b1);
+        join
+      end else begin
+        commit();
+      end
+      boundary = (slot + 1) / longint'(BlockInputs);
+      read_all_notches(theta, at);
+      for (int band = 0; band < Bands; band++)
+      for (int section = 0; section < 2; section++) begin
+        bit [31:0] old_ctrl = active[band][section];
+        bit [31:0] new_ctrl = next[band][section];
+        int old_rate = old_ctrl[0] ? int'(old_ctrl[7:4]) : 0;
+        int new_rate = new_ctrl[0] ? int'(new_ctrl[7:4]) : 0;
+        if (!new_ctrl[0]) begin
+          check_near(band, section, theta[band][section], 32'(new_ctrl[25:16]) << 10, 0, 0,
+                     "disabled");
+        end else if (!old_ctrl[0]) begin
+          check_near(band, section, theta[band][section], 32'(new_ctrl[25:16]) << 10,
+                     at[band][section] - boundary * BlockInputs + 1, new_rate, "enabled");
+          enables++;
+          if (round > 0) reenables++;
+        end else begin
+          check_near(band, section, theta[band][section], previous[band][section],
+                     at[band][section] - previous_at[band][section],
+                     old_rate > new_rate ? old_rate : new_rate, "enabled through the commit");
+          if (new_ctrl[25:16] != old_ctrl[25:16]) run_ons++;
+        end
+        active[band][section] = new_ctrl;
+      end
+      if (apply_write) begin
+        reg_read(0, FE_NOTCH1_CTRL_OFFSET, value);
+        next[0][1] = value;
+        commit();
+        boundary = (slot + 1) / longint'(BlockInputs);
+        read_all_notches(theta, at);
+        if (!active[0][1][0])
+          check_near(0, 1, theta[0][1], 32'(value[25:16]) << 10,
+                     at[0][1] - boundary * BlockInputs + 1, int'(value[7:4]),
+                     "enabled by the next commit");
+        active[0][1] = value;
+      end
+      run_slots($urandom_range(2 * BlockInputs));
+      read_all_notches(theta, at);
+    end
+    $display("notch commits: %0d enables, %0d re-enables, %0d new starts while enabled", enables,
+             reenables, run_ons);
+    $display("notch commits: %0d disable and enable pairs in one commit, %0d FREQ bounds",
+             write_pairs, start_checks);
+    check(enables >= 8 && run_ons >= 3 && reenables >= 3 && write_pairs >= 1 && apply_writes == 1,
+          "notch commit cases not covered");
+  endtask
+
   task automatic test_hist();
     bit [31:0] value;
     int rounds = 0;
@@ -801,6 +996,7 @@ module ml_fe_unit_tb;
       "hist": test_hist();
       "regs": test_regs();
       "commit": test_commit();
+      "notch_enable_start": test_notch_enable_start();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     run_slots(40);
