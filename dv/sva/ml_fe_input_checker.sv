@@ -4,10 +4,12 @@ module ml_fe_input_checker (
     clk,
     rst_n,
     fe_write_rst_n,
-    fe_read_rst_n,
+    fe_flush,
+    fe_flush_stages,
     fe_write_ptr,
     fe_write_gray,
     fe_read_ptr,
+    fe_pointer_stages,
     fe_fifo_level,
     fe_fifo_read,
     fe_fifo_skip,
@@ -19,7 +21,11 @@ module ml_fe_input_checker (
     fe_input_index,
     fe_block_boundary,
     fe_running,
-    fe_stream_event
+    fe_stream_event,
+    fe_start_index,
+    fe_gap_count,
+    fe_slip_count,
+    fe_restart_count
 );
 
   `include "ml_sizes.vh"
@@ -29,10 +35,12 @@ module ml_fe_input_checker (
   input logic clk;
   input logic rst_n;
   input logic fe_write_rst_n;
-  input logic fe_read_rst_n;
+  input logic fe_flush;
+  input logic [FE_SYNC_STAGES-1:0] fe_flush_stages;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_write_ptr;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_write_gray;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_read_ptr;
+  input logic [FE_FIFO_PTR_BITS*FE_SYNC_STAGES-1:0] fe_pointer_stages;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_fifo_level;
   input logic fe_fifo_read;
   input logic fe_fifo_skip;
@@ -45,6 +53,10 @@ module ml_fe_input_checker (
   input logic fe_block_boundary;
   input logic fe_running;
   input logic fe_stream_event;
+  input logic [ML_INDEX_BITS-1:0] fe_start_index;
+  input logic [ML_INDEX_BITS-1:0] fe_gap_count;
+  input logic [ML_INDEX_BITS-1:0] fe_slip_count;
+  input logic [ML_INDEX_BITS-1:0] fe_restart_count;
 
   localparam int BandBits = FE_FIFO_ENTRY_BITS / ML_BANDS;
   localparam logic [ML_SLOT_PHASE_BITS-1:0] PhaseLast = ML_SLOT_PHASE_BITS'(ML_SLOT_CYCLES - 1);
@@ -63,15 +75,15 @@ module ml_fe_input_checker (
   // The pointers are compared across the clock domains here, which is exact
   // only because the testbench never places edges of the two clocks together.
   a_no_overwrite :
-  assert property (@(posedge clk_sample) disable iff (!fe_write_rst_n || !fe_read_rst_n)
+  assert property (@(posedge clk_sample) disable iff (!fe_write_rst_n || !rst_n || fe_flush)
       FE_FIFO_PTR_BITS'(fe_write_ptr - fe_read_ptr) < FE_FIFO_PTR_BITS'(ML_INPUT_FIFO_DEPTH));
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!fe_read_rst_n || !fe_write_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !fe_write_rst_n)
       fe_fifo_read |-> FE_FIFO_PTR_BITS'(fe_write_ptr - fe_read_ptr) >= (fe_fifo_skip ? 2 : 1));
 
   a_level_bounded :
-  assert property (@(posedge clk) disable iff (!fe_read_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || fe_flush)
       int'(fe_fifo_level) <= ML_INPUT_FIFO_DEPTH);
 
   // SLOT COUNTER
@@ -138,7 +150,7 @@ module ml_fe_input_checker (
   generate
     for (genvar band = 0; band < ML_BANDS; band++) begin : g_band
       a_band_from_read_entry :
-      assert property (@(posedge clk) disable iff (!rst_n || !fe_read_rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n)
           fe_fifo_read |=> fe_input_data[band*BandBits+:BandBits] ==
           $past(
           read_entry[band*BandBits+:BandBits]
@@ -151,12 +163,63 @@ module ml_fe_input_checker (
       fe_running
   ));
 
+  // SAMPLE-DOMAIN FLUSH
+  a_no_decision_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_flush && fe_slot_phase == PhaseLast |=> fe_input_gap && !fe_stream_event);
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_flush |=> !fe_running && fe_fifo_level == 0 && fe_read_ptr == 0);
+
+  // CORE-EDGE UPDATES
+  // Any change of a read-side register away from a clk edge is an asynchronous
+  // clear from the sample domain. The check runs on the value change itself,
+  // because a clocked property would not see it.
+  localparam int ReadSideBits = 1 + 2 * FE_FIFO_PTR_BITS + FE_FIFO_PTR_BITS * FE_SYNC_STAGES +
+      FE_SYNC_STAGES + ML_SLOT_PHASE_BITS + 4 + FE_FIFO_ENTRY_BITS + 5 * ML_INDEX_BITS;
+
+  logic [ReadSideBits-1:0] read_side;
+  realtime last_core_edge = -1.0;
+
+  assign read_side = {
+    fe_running,
+    fe_fifo_level,
+    fe_read_ptr,
+    fe_pointer_stages,
+    fe_flush_stages,
+    fe_slot_phase,
+    fe_input_valid,
+    fe_input_gap,
+    fe_block_boundary,
+    fe_stream_event,
+    fe_input_data,
+    fe_input_index,
+    fe_start_index,
+    fe_gap_count,
+    fe_slip_count,
+    fe_restart_count
+  };
+
+  always @(posedge clk) last_core_edge = $realtime;
+
+  always @(read_side) begin
+    if (rst_n && $realtime > 0) begin
+      a_read_side_on_core_edge :
+      assert ($realtime == last_core_edge)
+      else $error("read side of the input FIFO changed between clk edges");
+    end
+  end
+
   // COVER POINTS
   cover_fe_stream_start :
   cover property (@(posedge clk) disable iff (!rst_n) fe_stream_event);
 
   cover_fe_slip :
   cover property (@(posedge clk) disable iff (!rst_n) fe_fifo_skip);
+
+  cover_fe_flush_while_running :
+  cover property (@(posedge clk) disable iff (!rst_n) fe_flush && fe_running);
 
   cover_fe_gap_while_running :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -169,10 +232,12 @@ bind ml_fe_input ml_fe_input_checker u_ml_fe_input_checker (
     .clk              (clk),
     .rst_n            (rst_n),
     .fe_write_rst_n   (fe_write_rst_n),
-    .fe_read_rst_n    (fe_read_rst_n),
+    .fe_flush         (fe_flush),
+    .fe_flush_stages  (u_flush_sync.sync_stage),
     .fe_write_ptr     (u_fifo.fe_write_ptr),
     .fe_write_gray    (u_fifo.fe_write_gray),
     .fe_read_ptr      (u_fifo.fe_read_ptr),
+    .fe_pointer_stages(u_fifo.u_write_ptr_sync.sync_stage),
     .fe_fifo_level    (fe_fifo_level),
     .fe_fifo_read     (fe_fifo_read),
     .fe_fifo_skip     (fe_fifo_skip),
@@ -184,5 +249,9 @@ bind ml_fe_input ml_fe_input_checker u_ml_fe_input_checker (
     .fe_input_index   (fe_input_index),
     .fe_block_boundary(fe_block_boundary),
     .fe_running       (fe_running),
-    .fe_stream_event  (fe_stream_event)
+    .fe_stream_event  (fe_stream_event),
+    .fe_start_index   (fe_start_index),
+    .fe_gap_count     (fe_gap_count),
+    .fe_slip_count    (fe_slip_count),
+    .fe_restart_count (fe_restart_count)
 );

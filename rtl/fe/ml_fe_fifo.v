@@ -4,7 +4,8 @@ module ml_fe_fifo (
     fe_write_rst_n,
     fe_write_data,
     clk,
-    fe_read_rst_n,
+    rst_n,
+    fe_fifo_flush,
     fe_fifo_read,
     fe_fifo_skip,
     fe_fifo_level,
@@ -18,7 +19,8 @@ module ml_fe_fifo (
   input wire fe_write_rst_n;
   input wire [FE_FIFO_ENTRY_BITS-1:0] fe_write_data;
   input wire clk;
-  input wire fe_read_rst_n;
+  input wire rst_n;
+  input wire fe_fifo_flush;  // empty the read side at this edge
   input wire fe_fifo_read;  // advance past the entry on fe_fifo_data
   input wire fe_fifo_skip;  // discard the head and read the entry after it
   output reg [FE_FIFO_PTR_BITS-1:0] fe_fifo_level;  // as seen through the synchronizer
@@ -83,8 +85,11 @@ module ml_fe_fifo (
       {{(FE_FIFO_ADDR_BITS - 1) {1'b0}}, fe_fifo_skip};
   assign fe_fifo_data = fe_fifo_entries[fe_read_addr*FE_FIFO_ENTRY_BITS+:FE_FIFO_ENTRY_BITS];
 
-  always @(posedge clk or negedge fe_read_rst_n) begin
-    if (!fe_read_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_read_ptr   <= {FE_FIFO_PTR_BITS{1'b0}};
+      fe_fifo_level <= {FE_FIFO_PTR_BITS{1'b0}};
+    end else if (fe_fifo_flush) begin
       fe_read_ptr   <= {FE_FIFO_PTR_BITS{1'b0}};
       fe_fifo_level <= {FE_FIFO_PTR_BITS{1'b0}};
     end else begin
@@ -94,12 +99,14 @@ module ml_fe_fifo (
   end
 
   // WRITE POINTER SYNCHRONIZER
+  // Only the core reset clears the stages. A pointer caught mid-reset reaches
+  // the level no earlier than the first flush cycle, which takes no decision.
   ml_sync #(
       .WIDTH (FE_FIFO_PTR_BITS),
       .STAGES(FE_SYNC_STAGES)
   ) u_write_ptr_sync (
       .clk     (clk),
-      .rst_n   (fe_read_rst_n),
+      .rst_n   (rst_n),
       .sync_in (fe_write_gray),
       .sync_out(fe_write_gray_core)
   );

@@ -67,13 +67,16 @@ module ml_fe_input (
   endfunction
 
   wire fe_write_rst_n;
-  wire fe_read_rst_n;
+  reg fe_writing;
+  wire fe_writing_core;
+  wire fe_flush;
   wire [FE_FIFO_PTR_BITS-1:0] fe_fifo_level;
   wire [FE_FIFO_ENTRY_BITS-1:0] fe_fifo_data;
   wire fe_slot_last;
   wire fe_level_started;
   wire fe_level_empty;
   wire fe_level_high;
+  wire fe_decide;
   wire fe_start;
   wire fe_gap_slot;
   wire fe_fifo_read;
@@ -81,20 +84,38 @@ module ml_fe_input (
   wire [ML_INDEX_BITS-1:0] fe_index_next;
 
   // RESET BRIDGES
-  // The write side is held in reset while the core is, and a sample-domain
-  // reset flushes the read side as well. Both resets are combined ahead of
-  // their synchronizers so that assertion stays asynchronous.
+  // The write side is held in reset while the core is. The two resets are
+  // combined ahead of the synchronizer so that assertion stays asynchronous.
   ml_reset_sync u_write_reset_sync (
       .clk        (clk_sample),
       .rst_async_n(rst_sample_n & rst_core_n),
       .rst_sync_n (fe_write_rst_n)
   );
 
-  ml_reset_sync u_read_reset_sync (
-      .clk        (clk),
-      .rst_async_n(rst_sample_n & rst_n),
-      .rst_sync_n (fe_read_rst_n)
+  // A sample-domain reset flushes the read side at core edges only, because an
+  // asynchronous clear would race the slot outputs and counters. The flush
+  // comes from a flop on the write-side reset, so that the reset net is not
+  // also synchronizer data, and it ends with the first write.
+  always @(posedge clk_sample or negedge fe_write_rst_n) begin
+    if (!fe_write_rst_n) begin
+      fe_writing <= 1'b0;
+    end else begin
+      fe_writing <= 1'b1;
+    end
+  end
+
+  ml_sync #(
+      .WIDTH      (1),
+      .STAGES     (FE_SYNC_STAGES),
+      .RESET_VALUE(1'b0)
+  ) u_flush_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .sync_in (fe_writing),
+      .sync_out(fe_writing_core)
   );
+
+  assign fe_flush = !fe_writing_core;
 
   // INPUT FIFO
   ml_fe_fifo u_fifo (
@@ -102,7 +123,8 @@ module ml_fe_input (
       .fe_write_rst_n(fe_write_rst_n),
       .fe_write_data ({rf_l5_i, rf_l5_q, rf_l2_i, rf_l2_q, rf_l1_i, rf_l1_q}),
       .clk           (clk),
-      .fe_read_rst_n (fe_read_rst_n),
+      .rst_n         (rst_n),
+      .fe_fifo_flush (fe_flush),
       .fe_fifo_read  (fe_fifo_read),
       .fe_fifo_skip  (fe_fifo_skip),
       .fe_fifo_level (fe_fifo_level),
@@ -123,18 +145,23 @@ module ml_fe_input (
   end
 
   // PACING
-  // One decision a slot, in its last cycle, for all three bands together
+  // One decision a slot, in its last cycle, for all three bands together. No
+  // decision is taken during a flush, because the level can come from a
+  // pointer caught mid-reset in its first cycle.
+  assign fe_decide = fe_slot_last && !fe_flush;
   assign fe_level_started = fe_fifo_level >= FE_LEVEL_START;
   assign fe_level_empty = fe_fifo_level == {FE_FIFO_PTR_BITS{1'b0}};
   assign fe_level_high = fe_fifo_level > FE_LEVEL_HIGH;
-  assign fe_start = fe_slot_last && !fe_running && fe_level_started;
-  assign fe_gap_slot = fe_slot_last && fe_running && fe_level_empty;
-  assign fe_fifo_skip = fe_slot_last && fe_running && fe_level_high;
-  assign fe_fifo_read = fe_start || (fe_slot_last && fe_running && !fe_level_empty);
+  assign fe_start = fe_decide && !fe_running && fe_level_started;
+  assign fe_gap_slot = fe_decide && fe_running && fe_level_empty;
+  assign fe_fifo_skip = fe_decide && fe_running && fe_level_high;
+  assign fe_fifo_read = fe_start || (fe_decide && fe_running && !fe_level_empty);
   assign fe_index_next = fe_input_index + 1'b1;
 
-  always @(posedge clk or negedge fe_read_rst_n) begin
-    if (!fe_read_rst_n) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_running <= 1'b0;
+    end else if (fe_flush) begin
       fe_running <= 1'b0;
     end else if (fe_start) begin
       fe_running <= 1'b1;

@@ -21,6 +21,11 @@ module ml_fe_tb;
   localparam int SeenAfterMin = 2;
   localparam int SeenAfterMax = 4;
 
+  // A sample-domain reset is seen by the reader at core edges only. Slots that
+  // end on the third core edge after rst_sample_n falls, or later, read nothing.
+  localparam int FlushEdges = 3;
+  localparam int SampleResets = 12;
+
   // DUT
   logic clk = 1'b0;
   logic clk_sample = 1'b0;
@@ -254,10 +259,34 @@ module ml_fe_tb;
     foreach (expected[band]) expected[band].delete();
   endfunction
 
+  // A core reset empties the reader at once. A sample-domain reset empties it
+  // FlushEdges core edges later, so the slots in between still read entries
+  // written before the reset.
+  longint flush_time = 0;
+  int flush_edges = 0;
+
   always @(negedge write_reset_n) begin
     edges_after_release = 0;
-    fifo_model.delete();
-    started = 1'b0;
+    if (!rst_core_n) begin
+      fifo_model.delete();
+      started = 1'b0;
+      flush_edges = 0;
+    end else begin
+      flush_time  = $time;
+      flush_edges = FlushEdges;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (flush_edges > 0) begin
+      flush_edges--;
+      if (flush_edges == 0) begin
+        while (fifo_model.size() != 0 && fifo_model[0].time_ps < flush_time) begin
+          void'(fifo_model.pop_front());
+        end
+        started = 1'b0;
+      end
+    end
   end
 
   always @(negedge rst_core_n) begin
@@ -489,6 +518,74 @@ module ml_fe_tb;
     repeat (cycles) @(posedge clk);
   endtask
 
+  // Sample-domain resets change at any phase of either clock but never on one
+  // of their edges: anywhere in a core period, within 20 ps of a core edge or
+  // within 20 ps of a sample edge. The first two kinds can also place the end
+  // of a slot on a chosen core edge after the change. The sample period is
+  // exact here.
+  localparam int PhaseAnywhere = 0;
+  localparam int PhaseNearCore = 1;
+  localparam int PhaseNearSample = 2;
+
+  longint last_sample_edge = 0;
+
+  always @(posedge clk_sample) last_sample_edge = $time;
+
+  function automatic bit on_an_edge(longint target);
+    longint half = longint'(HalfCore);
+    return target % half == 0 || target % half == last_sample_edge % half;
+  endfunction
+
+  task automatic change_off_edges(int kind, int slot_end_edge);
+    longint period = longint'(CorePeriod);
+    longint now;
+    longint target;
+    longint offset;
+    bit placed = 1'b0;
+
+    if (kind != PhaseNearSample) begin
+      if (slot_end_edge > 0) begin
+        @(negedge clk);
+        while ((int'(fe_slot_phase) + 1 + slot_end_edge) % ML_SLOT_CYCLES != 0) @(negedge clk);
+      end
+      @(posedge clk);
+    end
+
+    while (!placed) begin
+      offset = longint'($urandom_range(1, 20));
+      if (kind == PhaseNearSample) begin
+        if ($urandom_range(1) == 0) offset = -offset;
+        target = last_sample_edge + offset;
+        while (target < $time + 40) target += longint'(SlotHalves * HalfCore);
+      end else if (kind == PhaseNearCore) begin
+        if ($urandom_range(1) == 0) offset = period - offset;
+        target = $time + offset;
+      end else begin
+        target = $time + longint'($urandom_range(1, CorePeriod - 1));
+      end
+      placed = !on_an_edge(target);
+    end
+
+    now = $time;
+    repeat (int'(target - now)) #1;
+  endtask
+
+  task automatic sample_reset_at_random_phases(int kind, int slot_end_edge);
+    int duration;
+    int starts_before;
+    run_cycles($urandom_range(100, 3000));
+    starts_before = starts;
+    change_off_edges(kind, slot_end_edge);
+    rst_sample_n = 1'b0;
+    duration = $urandom_range(3);
+    if (duration == 1) run_cycles(1);
+    else if (duration > 1) run_cycles($urandom_range(2, 20 * ML_SLOT_CYCLES));
+    change_off_edges($urandom_range(PhaseNearSample), 0);
+    rst_sample_n = 1'b1;
+    for (int slot = 0; slot < 40 && starts == starts_before; slot++) run_cycles(ML_SLOT_CYCLES);
+    if (starts == starts_before) fail("no restart within 40 slots of a sample-domain reset");
+  endtask
+
   initial begin
     int seed;
     seed = 0;
@@ -532,14 +629,14 @@ module ml_fe_tb;
     run_cycles(60000);
     if (starts != 1) fail("stream did not start once after power-up");
 
-    // Sample-domain reset in mid-traffic
-    reset_time();
-    rst_sample_n = 1'b0;
-    run_cycles($urandom_range(3) == 0 ? 1 : $urandom_range(20 * ML_SLOT_CYCLES));
-    reset_time();
-    rst_sample_n = 1'b1;
+    // Sample-domain resets in mid-traffic
+    for (int reset = 0; reset < SampleResets; reset++) begin
+      sample_reset_at_random_phases(reset / 4, 1 + reset % 4);
+    end
     run_cycles(40000);
-    if (starts != 2) fail("stream did not restart after the sample-domain reset");
+    if (starts != 1 + SampleResets) begin
+      fail($sformatf("%0d starts after %0d sample-domain resets", starts, SampleResets));
+    end
 
     // Clock disturbances beyond the 13:1 ratio, to reach gaps and slips
     exact_ratio = 1'b0;
