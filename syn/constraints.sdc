@@ -1,6 +1,6 @@
 # Clocks. The two clocks come from one reference with an exact 13:1 ratio but an
-# unknown phase, so every crossing goes through a synchronizer and the clocks are
-# treated as asynchronous.
+# unknown phase, so every crossing goes through a synchronizer. The crossings are
+# constrained at the end of this file.
 set core_period 1879.8
 set sample_period [expr {13 * $core_period}]
 set design $::env(DESIGN_NAME)
@@ -13,7 +13,6 @@ if {$design eq "ml_baseband"} {
 create_clock -name clk_core -period $core_period [get_ports $core_clock_port]
 if {[llength [get_ports -quiet clk_sample]]} {
   create_clock -name clk_sample -period $sample_period [get_ports clk_sample]
-  set_clock_groups -asynchronous -group {clk_core} -group {clk_sample}
 }
 set clock_ports [get_ports -quiet {clk_core clk clk_sample}]
 
@@ -108,4 +107,53 @@ foreach port [all_outputs] {
       -max [expr {(1.0 - $share) * $core_period}] $port
     set_output_delay -clock clk_core {*}$reference_pin -min [expr {-$port_hold}] $port
   }
+}
+
+# CLOCK CROSSING
+# Three crossings of the input FIFO are timed, on the data path alone, and every other
+# path between the clocks is cut. The paths are found once every port delay is set, so
+# that a crossing through a port is cut as well.
+# - The Gray write pointer gets one core period, the crossing delay that the read
+#   latency of a write allows for.
+# - An entry is read no earlier than three core edges after the first edge that can
+#   catch its pointer, so two periods leave one for the capture window.
+# - The flush source gets half a period. A sample-domain reset then reaches the flush
+#   synchronizer at most one core edge after the pointer synchronizer, which is the
+#   margin the flush needs to block every decision on a pointer caught mid-reset.
+if {[llength [get_clocks -quiet clk_sample]]} {
+  set pointer_ends {}
+  set flush_ends {}
+  set data_ends {}
+  set other_ends {}
+  foreach path_end [find_timing_paths -from [get_clocks clk_sample] -to [get_clocks clk_core] \
+                      -path_delay max -endpoint_path_count 1 -group_path_count 1000000 \
+                      -unique_paths_to_endpoint] {
+    set pin [$path_end pin]
+    set cell_name [get_full_name [get_cells -of_objects $pin]]
+    if {[regexp {u_write_ptr_sync[./]sync_stage\[} $cell_name]} {
+      lappend pointer_ends $pin
+    } elseif {[regexp {u_flush_sync[./]sync_stage\[} $cell_name]} {
+      lappend flush_ends $pin
+    } elseif {[regexp {(^|[./])fe_input_data\[} $cell_name]} {
+      lappend data_ends $pin
+    } else {
+      lappend other_ends $pin
+    }
+  }
+  if {![llength $pointer_ends] || [llength $flush_ends] != 1 || ![llength $data_ends]} {
+    error "constraints.sdc: input FIFO crossing not found ([llength $pointer_ends]\
+      pointer, [llength $flush_ends] flush and [llength $data_ends] entry endpoints)"
+  }
+
+  set_false_path -from [get_clocks clk_core] -to [get_clocks clk_sample]
+  set_false_path -hold -from [get_clocks clk_sample] -to [get_clocks clk_core]
+  if {[llength $other_ends]} {
+    set_false_path -setup -from [get_clocks clk_sample] -to $other_ends
+  }
+  set_max_delay -ignore_clock_latency $core_period -from [get_clocks clk_sample] \
+    -to $pointer_ends
+  set_max_delay -ignore_clock_latency [expr {2 * $core_period}] \
+    -from [get_clocks clk_sample] -to $data_ends
+  set_max_delay -ignore_clock_latency [expr {0.5 * $core_period}] \
+    -from [get_clocks clk_sample] -to $flush_ends
 }

@@ -42,6 +42,27 @@ foreach corner $::env(CORNERS) {
   puts $summary [format "signoff setup_%s %.1f" $corner [sta::worst_slack -max -corner $corner]]
   puts $summary [format "signoff hold_%s %.1f" $corner [sta::worst_slack -min -corner $corner]]
 }
+
+# CLOCK CROSSING
+# Only the bounded paths of the input FIFO are constrained between the two clocks
+if {[llength [get_clocks -quiet clk_sample]]} {
+  foreach corner $::env(CORNERS) {
+    set crossing_slack {}
+    foreach path_end [find_timing_paths -from [get_clocks clk_sample] -to [get_clocks clk_core] \
+                        -path_delay max -corner $corner -group_path_count 1000 \
+                        -endpoint_path_count 1] {
+      set slack [sta::time_sta_ui [$path_end slack]]
+      if {$crossing_slack eq {} || $slack < $crossing_slack} {
+        set crossing_slack $slack
+      }
+    }
+    if {$crossing_slack eq {}} {
+      close $summary
+      error "no timed path from clk_sample to clk_core at corner $corner"
+    }
+    puts $summary [format "signoff crossing_%s %.1f" $corner $crossing_slack]
+  }
+}
 close $summary
 
 # Worst paths of each corner for the record
