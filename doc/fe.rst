@@ -27,7 +27,8 @@ reset, gap or slip always moves them together and they never drift a sample apar
   reaches an unread entry. The checker asserts this.
 - A skip advances the read pointer by two and reads the entry after the head.
 
-Two resets are built with ``ml_reset_sync``.
+The write side has its own reset. The read side is reset asynchronously by the core
+reset only, and a sample-domain reset reaches it as a synchronous flush.
 
 .. list-table::
    :header-rows: 1
@@ -38,18 +39,87 @@ Two resets are built with ``ml_reset_sync``.
      - Clears
    * - write side
      - ``clk_sample``
-     - ``rst_sample_n`` AND ``rst_core_n``
-     - write pointer and its Gray copy
+     - ``rst_sample_n`` AND ``rst_core_n`` through ``ml_reset_sync``
+     - write pointer, its Gray copy, ``fe_writing``
    * - read side
      - ``clk``
-     - ``rst_sample_n`` AND ``rst_n``
-     - read pointer, pointer synchronizer, level, ``fe_running``
+     - ``rst_n``
+     - read pointer, both synchronizers, level, ``fe_running``
+   * - flush
+     - ``clk``
+     - ``fe_writing`` through ``ml_sync`` (two stages), as ``fe_flush``
+     - read pointer, level, ``fe_running`` at every edge while high
 
-Both resets assert asynchronously, so a sample-domain reset empties the two sides at
-once. The read side is released two core cycles after ``rst_sample_n`` rises, well before
-the first write, and waits for the start level again. The slot counter, the indices and the
-stream counters are on the core reset only and keep running through a sample-domain
-reset.
+``fe_writing`` is a flop on ``clk_sample`` that the write-side reset clears and that rises
+with the first write after it. While ``fe_flush`` is high no slot decision is taken, so a
+slot that ends in a flush cycle gives a gap that is not counted and raises no event. The
+slot counter, the indices and the stream counters are on the core reset only and keep
+running through a sample-domain reset. An asynchronous clear of the read side would
+reach the slot outputs and counters between core edges, which is why we flush instead.
+
+With E1 the first core edge after ``rst_sample_n`` falls, the reset moves through the two
+synchronizers as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - Flush synchronizer
+     - Pointer synchronizer
+     - Read side
+   * - E1
+     - first stage low
+     - first stage takes the reset pointer, possibly caught mid-change
+     - slot ending here decided as usual
+   * - E2
+     - ``fe_flush`` high
+     - second stage takes the value of E1
+     - slot ending here decided as usual
+   * - E3
+     - ``fe_flush`` high
+     - second stage 0
+     - cleared, slot ending here reads nothing
+
+The slots ending at E1 and E2 read entries written before the reset. If ``rst_sample_n``
+falls inside the capture window of E1, the flush may be caught one edge later and every
+step of its column moves to the next edge. The level taken at E3 can then come from a
+pointer caught mid-change, but the only decision that would use it, in the cycle after E3,
+is blocked, and E4 clears the level. This holds as long as the reset reaches the flush
+synchronizer at most one core edge after the pointer synchronizer, which the crossing
+constraints below guarantee.
+
+``fe_writing`` rises with the first write of the new stream (edge e+2 of the write-side
+rule), and ``fe_flush`` falls on the same core edge at which that write's pointer reaches
+the second pointer stage. The level therefore counts the first write within the usual
+three cycles, and the restart follows the same start rule as after the core reset.
+
+Clock crossing
+~~~~~~~~~~~~~~
+
+Three paths between the clocks are timed on the data path alone
+(``set_max_delay -ignore_clock_latency``), and every other path between them is cut, hold
+checks included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Bound
+     - Reason
+   * - ``fe_write_gray`` to the first pointer stage
+     - one core period
+     - the crossing delay that the read latency of a write allows for
+   * - ``fe_fifo_entries`` to ``fe_input_data``
+     - two core periods
+     - an entry is read three core edges after the first edge that can catch its
+       pointer, and one period is left for the capture window
+   * - ``fe_writing`` to the first flush stage
+     - half a core period
+     - the flush must catch a reset at most one core edge after the pointer
+       synchronizer
+
+The sign-off summary of a routed unit with ``clk_sample`` gives the worst slack of these
+paths at each corner (``crossing_WC`` and ``crossing_BC``).
 
 Pacing
 ------
