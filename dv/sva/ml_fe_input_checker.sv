@@ -75,7 +75,7 @@ module ml_fe_input_checker (
   // The pointers are compared across the clock domains here, which is exact
   // only because the testbench never places edges of the two clocks together.
   a_no_overwrite :
-  assert property (@(posedge clk_sample) disable iff (!fe_write_rst_n || !rst_n || fe_flush)
+  assert property (@(posedge clk_sample) disable iff (!fe_write_rst_n || !rst_n)
       FE_FIFO_PTR_BITS'(fe_write_ptr - fe_read_ptr) < FE_FIFO_PTR_BITS'(ML_INPUT_FIFO_DEPTH));
 
   a_no_underflow :
@@ -83,8 +83,7 @@ module ml_fe_input_checker (
       fe_fifo_read |-> FE_FIFO_PTR_BITS'(fe_write_ptr - fe_read_ptr) >= (fe_fifo_skip ? 2 : 1));
 
   a_level_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || fe_flush)
-      int'(fe_fifo_level) <= ML_INPUT_FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fe_fifo_level) <= ML_INPUT_FIFO_DEPTH);
 
   // SLOT COUNTER
   a_phase_range :
@@ -168,14 +167,21 @@ module ml_fe_input_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_flush && fe_slot_phase == PhaseLast |=> fe_input_gap && !fe_stream_event);
 
+  logic [3*ML_INDEX_BITS-1:0] stream_counts;
+
+  assign stream_counts = {fe_gap_count, fe_slip_count, fe_restart_count};
+
+  a_no_count_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_flush |=> $stable(stream_counts));
+
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_flush |=> !fe_running && fe_fifo_level == 0 && fe_read_ptr == 0);
 
   // CORE-EDGE UPDATES
-  // Any change of a read-side register away from a clk edge is an asynchronous
-  // clear from the sample domain. The check runs on the value change itself,
-  // because a clocked property would not see it.
+  // Read-side registers change only at clk edges while rst_n is high. The check
+  // runs on the value change itself, because a clocked property samples only at
+  // the edges.
   localparam int ReadSideBits = 1 + 2 * FE_FIFO_PTR_BITS + FE_FIFO_PTR_BITS * FE_SYNC_STAGES +
       FE_SYNC_STAGES + ML_SLOT_PHASE_BITS + 4 + FE_FIFO_ENTRY_BITS + 5 * ML_INDEX_BITS;
 

@@ -553,16 +553,14 @@ module ml_fe_tb;
 
     while (!placed) begin
       offset = longint'($urandom_range(1, 20));
-      if (kind == PhaseNearSample) begin
-        if ($urandom_range(1) == 0) offset = -offset;
-        target = last_sample_edge + offset;
-        while (target < $time + 40) target += longint'(SlotHalves * HalfCore);
-      end else if (kind == PhaseNearCore) begin
-        if ($urandom_range(1) == 0) offset = period - offset;
-        target = $time + offset;
-      end else begin
-        target = $time + longint'($urandom_range(1, CorePeriod - 1));
-      end
+      case (kind)
+        PhaseAnywhere: target = $time + longint'($urandom_range(1, CorePeriod - 1));
+        PhaseNearCore: target = $time + ($urandom_range(1) == 0 ? period - offset : offset);
+        default: begin
+          target = last_sample_edge + ($urandom_range(1) == 0 ? -offset : offset);
+          while (target < $time + 40) target += longint'(SlotHalves * HalfCore);
+        end
+      endcase
       placed = !on_an_edge(target);
     end
 
@@ -629,7 +627,8 @@ module ml_fe_tb;
     run_cycles(60000);
     if (starts != 1) fail("stream did not start once after power-up");
 
-    // Sample-domain resets in mid-traffic
+    // Sample-domain resets in mid-traffic, four of each phase kind, with the
+    // slot end on the first to fourth core edge after the change
     for (int reset = 0; reset < SampleResets; reset++) begin
       sample_reset_at_random_phases(reset / 4, 1 + reset % 4);
     end
