@@ -441,8 +441,12 @@ Constraints
 ~~~~~~~~~~~
 
 ``clk_core`` has a period of 1879.8 ps (531.96 MHz) and ``clk_sample`` 13 times that
-(40.92 MHz). The two clocks are asynchronous groups because their phase is unknown and
-every crossing passes a synchronizer. The same file constrains the whole block, where
+(40.92 MHz). Their phase is unknown and every crossing passes a synchronizer. The clocks
+are not grouped. Three crossings of the input FIFO (the Gray write pointer, the entries
+and the flush source) are bounded on the data path alone, as the front-end note
+describes under its input FIFO, every other path between the clocks is cut, and hold
+between them is not checked. ``make pnr`` reports the worst slack of the bounded
+crossings of ``ml_fe_input`` at both corners. The same file constrains the whole block, where
 the core clock port is ``clk_core``, and a unit, where it is ``clk``.
 
 Every port of a unit has a minimum and a maximum delay. The maximum splits the core
@@ -496,8 +500,8 @@ Ports that are pins of the block keep the block's budgets: 30 % of the core
 period outside for the AXI ports, ``irq`` and ``pps``, and 40 % of the sample period
 (minimum 5 %) for the RF inputs.
 
-The only exceptions are false paths from ``rst_core_n``, ``rst_sample_n`` and
-``event_in``. The resets assert asynchronously and are released through synchronizers,
+Apart from the clock crossings, the only exceptions are false paths from ``rst_core_n``,
+``rst_sample_n`` and ``event_in``. The resets assert asynchronously and are released through synchronizers,
 and ``event_in`` is asynchronous and passes a synchronizer. The synchronized core reset
 of a unit (``rst_n``) is timed as a registered input, so recovery and removal are
 checked at both corners.

@@ -5,6 +5,9 @@ import sys
 
 FIELDS = ["cells", "area", "routed_nets", "unrouted_nets", "setup_WC", "hold_WC",
           "setup_BC", "hold_BC"]
+# Units that hold the input FIFO also report its bounded clock crossing
+CROSSING_FIELDS = ["crossing_WC", "crossing_BC"]
+CROSSING_UNITS = ["fe_input", "baseband"]
 SUMMARY_LINE = re.compile(r"^signoff (\w+) (-?[0-9]+(?:\.[0-9]+)?)$")
 TIME_LINE = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([0-9.]+)\[h:\]min:sec\..*"
                        r"Peak memory: (\d+)KB\.")
@@ -20,6 +23,7 @@ def read_unit(work, unit):
     logs = os.path.join(work, "logs", "asap7", design, "base")
     errors = []
     figures = {}
+    fields = FIELDS + (CROSSING_FIELDS if unit in CROSSING_UNITS else [])
 
     summary = os.path.join(reports, "signoff.rpt")
     if not os.path.exists(summary):
@@ -32,11 +36,11 @@ def read_unit(work, unit):
     for line in open(summary):
         line = line.rstrip("\n")
         match = SUMMARY_LINE.match(line)
-        if not match or match.group(1) not in FIELDS:
+        if not match or match.group(1) not in fields:
             errors.append("unparsed line in %s: %r" % (summary, line))
             continue
         figures[match.group(1)] = float(match.group(2))
-    for field in FIELDS:
+    for field in fields:
         if field not in figures:
             errors.append("no %s in %s" % (field, summary))
 
@@ -103,7 +107,7 @@ def read_unit(work, unit):
         if figures["hold_credit"] > figures["hold_kept"]:
             errors.append("inputs credited %.1f ps of hold, outputs keep %.1f ps" %
                           (figures["hold_credit"], figures["hold_kept"]))
-        for field in ("setup_WC", "hold_WC", "setup_BC", "hold_BC"):
+        for field in ["setup_WC", "hold_WC", "setup_BC", "hold_BC"] + fields[len(FIELDS):]:
             if figures[field] < 0:
                 errors.append("negative %s slack %.1f ps" % (field.replace("_", " at "),
                                                              figures[field]))
@@ -134,6 +138,9 @@ def main():
             get("hold_WC", "%.1f"), get("setup_BC", "%.1f"), get("hold_BC", "%.1f"),
             port_hold, get("drc", "%d"), get("routed_nets", "%d"), get("minutes", "%.0f"),
             get("peak_gb", "%.1f"), "pass" if not errors else "FAIL"))
+        if "crossing_WC" in figures and "crossing_BC" in figures:
+            print("  %s: clock crossing slack %.1f / %.1f ps" % (
+                unit, figures["crossing_WC"], figures["crossing_BC"]))
         for error in errors:
             print("  %s: %s" % (unit, error))
         failed += bool(errors)
