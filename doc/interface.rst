@@ -151,8 +151,13 @@ Reset of the core alone
    written just after the reset wait in their queues (see *Commands*).
 
 Reset of the sample domain alone
-   Both sides of the input FIFO are flushed. The core keeps running on gap samples, so
-   block numbers, every NCO and every channel keep real time. When samples return, the
+   The write side of the input FIFO is reset at once. The read side is flushed at
+   ``clk_core`` edges only: slots whose last cycle ends on the first or second
+   ``clk_core`` edge after ``rst_sample_n`` falls are decided as usual from samples
+   written before the reset, and every slot from the third edge on (the fourth if the
+   fall lies within the capture window of the first edge) until the restart is a gap.
+   The core keeps running on these gap samples, so block numbers, every NCO and every
+   channel keep real time. When samples return, the
    reader waits until the FIFO is half full again and resumes. ``REG_FE_RESTARTS``
    counts the restarts and ``REG_FE_START`` holds the index of the first sample read
    after the latest one. Registers, channels and rings are unaffected.
@@ -165,9 +170,9 @@ A core reset does not wait for a transfer to end. An AXI4-Lite access in progres
 no response, and an AXI4 burst whose address was accepted can be left without its
 remaining data beats. The host side of the AXI4-Lite port and the interconnect behind the
 manager must therefore be reset together with the core. A sample-domain reset asserted
-during a ``clk_sample`` edge loses at most the sample of that edge, because both FIFO
-pointers return to 0 at once and the reader sees an empty FIFO until the writer has
-written again.
+during a ``clk_sample`` edge loses at most the sample of that edge, because the write
+pointer returns to 0 at once and the read pointer with the flush, before the writer writes
+again.
 
 Sample path
 -----------
@@ -206,7 +211,10 @@ a restart are not counted and raise no interrupt. The start slot always reads on
 and never slips. The write side has no full flag, because it writes on every edge, and
 the slips keep the level below eight so the writer never reaches an unread entry. A
 write is seen by the reader at most three core cycles after the ``clk_sample`` edge that
-made it.
+made it. After a sample-domain reset the flush ends two ``clk_core`` edges after
+the first write of the new stream, so the restart follows the same rule as the first
+start. Bit 1 of ``REG_STATUS`` (sample stream running) falls on the edge from which slots
+read nothing.
 
 Front-end chain (each band)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
