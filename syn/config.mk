@@ -99,6 +99,11 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
 endif
 
+# Hold is repaired to 10 ps on the estimated parasitics of clock tree synthesis and
+# global routing, because detailed routing moves a few hold paths by several
+# picoseconds (a macro address path of ml_sched ended at -0.6 ps with no margin).
+export HOLD_SLACK_MARGIN = 10
+
 # Floorplan timing repair is skipped. It would work through the endpoints of the
 # unbuffered asynchronous reset nets, which placement buffers anyway.
 export REMOVE_ABC_BUFFERS = 1
