@@ -395,6 +395,24 @@ when it made checks and none failed.
      - The same C/A signal on all three bands, tracked by the same channel settings on
        each band, gives dumps identical in every bit but the band field, before and
        after a sample-domain reset. Dumps are also compared with the model.
+   * - ``top_reset_sample_phase``
+     - Three sample-domain resets in one run, 1.1 ms apart while nine channels dump every
+       millisecond. ``rst_sample_n`` falls 15 ps after a ``clk_sample`` edge, 15 ps
+       before one and 15 to 35 ps after a core edge, and rises in the second half of a
+       core cycle, 15 ps before a core edge and 15 ps after a ``clk_sample`` edge. The
+       test fails if either clock changes within 5 ps of one of these instants. An
+       AXI4-Lite read is presented in the cycle after each fall and each rise.
+       FE_RESTARTS grows by exactly one a reset, FE_GAPS and FE_SLIPS stay 0, interrupt
+       bit 17 is never set and BLOCK keeps counting. The flush slot of each reset is
+       taken from the gap counts of the dumps that meet that reset alone, and every dump
+       matches the model.
+   * - ``top_fe_notch_start``
+     - A CW tone at 250 to 900 kHz on one band, and notch section 0 enabled with its rate
+       and a start one step from the tone in a single commit while channels track. The
+       first NOTCH0_FREQ read after the commit must lie within 2^R an input of the start,
+       every NOTCH0_FREQ and NOTCH0_DEPTH read must be a value the model held during the
+       read, the notch must end within 50 kHz of the tone and every dump must match the
+       model.
    * - ``top_commands``
      - Rejected commands with their status, count and interrupt, BUSY while the slew
        engine works, disable while slewing, late and replaced NCO updates, park inside
@@ -585,6 +603,10 @@ Test plan
    * - Resets
      - core reset under traffic, sample reset under traffic, access right after release
      - ``top_reset_core``, ``top_reset_sample``
+   * - Resets
+     - sample reset falling and rising at phases of neither clock, next to
+       ``clk_sample`` and ``clk_core`` edges, restart count, no counted gap or interrupt
+     - ``top_reset_sample_phase``
    * - Loop processor
      - stale generation dropped, mailbox emptied by disable, cycle limit abort, halt and
        restart, refusals retried at the next dump, 72 dumps in one block
@@ -608,6 +630,10 @@ Test plan
    * - Front end
      - blanking, notch, histograms, CIC, commit of the unit page
      - ``fe_*``, ``top_full_sky`` (commit), ``top_fe_blank`` in ``make top-extended``
+   * - Front end
+     - notch section enabled in the commit that sets its start, new start for a section
+       that stays enabled, disable and re-enable with a new start
+     - ``fe_notch_enable_start``, ``top_fe_notch_start``
    * - Multipath
      - gated against wide code error with the code loop closed
      - ``mp_*`` (see *Multipath bench*)

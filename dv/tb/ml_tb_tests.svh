@@ -98,6 +98,7 @@ endfunction
 `include "ml_tb_queue_tests.svh"
 `include "ml_tb_late_tests.svh"
 `include "ml_tb_l1c_tests.svh"
+`include "ml_tb_fe_tests.svh"
 
 task automatic run_test(string name, int seed);
   case (name)
@@ -129,6 +130,7 @@ task automatic run_test(string name, int seed);
       if (!found) run_queue_tests(name, seed, found);
       if (!found) run_late_tests(name, seed, found);
       if (!found) run_l1c_tests(name, seed, found);
+      if (!found) run_fe_tests(name, seed, found);
       if (!found) fail($sformatf("no test named %s", name));
     end
   endcase
