@@ -549,9 +549,11 @@ times measured with the eight top-level tests running at once on 8 cores:
 Not covered
 ~~~~~~~~~~~
 
-- The exact slot of the FIFO flush after a sample-domain reset is taken from the gap
-  count of the dumps, because the specification does not fix it. ``FE_GAPS`` after such
-  a reset is reported but not checked.
+- At the top level the slot of the FIFO flush after a sample-domain reset is taken from
+  the gap count of the dumps, which fixes it only to within one slot, and
+  ``top_reset_sample_phase`` checks that ``FE_GAPS`` stays 0. The exact flush cycle of the
+  specification is checked in ``fe_seed1``, and a bound assertion of ``ml_fe_input``
+  fails any read-side register that changes between ``clk_core`` edges.
 - Only one band is blanked in ``top_fe_blank`` and ``top_uc5_pulses``, one band is
   notched in ``top_uc5_tone``, and the histograms are checked at unit level only.
 - The loop program runs at the top level for 12 ms in ``top_loop_track`` and 6 ms in the
