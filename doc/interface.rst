@@ -211,10 +211,10 @@ a restart are not counted and raise no interrupt. The start slot always reads on
 and never slips. The write side has no full flag, because it writes on every edge, and
 the slips keep the level below eight so the writer never reaches an unread entry. A
 write is seen by the reader at most three core cycles after the ``clk_sample`` edge that
-made it, plus the delay of the crossing, which the layout keeps within one core period. After a sample-domain reset the flush ends two ``clk_core`` edges after
-the first write of the new stream, so the restart follows the same rule as the first
-start. Bit 1 of ``REG_STATUS`` (sample stream running) falls on the edge from which slots
-read nothing.
+made it, plus the delay of the crossing, which the layout keeps within one core period.
+After a sample-domain reset the flush ends two ``clk_core`` edges after the first write
+of the new stream, so the restart follows the same rule as the first start. Bit 1 of
+``REG_STATUS`` (sample stream running) falls on the edge from which slots read nothing.
 
 Front-end chain (each band)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
