@@ -52,12 +52,15 @@ units. The other three did not finish on a 24 GB machine after two more attempts
 change, and those of use cases 1, 2 and 5 and of the decoding runs on the RTL before the
 ring drop counter's last change. No record is dropped in those runs. After the L1C change
 the CI tests of every band still compare every LFSR-mode dump with the model and pass.
+Only the use case 5 tone run enables a notch and no long run resets the sample domain,
+so the later notch start and input FIFO repairs change the figures of that run alone,
+which was made again on the repaired RTL.
 
 L1C tracking is the first feature after release 1.0. Its RTL, specification, model and
 unit and top-level tests are in, and CI runs them. Its layout, the top-level handover and
 side-peak runs and the 40 ms L1 sky run have not been made (see known issues). The block
-elaborates to 38,419 flop bits and synthesizes to 37,093 flip-flops against the budget
-of 40,000, with +177.3 ps of setup slack after synthesis.
+elaborates to 38,420 flop bits and synthesizes to 37,094 flip-flops against the budget
+of 40,000, with +136.9 ps of setup slack after synthesis.
 
 ## Build and test
 
@@ -87,7 +90,9 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 ## What works today
 
 - Shared input stage: one eight-entry FIFO for the three bands, so every read, gap and
-  slip is common to them. Each domain's reset alone, bridged to the other side.
+  slip is common to them. Each domain's reset alone, bridged to the other side, with a
+  sample-domain reset flushing the read side at core edges only. The FIFO's clock
+  crossings are bounded in the constraints.
 - Front end per band: DC removal, pulse blanking with a hold, a two-section adaptive
   complex notch, 11-tap half-band decimation, a 4-bit requantizer, double-buffered
   amplitude histograms and a CIC stream at 2.046 Msps for acquisition, all bit exact to
@@ -137,9 +142,9 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 38,419 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
-| Flip-flops after synthesis | under 40,000 | 37,093 (35,007 before L1C), 381,746 cells and 126 SRAM macros | `make synth` |
-| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +177.3 ps, in the loop's CORDIC, with the L1C RTL (the reset recovery group is reported apart, because its nets are buffered only at placement) | `make synth` |
+| Flop bits at elaboration | under 40,000 | 38,420 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381; the input FIFO's flush +1), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
+| Flip-flops after synthesis | under 40,000 | 37,094 (35,007 before L1C), 383,017 cells and 126 SRAM macros | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +136.9 ps, in the front-end notch, from the slot phase through the start select and the sine table to the cosine register; the reset recovery group is reported apart, because its nets are buffered only at placement | `make synth` |
 | Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 9 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB) and `ml_loop` (30,247, 15,586 um^2, +84.8 / +269.8, +41.8 / +6.3, 14.6 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 37 cycles on every band (26 before L1C: the Weil lane load and the engine's 14-cycle Weil start add 10, the subcarrier stage 1) | `make test TESTS=top_l1c_sky` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 13,177 cycles, over 430 full passes with 16 L1C channels | `make test TESTS=top_l1c_sky` |
@@ -150,7 +155,7 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 | Use case 3: gated peak code error against 1.25 x wide / 10 with the code loop closed | at most 1.0 | zero code Doppler 0.02894 against 0.02989 chip (0.97), with Doppler 0.02753 against 0.03046 (0.90), flanks 0.02233 against 0.02989 (0.75), on the release 1.0 RTL before the L1C change | `make multipath-long` |
 | Use case 4: C/A at 38 dB-Hz found within half a chip and 250 Hz | at least 95% of 200 | 199 of 200 (99.5%), 200 of 200 records bit exact against the model; the miss is seed 123, lag error 0.500 chip at 3,281 Hz; on the release 1.0 RTL (the acquisition unit is unchanged by L1C) | `make acq-trials` |
 | Use case 5: pulses blanked while the loop program tracks | every dump bit exact, right blank counts, lock held | over 40 ms: 10,622 blank codes in the band, 10,398 counted by the 40 dumps, 71 dumps bit exact with their blank counts, lock in 38 of 38 records, 6.82 deg RMS against a bound of 9.55 (theory 7.44) | `make uc5-long` (`top_uc5_pulses_40ms`) |
-| Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error within its bound | over 40 ms: 33.4 dB suppression, notch 5.3 kHz from the tone, 122 dumps bit exact, lock in 38 of 38 records, 10.74 deg RMS against a bound of 10.89 (theory 8.49); over the 6 ms CI run 15.7 deg against 12.2 (listed known) | `make uc5-long` (`top_uc5_tone_40ms`) |
+| Use case 5: CW tone 30 dB above the signal, notched | lock held, phase error within its bound | over 40 ms: 33.4 dB suppression, notch 14.0 kHz from the tone, 122 dumps bit exact, lock in 38 of 38 records, 9.21 deg RMS against a bound of 11.10 (theory 8.65); over the 6 ms CI run 15.10 deg against 11.76 (listed known) | `make uc5-long` (`top_uc5_tone_40ms`) |
 | Use case 5: weak C/A pulled by a signal 21 dB stronger | flagged by the cross-correlation detector | over 40 ms: the pulled channel flagged in 38 of 38 records, the strong channel and the true weak channel in none of 39; 141 dumps bit exact; strong channel 2.76 deg RMS against 2.94; on the loop bench flagged at 50 of 50 samples in 11 seeds, at most 0.93 Hz from the line | `make uc5-long` (`top_uc5_xcorr_40ms`), `make test TESTS=loop_xcorr` |
 | Loop program at the top on C/A, CM and Q5 at 45 dB-Hz | every dump and status record bit exact against the closed-loop model, code loop at its design gain | every dump and status record bit exact (40,809 checks); RMS phase 3.18, 1.43 and 1.60 deg; worst code error 0.103, 0.079 and 0.109 chip; each code-loop update is 0.9994, 0.9996 and 1.0001 of BL times its dump's discriminator (worst 0.0045 chip/s against 0.0095); regression of the updates on -4 BL tau against the code the RF samples carry 0.81, 0.97 and 0.58 (standard errors 0.18, 0.34 and 0.23, window 0.5 to 1.5) | `make test TESTS=top_loop_track` |
 | Symbol path at the top: soft values from the loop program through `ml_sym` to the dump ring | every record bit exact against the model | 25 dumps, 7 loop status and 2 message detection records exact, 22 soft values, the symbol counters, status and interrupt bits as the model; no decoded bit in 10 ms | `make test TESTS=top_sym_short` |
@@ -264,11 +269,11 @@ Tests listed as known failures:
   discriminator misses the use case 3 bound (0.153 against 0.125 of the wide peak). The
   passing runs average each ray over the sample interval to stand in for the front-end
   filter, so the use case 3 figure depends on that choice of signal model.
-- `top_uc5_tone`: over its 6 ms the Costas phase error is 15.7 degrees RMS against a
-  bound of 12.2. The excess sits in the first five dumps (mean -8.6 degrees, first dump
-  -27 degrees), which overlap the notch still converging. The 40 ms run
-  (`top_uc5_tone_40ms`) passes with 10.74 degrees against 10.89, and dumps 6 to 35 give
-  9.2 degrees. The notch's start-up has not been changed.
+- `top_uc5_tone`: over its 6 ms the Costas phase error is 15.10 degrees RMS against a
+  bound of 11.76. The excess sits in the first five dumps (mean -6.89 degrees), although
+  the notch now starts two start steps from the tone. The 40 ms run
+  (`top_uc5_tone_40ms`) passes with 9.21 degrees against 11.10, and dumps 6 to 35 stay
+  between 4.1 and 11.1 degrees in groups of five.
 - `top_uc4_l2` (`make uc4-long`) now checks the status record that the loop program
   sends at each change of routine, and it runs with the new CL gains and aided CM
   placement, but it has not been run again to the end (about four hours of CPU).
