@@ -473,9 +473,16 @@ period less the unit's own share, so the two budgets of a port add up to exactly
 period. The delays of a unit port are taken from the clock at one of the unit's
 registers (``-reference_pin``, the first clock pin by name), because a neighbour's
 registers hang on the same balanced clock tree. With propagated clocks this credits the
-tree's insertion delay at each corner, which would otherwise count against every port. The minimum input delay is 2 % of the period (a neighbour's register launches a
-few tens of picoseconds after the edge) and the minimum output delay is 0 (the
-receiving register needs no time after the edge).
+tree's insertion delay at each corner, which would otherwise count against every port.
+
+Both sides of every port, and the pins of the block, share one hold budget of 1 % of the
+period (18.8 ps). An output has a minimum delay of -18.8 ps, so the driving unit must
+keep it for that long after the edge, and an input has a minimum delay of +18.8 ps, so
+the receiving unit is credited exactly that much. The smallest clock-to-output of a
+fast-corner flop is about 32 ps, so a registered output meets its side with room for the
+clock skew, and the receiving side buffers any shorter path to its registers. The
+sign-off reader checks on the final constraints of every unit that no input is credited
+more than the outputs keep.
 
 ``scripts/port_classes.py`` writes ``syn/unit_ports.tcl`` from the elaborated block: it
 keeps the units as modules, flattens everything below them and weighs the logic
