@@ -516,12 +516,12 @@ checked at both corners.
 What has been run
 ~~~~~~~~~~~~~~~~~
 
-The last layout runs took every unit through ``scripts/pnr_unit.sh`` with two or three
-cores each, two units at a time beside simulations on one eight-core machine with 23 GB.
-Detailed routing of one unit needs 4 to 15 GB, so that machine holds two routing runs at
-a time only while both stay small, and a routing run that would have taken the memory of
-the other was stopped. The first four rows come from an earlier run of the target on the
-same RTL of those units.
+The last layout runs took each unit through the flow on the current RTL and constraints
+(the shared hold budget of the ports, the bounded crossings of the input FIFO and the
+10 ps hold margin of the repair), one detailed routing at a time with three threads,
+beside simulations on one eight-core machine with 23 GB. The minutes are the flow's own
+step times. ``ml_fe_input`` reports a worst slack of +811.2 ps (WC) and +882.3 ps (BC)
+on its bounded crossings.
 
 .. list-table::
    :header-rows: 1
@@ -534,19 +534,63 @@ same RTL of those units.
      - Peak memory (GB)
      - Result
    * - ``ml_fe_input``
-     - 2,399
-     - 333
-     - +259.4 / +376.5
-     - +32.1 / +29.4
-     -
-     - pass, 15 minutes
+     - 2,416
+     - 338
+     - +243.7 / +369.1
+     - +20.7 / +18.0
+     - 2.0
+     - pass, 5 minutes
+   * - ``ml_fe``
+     - 14,288
+     - 1,918
+     - +29.9 / +315.8
+     - +11.0 / +5.8
+     - 4.7
+     - pass, 19 minutes
+   * - ``ml_sched``
+     - 14,638
+     - 4,074
+     - +36.2 / +175.8
+     - +11.4 / +2.6
+     - 6.3
+     - pass, 30 minutes
    * - ``ml_time``
-     - 7,406
-     - 5,646
-     - +184.3 / +340.1
-     - +21.4 / +27.4
-     -
-     - pass, 33 minutes
+     - 7,902
+     - 5,682
+     - +185.0 / +341.1
+     - +26.0 / +10.3
+     - 5.4
+     - pass, 26 minutes
+   * - ``ml_cgen_slew``
+     - 17,649
+     - 2,243
+     - +138.3 / +374.9
+     - +21.6 / +18.2
+     - 5.8
+     - pass, 30 minutes
+   * - ``ml_loop``
+     - 30,996
+     - 15,641
+     - +62.1 / +276.2
+     - +20.9 / +6.4
+     - 15.1
+     - pass, 53 minutes
+
+The units below have not been laid out again since the port hold budget was changed.
+Their figures are from a layout in which inputs were credited 37.6 ps of hold that no
+output was required to keep, so they are not a sign-off of the current constraints.
+``ml_corr`` and ``ml_host`` are also from the RTL before L1C.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Peak memory (GB)
+     - Result
    * - ``ml_corr``
      - 24,571
      - 3,350
@@ -554,13 +598,6 @@ same RTL of those units.
      - +8.6 / +16.9
      -
      - pass, 132 minutes
-   * - ``ml_cgen_slew``
-     - 15,807
-     - 2,011
-     - +45.7 / +388.5
-     - +44.9 / +37.2
-     -
-     - pass, 101 minutes
    * - ``ml_acq_spectrum``
      - 21,774
      - 5,358
@@ -568,20 +605,6 @@ same RTL of those units.
      - +29.2 / +22.0
      - 7.5
      - pass, 74 minutes
-   * - ``ml_sched``
-     - 13,120
-     - 3,903
-     - +16.9 / +160.1
-     - +26.7 / +5.0
-     - 5.4
-     - pass, 48 minutes
-   * - ``ml_fe``
-     - 14,284
-     - 1,916
-     - +35.4 / +333.0
-     - +27.7 / +19.4
-     - 4.4
-     - pass, 36 minutes
    * - ``ml_host``
      - 33,403
      - 7,433
@@ -589,13 +612,6 @@ same RTL of those units.
      - +31.1 / +2.6
      - 10.9
      - pass, 108 minutes
-   * - ``ml_loop``
-     - 30,247
-     - 15,586
-     - +84.8 / +269.8
-     - +41.8 / +6.3
-     - 14.6
-     - pass, 94 minutes
 
 Every unit that finished has 0 DRC. On the floorplans of the macro placer ``ml_fft``
 reached 14.1 GB within the first tenth of its first routing pass and was stopped, and

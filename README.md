@@ -46,15 +46,16 @@ decoder and both detections, the time base and the host interface. No data corru
 or hang is known. Every figure in the table below names the make target that measured
 it, and a figure taken on an earlier state of the RTL says so.
 
-The release misses one of its own criteria, because `make pnr` passes for 9 of the 12
-units. The other three did not finish on a 24 GB machine after two more attempts each
-(see known issues). The long simulations of release 1.0 ran on the RTL before the L1C
-change, and those of use cases 1, 2 and 5 and of the decoding runs on the RTL before the
-ring drop counter's last change. No record is dropped in those runs. After the L1C change
-the CI tests of every band still compare every LFSR-mode dump with the model and pass.
-Only the use case 5 tone run enables a notch and no long run resets the sample domain,
-so the later notch start and input FIFO repairs change the figures of that run alone,
-which was made again on the repaired RTL.
+The release misses one of its own criteria, because `make pnr` signs off six of the 12
+units on the current constraints. Three more passed on an earlier port hold budget and
+have not been laid out again, and the other three did not finish on a 24 GB machine (see
+known issues). The long simulations of release 1.0 ran on the RTL before the L1C change,
+and those of use cases 1, 2 and 5 and of the decoding runs on the RTL before the ring
+drop counter's last change. No record is dropped in those runs. After the L1C change the
+CI tests of every band still compare every LFSR-mode dump with the model and pass. Only
+the use case 5 tone run enables a notch and no long run resets the sample domain, so the
+later notch start and input FIFO repairs change the figures of that run alone, which was
+made again on the repaired RTL.
 
 L1C tracking is the first feature after release 1.0. Its RTL, specification, model and
 unit and top-level tests are in, and CI runs them. Its layout, the top-level handover and
@@ -145,7 +146,7 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 | Flop bits at elaboration | under 40,000 | 38,420 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381; the input FIFO's flush +1), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
 | Flip-flops after synthesis | under 40,000 | 37,094 (35,007 before L1C), 383,017 cells and 126 SRAM macros | `make synth` |
 | Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +136.9 ps, in the front-end notch, from the slot phase through the start select and the sine table to the cosine register; the reset recovery group is reported apart, because its nets are buffered only at placement | `make synth` |
-| Layout of each unit: every net routed, no DRC, setup and hold at both corners | 0 or better, no DRC | 9 of 12 units pass (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,399, 333 um^2, +259.4 / +376.5 ps, +32.1 / +29.4 ps), `ml_fe` (14,284, 1,916 um^2, +35.4 / +333.0, +27.7 / +19.4, 4.4 GB), `ml_sched` (13,120, 3,903 um^2, +16.9 / +160.1, +26.7 / +5.0, 5.4 GB), `ml_corr` (24,571, 3,350 um^2, +99.6 / +302.6, +8.6 / +16.9), `ml_cgen_slew` (15,807, 2,011 um^2, +45.7 / +388.5, +44.9 / +37.2), `ml_acq_spectrum` (21,774, 5,358 um^2, +80.7 / +349.8, +29.2 / +22.0, 7.5 GB), `ml_time` (7,406, 5,646 um^2, +184.3 / +340.1, +21.4 / +27.4) `ml_host` (33,403, 7,433 um^2, +135.4 / +322.7, +31.1 / +2.6, 10.9 GB) and `ml_loop` (30,247, 15,586 um^2, +84.8 / +269.8, +41.8 / +6.3, 14.6 GB), each with 0 DRC. `ml_fe_input`, `ml_corr`, `ml_cgen_slew` and `ml_time` were laid out on the same RTL of those units in an earlier run of the target. `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
+| Layout of each unit: every net routed, no DRC, setup and hold at both corners, both sides of every port held to one hold budget | 0 or better, no DRC | 6 of 12 units pass on the current RTL and constraints (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,416, 338 um^2, +243.7 / +369.1 ps, +20.7 / +18.0 ps, 2.0 GB, clock crossing +811.2 / +882.3 ps), `ml_fe` (14,288, 1,918 um^2, +29.9 / +315.8, +11.0 / +5.8, 4.7 GB), `ml_sched` (14,638, 4,074 um^2, +36.2 / +175.8, +11.4 / +2.6, 6.3 GB), `ml_time` (7,902, 5,682 um^2, +185.0 / +341.1, +26.0 / +10.3, 5.4 GB), `ml_cgen_slew` (17,649, 2,243 um^2, +138.3 / +374.9, +21.6 / +18.2, 5.8 GB) and `ml_loop` (30,996, 15,641 um^2, +62.1 / +276.2, +20.9 / +6.4, 15.1 GB), each with 0 DRC. `ml_corr`, `ml_acq_spectrum` and `ml_host` passed on the earlier budget, in which inputs were credited 37.6 ps of hold that no output had to keep, and were not laid out again (figures in [doc/build.rst](doc/build.rst)). `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 37 cycles on every band (26 before L1C: the Weil lane load and the engine's 14-cycle Weil start add 10, the subcarrier stage 1) | `make test TESTS=top_l1c_sky` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 13,177 cycles, over 430 full passes with 16 L1C channels | `make test TESTS=top_l1c_sky` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
@@ -190,9 +191,9 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 | Longest L1C loop routine | at most 1,200 cycles | 794 cycles | `make test TESTS=loop_l1c_burst` |
 | L1C soft symbols (symbol-path mode 5) | every record as the specification | 131 records against a reference in the test, with erasures, generation changes and gaps; 539 records against the independent symbol reference | `make test TESTS="sym_l1c sym_ref_l1c"` |
 | Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 62 (the slot load is ten cycles longer with L1C); 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
-| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.8 % of line points (1,580 of 1,583) and 99.1 % of branch points (2,113 of 2,132) of `rtl/`, merged from the 144 unit tests of the CI list; 60 of 60 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
+| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.8 % of line points (1,585 of 1,588) and 99.1 % of branch points (2,117 of 2,136) of `rtl/`, merged from the 145 unit tests of the CI list; 62 of 62 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
 | Mutants caught or waived | every row of the table (47) | 45 killed, M05 and M06 waived as equivalent; the 12 rows drawn for the L1C units (M38 to M49) are all killed, M40 by the engine checker's late-flag assertion, M42 by the scheduler bench's result-data check and M49 by `sym_ref_events`, each added after the row first survived (the rows are deliberate test bugs applied to a copy) | `make ci` |
-| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: about 29 minutes, passed, with 176 tests (2 listed known), 47 mutants, lint, elab and formal, on an otherwise idle machine. Two cores: 4,567 s (76 minutes) on an earlier state of the block, not measured again with the L1C tests, which add about 2,000 s of CPU | `bash .ci/run` |
+| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: about 40 minutes, passed, with 179 tests (2 listed known), 47 mutants, lint, elab and formal, beside a layout run on the same machine (about 29 minutes on an otherwise idle machine before the three front-end tests were added). Two cores: 4,567 s (76 minutes) on an earlier state of the block, not measured again with the L1C tests, which add about 2,000 s of CPU | `bash .ci/run` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
@@ -204,26 +205,30 @@ loop closed in the testbench.
 
 Release criteria not met:
 
-- `make pnr` passes for 9 of the 12 units. `ml_fft` and `ml_sym` failed two more
-  attempts each, on floorplans that stack their macros in abutting columns with the die
-  sized around them (`syn/macro_place.tcl`) and two routing threads. The FFT's routing
-  memory fell from 14.1 GB at a tenth of its first pass to 8.0 GB at four tenths, and its
-  second attempt passed clock tree and global routing with no negative setup and reached
-  70 % of its second routing pass with 7,365 violations at 11.6 GB, when it was killed
-  for memory beside other jobs. The symbol path's router stopped twice on 30 and 20 macro
-  pins that it could not reach, each with its access point on a boundary of the router's
-  routing cells (8.5 to 10.0 GB). We think the column placement must keep those pins off
-  the boundaries, which has not been tried. `ml_acq` needs the FFT as a hardened block
-  and was not started, and neither was `ml_acq_spectrum` on this machine. A reduced size
-  of the FFT needs a size parameter on `ml_fft`, which it does not have. The units that
-  passed peaked at 4.4 to 14.6 GB in routing (`ml_loop`). The port delays of each unit
+- `make pnr` signs off six of the 12 units on the current constraints (`ml_fe_input`,
+  `ml_fe`, `ml_sched`, `ml_time`, `ml_cgen_slew` and `ml_loop`). Three (`ml_corr`,
+  `ml_acq_spectrum` and `ml_host`) passed on an earlier port hold budget, in which
+  inputs were credited 37.6 ps of hold that no output had to keep, and have not been
+  laid out again with every port held to 18.8 ps on both sides, so they are a miss of
+  that budget until they are. `ml_fft` and `ml_sym` failed two more attempts each, on
+  floorplans that stack their macros in abutting columns with the die sized around them
+  (`syn/macro_place.tcl`) and two routing threads. The FFT's routing memory fell from
+  14.1 GB at a tenth of its first pass to 8.0 GB at four tenths, and its second attempt
+  passed clock tree and global routing with no negative setup and reached 70 % of its
+  second routing pass with 7,365 violations at 11.6 GB, when it was killed for memory
+  beside other jobs. The symbol path's router stopped twice on 30 and 20 macro pins that
+  it could not reach, each with its access point on a boundary of the router's routing
+  cells (8.5 to 10.0 GB). We think the column placement must keep those pins off the
+  boundaries, which has not been tried. `ml_acq` needs the FFT as a hardened block and
+  was not started. A reduced size of
+  the FFT needs a size parameter on `ml_fft`, which it does not have. The units that
+  passed peaked at 2.0 to 15.1 GB in routing (`ml_loop`). The port delays of each unit
   come from the logic on both sides of each port (`syn/unit_ports.tcl`, written by
-  `scripts/port_classes.py` from the elaborated block), as [doc/build.rst](doc/build.rst)
-  sets out, and `make lint` fails on any path straight through a unit that its ports
-  leave less than a quarter of the period. Every unit that finished meets setup and hold
-  at both corners. None of the units changed for L1C (`ml_corr`, `ml_cgen_slew`,
-  `ml_sched`, `ml_loop`, `ml_sym`, `ml_host`) has been laid out again on its L1C RTL, so
-  their layout figures above are of release 1.0.
+  `scripts/port_classes.py` from the elaborated block), as
+  [doc/build.rst](doc/build.rst) sets out, and `make lint` fails on any path straight
+  through a unit that its ports leave less than a quarter of the period. Every unit that
+  finished meets setup and hold at both corners. Of the units changed for L1C,
+  `ml_corr`, `ml_host` and `ml_sym` have not been laid out on their L1C RTL.
 - The synthesized netlist of the whole block leaves reset with every control output
   known: started from unknown state in Icarus, the core reset alone and the sample reset
   alone both pass (`make gate`, on the netlist of release 1.0). No tracking test has run
@@ -295,6 +300,20 @@ Tests listed as known failures:
 
 Measured gaps and weaknesses:
 
+- A NOTCHj_FREQ or NOTCHj_DEPTH read in the first cycle of the block after a commit that
+  disables the section returns the running value for that one cycle, which the
+  specification does not define.
+- A commit that disables blanking leaves a running hold count in place, so up to H more
+  inputs are blanked, as the specification's rule and the model say.
+- The input FIFO's flush relies on the sample reset reaching the flush synchronizer at
+  most one core edge after the pointer synchronizer. The constraints bound that path to
+  half a period from the clock pin of `fe_writing`, while the real event is its
+  reset-to-output arc.
+- At the top level the flush slot after a sample reset is fixed only to within one slot
+  by the dumps' gap counts. The exact cycle and the register changes between core edges
+  are checked at unit level (`fe_seed1` and its bound checker).
+- The notch's start select lies on the worst path after synthesis (+136.9 ps), and
+  `ml_fe` keeps +29.9 ps of setup at the slow corner after layout.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded.
 - The CL loop runs at a noise bandwidth of 8.30 Hz by design (8.23 Hz measured), not
