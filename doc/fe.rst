@@ -142,7 +142,7 @@ Each ``ml_fe`` is a chain of blocks that pass a stream of 10-bit values tagged w
 component and input parity.
 
 - ``ml_fe_blank`` looks at the raw codes in the ``fe_input_valid`` cycle. Each magnitude
-  |2c + 1| is the low code bits with a 1 appended, complemented for a negative code, so the
+  \|2c + 1\| is the low code bits with a 1 appended, complemented for a negative code, so the
   test is one 5-bit add and a compare. A blanked input goes to ``ml_fe_dc`` as a gap, which
   gives y = 0 and freezes the DC estimate.
 - ``ml_fe_dc`` captures the band's byte, the gap flag and the DC settings at
@@ -206,7 +206,7 @@ has finished with them.
      - s of I and Q written over t
    * - 5
      - 6
-     - direction g and amplitude |sI| + |sQ|
+     - direction g and amplitude \|sI\| + \|sQ\|
    * - 6
      - 7
      - theta and a - D
