@@ -41,6 +41,7 @@ module ml_fe_fifo (
 
   reg [FE_FIFO_PTR_BITS-1:0] fe_write_ptr;
   reg [FE_FIFO_PTR_BITS-1:0] fe_write_gray;
+  reg [FE_FIFO_ADDR_BITS-1:0] fe_write_addr;
   reg [FE_FIFO_ENTRY_BITS*ML_INPUT_FIFO_DEPTH-1:0] fe_fifo_entries;
   wire [FE_FIFO_PTR_BITS-1:0] fe_write_ptr_next;
   reg [FE_FIFO_PTR_BITS-1:0] fe_read_ptr;
@@ -65,11 +66,25 @@ module ml_fe_fifo (
     end
   end
 
+  // ENTRY WRITES
+  // The reader keeps reading entries for two core edges after a sample-domain
+  // reset falls, so no entry is written while the write side is in reset. The
+  // entry address has no asynchronous reset and returns to 0 at sample edges
+  // only, because a pointer cleared at the fall could open entry 0 before the
+  // reset closes the write.
+  always @(posedge clk_sample) begin
+    if (!fe_write_rst_n) begin
+      fe_write_addr <= {FE_FIFO_ADDR_BITS{1'b0}};
+    end else begin
+      fe_write_addr <= fe_write_addr + 1'b1;
+    end
+  end
+
   genvar entry;
   generate
     for (entry = 0; entry < ML_INPUT_FIFO_DEPTH; entry = entry + 1) begin : g_entry
       always @(posedge clk_sample) begin
-        if (fe_write_ptr[FE_FIFO_ADDR_BITS-1:0] == entry) begin
+        if (fe_write_rst_n && fe_write_addr == entry) begin
           fe_fifo_entries[entry*FE_FIFO_ENTRY_BITS+:FE_FIFO_ENTRY_BITS] <= fe_write_data;
         end
       end
