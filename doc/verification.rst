@@ -609,6 +609,12 @@ Test plan
      - sample reset falling and rising at phases of neither clock, next to
        ``clk_sample`` and ``clk_core`` edges, restart count, no counted gap or interrupt
      - ``top_reset_sample_phase``
+   * - Resets
+     - sample reset falling after the core edge two before the decision of FIFO entry 0
+       and before a ``clk_sample`` edge 1 ps to two core periods ahead of that decision,
+       which is the first or second core edge after the fall, DC removal on with shift 0
+       to 2, 40 such resets and 8 at other entries, every one of which must hit
+     - ``fe_reset_entry``
    * - Loop processor
      - stale generation dropped, mailbox emptied by disable, cycle limit abort, halt and
        restart, refusals retried at the next dump, 72 dumps in one block

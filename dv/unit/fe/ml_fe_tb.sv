@@ -138,6 +138,7 @@ module ml_fe_tb;
   int unclipped = 0;
   int dc_off_inputs = 0;
   int boundaries = 0;
+  int wrong_tracking = 0;
 
   function automatic void fail(string what);
     errors++;
@@ -154,6 +155,7 @@ module ml_fe_tb;
   int squeeze_per_mille = 0;
   int quiet_periods = 0;
   int rf_bias[2*ML_BANDS];
+  longint rise_request = 0;  // time of a re-phased rising edge, 0 for none
 
   // Sample periods are counted in core half periods
   localparam int SlotHalves = 2 * ML_SLOT_CYCLES;
@@ -181,6 +183,12 @@ module ml_fe_tb;
     repeat ($urandom_range(300)) #1;
     forever begin
       int draw;
+      if (rise_request != 0) begin
+        if (rise_request <= $time) fail("sample edge requested in the past");
+        while ($time + longint'(HalfCore) <= rise_request) #(HalfCore);
+        while ($time < rise_request) #1;
+        rise_request = 0;
+      end
       draw = $urandom_range(999);
       if (quiet_periods > 0) begin
         quiet_periods--;
@@ -199,23 +207,28 @@ module ml_fe_tb;
 
   // WRITE MODEL
   // The combined reset released between edges e-1 and e makes edge e+2 the
-  // first write.
+  // first write, which goes to entry 0, and the entries follow in turn.
   typedef struct {
     longint time_ps;
     logic [EntryBits-1:0] data;
+    int entry;
   } write_t;
 
   write_t fifo_model[$];
   wire write_reset_n = rst_sample_n && rst_core_n;
   int edges_after_release = 0;
+  int writes_since_reset = 0;
 
   always @(posedge clk_sample) begin
     if (!write_reset_n) begin
       edges_after_release = 0;
+      writes_since_reset  = 0;
     end else begin
       edges_after_release++;
       if (edges_after_release >= 3) begin
-        fifo_model.push_back('{time_ps: $time, data: rf_bus});
+        fifo_model.push_back('{time_ps: $time, data: rf_bus,
+                               entry: writes_since_reset % ML_INPUT_FIFO_DEPTH});
+        writes_since_reset++;
         if (fifo_model.size() > ML_INPUT_FIFO_DEPTH)
           fail("FIFO model holds more than the FIFO depth");
       end
@@ -238,6 +251,9 @@ module ml_fe_tb;
   int core_cycle = -1;
   int last_slip_count = 0;
   bit event_expected = 1'b0;
+  int read_entry = -1;  // entry of the latest plain read, -1 for any other decision
+  logic [EntryBits-1:0] model_input;  // sample the model reads, fed to the chain model
+  longint decision_time = 0;
 
   int dc_estimate[ML_BANDS][2];
   int y_history[ML_BANDS][2][HistoryDepth];
@@ -267,6 +283,7 @@ module ml_fe_tb;
 
   always @(negedge write_reset_n) begin
     edges_after_release = 0;
+    writes_since_reset  = 0;
     if (!rst_core_n) begin
       fifo_model.delete();
       started = 1'b0;
@@ -356,7 +373,6 @@ module ml_fe_tb;
   // PACING CHECK
   // The decision of slot n was taken at the core edge before this negedge.
   task automatic check_decision(int index);
-    longint decision_time;
     int seen_low;
     int seen_high;
     bit slipped;
@@ -367,6 +383,8 @@ module ml_fe_tb;
     slipped = fe_slip_count != last_slip_count;
     last_slip_count = fe_slip_count;
     event_expected = 1'b0;
+    read_entry = -1;
+    model_input = fe_input_data;
 
     if (index == 0 || !started) begin
       if (fe_input_gap) begin
@@ -378,6 +396,7 @@ module ml_fe_tb;
         if (fifo_model.size() == 0) fail("start read from an empty FIFO model");
         else if (fe_input_data !== fifo_model[0].data)
           fail("first sample is not the first written");
+        if (fifo_model.size() != 0) model_input = fifo_model[0].data;
         if (fifo_model.size() != 0) void'(fifo_model.pop_front());
         started = 1'b1;
         starts++;
@@ -398,6 +417,7 @@ module ml_fe_tb;
       if (exact_ratio) fail("slip at the exact clock ratio");
       if (fifo_model.size() < 2) fail("slip with fewer than two samples");
       else if (fe_input_data !== fifo_model[1].data) fail("slip did not read the second sample");
+      if (fifo_model.size() >= 2) model_input = fifo_model[1].data;
       if (fifo_model.size() != 0) void'(fifo_model.pop_front());
       if (fifo_model.size() != 0) void'(fifo_model.pop_front());
       slips++;
@@ -409,7 +429,12 @@ module ml_fe_tb;
       if (seen_low > ML_INPUT_FIFO_HIGH) fail($sformatf("no slip at level %0d", seen_low));
       if (fifo_model.size() == 0) fail("read from an empty FIFO model");
       else if (fe_input_data !== fifo_model[0].data) begin
-        fail($sformatf("read %h, expected %h", fe_input_data, fifo_model[0].data));
+        fail($sformatf("read %h, expected %h of entry %0d", fe_input_data, fifo_model[0].data,
+                       fifo_model[0].entry));
+      end
+      if (fifo_model.size() != 0) begin
+        read_entry  = fifo_model[0].entry;
+        model_input = fifo_model[0].data;
       end
       if (fifo_model.size() != 0) void'(fifo_model.pop_front());
       total_reads++;
@@ -424,6 +449,80 @@ module ml_fe_tb;
     if (fe_running !== started) fail("fe_running differs");
   endtask
 
+  // RESETS AIMED AT A FIFO ENTRY
+  // A reset is aimed at a decision edge D and the entry read there. Its fall
+  // lies after the core edge two before D, and a sample edge S lies between
+  // the fall and D. Whether it hit is judged from the model at the decision.
+  localparam longint CorePs = longint'(CorePeriod);
+  localparam longint HalfCorePs = longint'(HalfCore);
+  localparam longint SlotPeriod = longint'(ML_SLOT_CYCLES) * CorePs;
+  localparam longint FallMargin = 10;
+  localparam int ReleaseMargin = 20;
+
+  bit reset_entry = 1'b0;
+  bit redraw_settings = 1'b0;
+  bit aim_armed = 1'b0;
+  longint aim_fall = 0;
+  int aim_edges = 0;
+  int aim_entry = 0;
+  int aim_edge = 0;
+  int aim_distance = 0;
+  int aimed = 0;
+  int entry_hits = 0;
+  int entry_hits_edge[2] = '{0, 0};
+  int control_hits = 0;
+  longint last_sample_edge = 0;
+  longint previous_sample_edge = 0;
+
+  always @(posedge clk_sample) begin
+    previous_sample_edge = last_sample_edge;
+    last_sample_edge = $time;
+  end
+
+  always @(posedge clk) if (aim_armed) aim_edges++;
+
+  function automatic longint core_edge_distance(longint time_ps);
+    longint rest = time_ps % HalfCorePs;
+    return rest < HalfCorePs - rest ? rest : HalfCorePs - rest;
+  endfunction
+
+  function automatic void draw_entry_settings();
+    for (int band = 0; band < ML_BANDS; band++) begin
+      cfg_dc_enable[band] = 1'b1;
+      cfg_dc_shift[band] = 4'($urandom_range(2));
+      cfg_gain[band] = 8'($urandom_range(48, 160));
+    end
+    redraw_settings = 1'b0;
+  endfunction
+
+  function automatic void judge_aim();
+    longint sample_edge;
+    longint before_fall;
+    longint before_sample;
+    bit window;
+    bit hit;
+    string verdict;
+
+    sample_edge = last_sample_edge < decision_time ? last_sample_edge : previous_sample_edge;
+    before_fall = decision_time - aim_fall;
+    before_sample = decision_time - sample_edge;
+    window = read_entry >= 0 && !rst_sample_n && (aim_edges == 1 || aim_edges == 2) &&
+        sample_edge > aim_fall && before_sample <= 2 * CorePs &&
+        core_edge_distance(sample_edge) > 0 && core_edge_distance(aim_fall) >= FallMargin;
+    hit = window && read_entry == aim_entry && aim_edges == aim_edge &&
+        before_sample == longint'(aim_distance);
+    verdict = hit ? "hit" : "missed";
+    $display("aimed reset %0d: entry %0d, D edge %0d after the fall, %s", aimed, read_entry,
+             aim_edges, $sformatf("fall %0d ps and S %0d ps before D, %s", before_fall,
+                                  before_sample, verdict));
+    if (hit && aim_entry == 0) begin
+      entry_hits++;
+      entry_hits_edge[aim_edge-1]++;
+    end
+    if (hit && aim_entry != 0) control_hits++;
+    aim_armed = 1'b0;
+  endfunction
+
   // CYCLE CHECKS
   always @(negedge clk) begin
     if (rst_n) begin
@@ -436,10 +535,14 @@ module ml_fe_tb;
       phase = core_cycle % ML_SLOT_CYCLES;
 
       // Settings change at random cycles, so the sampling points are tested
-      for (int band = 0; band < ML_BANDS; band++) begin
-        if ($urandom_range(2999) == 0) cfg_dc_enable[band] = $urandom_range(3) != 0;
-        if ($urandom_range(999) == 0) cfg_dc_shift[band] = 4'($urandom_range(15));
-        if ($urandom_range(999) == 0) cfg_gain[band] = 8'($urandom_range(255));
+      if (reset_entry) begin
+        if (redraw_settings) draw_entry_settings();
+      end else begin
+        for (int band = 0; band < ML_BANDS; band++) begin
+          if ($urandom_range(2999) == 0) cfg_dc_enable[band] = $urandom_range(3) != 0;
+          if ($urandom_range(999) == 0) cfg_dc_shift[band] = 4'($urandom_range(15));
+          if ($urandom_range(999) == 0) cfg_gain[band] = 8'($urandom_range(255));
+        end
       end
 
       if (fe_slot_phase !== 4'(phase)) fail("slot phase differs");
@@ -452,11 +555,12 @@ module ml_fe_tb;
 
       if (phase == 0) begin
         check_decision(slot);
+        if (aim_armed && decision_time > aim_fall) judge_aim();
         if (fe_stream_event !== event_expected) fail("fe_stream_event differs");
         gap_history[slot%HistoryDepth] = fe_input_gap;
         for (int band = 0; band < ML_BANDS; band++) begin
           front_end_input(band, slot, fe_input_gap,
-                          fe_input_data[band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS]);
+                          model_input[band*ML_SAMPLE_BITS+:ML_SAMPLE_BITS]);
           if (slot % 2 == 1) front_end_output(band, slot);
         end
       end else if (fe_stream_event) begin
@@ -484,6 +588,7 @@ module ml_fe_tb;
                    "band %0d track_index %0d, expected %0d", band, track_index[band], want.index));
             end
             if (track_sample[band] !== want.sample) begin
+              wrong_tracking++;
               fail($sformatf(
                    "band %0d sample %0d is %h, expected %h",
                    band,
@@ -526,10 +631,6 @@ module ml_fe_tb;
   localparam int PhaseAnywhere = 0;
   localparam int PhaseNearCore = 1;
   localparam int PhaseNearSample = 2;
-
-  longint last_sample_edge = 0;
-
-  always @(posedge clk_sample) last_sample_edge = $time;
 
   function automatic bit on_an_edge(longint target);
     longint half = longint'(HalfCore);
@@ -584,16 +685,173 @@ module ml_fe_tb;
     if (starts == starts_before) fail("no restart within 40 slots of a sample-domain reset");
   endtask
 
+  // Aimed resets
+  function automatic bit off_edges(longint time_ps, longint margin);
+    longint half_sample = SlotPeriod / 2;
+    longint phase = ((time_ps - last_sample_edge) % half_sample + half_sample) % half_sample;
+    return core_edge_distance(time_ps) >= margin && phase >= margin &&
+        half_sample - phase >= margin;
+  endfunction
+
+  task automatic wait_until(longint time_ps);
+    while ($time + HalfCorePs <= time_ps) #(HalfCore);
+    while ($time < time_ps) #1;
+  endtask
+
+  // The sample clock stops during the hold and restarts with its rising edges
+  // the given distance before the decision edges. Only the sample domain
+  // sees the new phase, and it is in reset.
+  task automatic hold_sample_reset(int next_distance);
+    int starts_before;
+    longint rise;
+    longint release_time;
+
+    starts_before = starts;
+    run_cycles(4);
+    rise = decision_time - longint'(next_distance);
+    while (rise < $time + 2 * SlotPeriod) rise += SlotPeriod;
+    rise_request = rise;
+    wait (rise_request == 0);
+    run_cycles($urandom_range(200, 500));
+    redraw_settings = 1'b1;
+
+    @(posedge clk);
+    do begin
+      release_time = $time + longint'($urandom_range(ReleaseMargin, CorePeriod - ReleaseMargin));
+    end while (!off_edges(release_time, longint'(ReleaseMargin)));
+    wait_until(release_time);
+    rst_sample_n = 1'b1;
+    for (int slot = 0; slot < 40 && starts == starts_before; slot++) run_cycles(ML_SLOT_CYCLES);
+    if (starts == starts_before) fail("no restart within 40 slots of an aimed reset");
+    run_cycles(ML_SLOT_CYCLES * $urandom_range(20, 40));
+  endtask
+
+  // The next decision reads the oldest entry of the model, and one entry is
+  // read a slot at the exact ratio.
+  task automatic aimed_reset(int entry, int edge_after_fall, int distance);
+    longint decision;
+    longint sample_edge;
+    longint low;
+    longint high;
+    longint fall;
+    int ahead;
+
+    @(negedge clk);
+    #1;
+    if (!started || fifo_model.size() == 0) begin
+      fail("aimed reset without a running stream");
+      return;
+    end
+    ahead = (entry - fifo_model[0].entry + ML_INPUT_FIFO_DEPTH) % ML_INPUT_FIFO_DEPTH;
+    decision = decision_time + SlotPeriod * (longint'(ahead) + 1);
+    if (decision - 2 * CorePs < $time + FallMargin) begin
+      decision += SlotPeriod * longint'(ML_INPUT_FIFO_DEPTH);
+    end
+    sample_edge = decision - longint'(distance);
+    if ((sample_edge - last_sample_edge) % SlotPeriod != 0) begin
+      fail("sample edge off its planned phase");
+    end
+
+    if (edge_after_fall == 1) begin
+      low  = decision - CorePs + FallMargin;
+      high = sample_edge - FallMargin;
+    end else begin
+      low  = decision - 2 * CorePs + FallMargin;
+      high = (sample_edge < decision - CorePs ? sample_edge : decision - CorePs) - FallMargin;
+    end
+    if (high < low) fail($sformatf("no room for a fall with S %0d ps before D", distance));
+    do begin
+      fall = low + longint'($urandom_range(int'(high - low)));
+    end while (core_edge_distance(fall) < FallMargin);
+
+    wait_until(fall);
+    rst_sample_n = 1'b0;
+    aim_fall = $time;
+    aim_edges = 0;
+    aim_entry = entry;
+    aim_edge = edge_after_fall;
+    aim_distance = distance;
+    aim_armed = 1'b1;
+    aimed++;
+  endtask
+
+  // Aimed reset plan
+  typedef struct {
+    int entry;
+    int edge_after_fall;
+    int distance;
+  } aim_t;
+
+  // Distances of S before D, for D the first and the second core edge after
+  // the fall
+  localparam int FirstEdgeDistances[8] = '{1, 40, 400, 900, 980, 1400, 1790, 1850};
+  localparam int SecondEdgeDistances[12] = '{
+      1, 40, 400, 1000, 1790, 1879, 1900, 2500, 2810, 2900, 3300, 3740
+  };
+  localparam int EntryRounds = 2;
+  localparam int Controls = 8;
+
+  task automatic run_reset_entry();
+    aim_t plan[$];
+    int planned_entry;
+    int planned_control;
+
+    for (int round = 0; round < EntryRounds; round++) begin
+      foreach (FirstEdgeDistances[point]) plan.push_back('{0, 1, FirstEdgeDistances[point]});
+      foreach (SecondEdgeDistances[point]) plan.push_back('{0, 2, SecondEdgeDistances[point]});
+    end
+    planned_entry = plan.size();
+    for (int control = 0; control < Controls; control++) begin
+      if (control % 2 == 0) plan.push_back('{1 + control % 7, 1, FirstEdgeDistances[control]});
+      else plan.push_back('{1 + control % 7, 2, SecondEdgeDistances[control]});
+    end
+    planned_control = Controls;
+    plan.shuffle();
+
+    run_cycles(3000);
+    if (starts != 1) fail("stream did not start once after power-up");
+
+    // The first reset only places the sample edges for the first aimed one
+    change_off_edges(PhaseAnywhere, 0);
+    rst_sample_n = 1'b0;
+    hold_sample_reset(plan[0].distance);
+    foreach (plan[index]) begin
+      int next = index + 1 < plan.size() ? index + 1 : index;
+      aimed_reset(plan[index].entry, plan[index].edge_after_fall, plan[index].distance);
+      hold_sample_reset(plan[next].distance);
+    end
+    run_cycles(2000);
+
+    if (starts != 2 + plan.size()) begin
+      fail($sformatf("%0d starts after %0d sample-domain resets", starts, 1 + plan.size()));
+    end
+    if (entry_hits < planned_entry) begin
+      fail($sformatf("%0d of %0d resets aimed at entry 0 hit the window", entry_hits,
+                     planned_entry));
+    end
+    if (control_hits < planned_control) begin
+      fail($sformatf("%0d of %0d control resets hit the window", control_hits, planned_control));
+    end
+    foreach (tracked[band])
+    if (tracked[band] < 500) fail($sformatf("band %0d tracked too few samples", band));
+    $display("entry 0 hits %0d of %0d (D the first edge after the fall %0d, the second %0d)",
+             entry_hits, planned_entry, entry_hits_edge[0], entry_hits_edge[1]);
+    $display("control hits %0d of %0d at entries 1 to 7", control_hits, planned_control);
+    $display("tracking samples that differ from the model %0d", wrong_tracking);
+  endtask
+
   initial begin
     int seed;
     seed = 0;
     void'($value$plusargs("seed=%d", seed));
+    reset_entry = $test$plusargs("reset_entry");
     foreach (tracked[band]) tracked[band] = 0;
     for (int band = 0; band < ML_BANDS; band++) begin
       cfg_dc_enable[band] = 1'b1;
       cfg_dc_shift[band] = 4'($urandom_range(15));
       cfg_gain[band] = 8'($urandom_range(255));
     end
+    if (reset_entry) draw_entry_settings();
     reset_front_end_model();
 
     // Power-up, both resets released in random order. They start high for one
@@ -624,53 +882,57 @@ module ml_fe_tb;
       reset_time();
       rst_core_n = 1'b1;
     end
-    run_cycles(60000);
-    if (starts != 1) fail("stream did not start once after power-up");
+    if (reset_entry) begin
+      run_reset_entry();
+    end else begin
+      run_cycles(60000);
+      if (starts != 1) fail("stream did not start once after power-up");
 
-    // Sample-domain resets in mid-traffic, four of each phase kind, with the
-    // slot end on the first to fourth core edge after the change
-    for (int reset = 0; reset < SampleResets; reset++) begin
-      sample_reset_at_random_phases(reset / 4, 1 + reset % 4);
+      // Sample-domain resets in mid-traffic, four of each phase kind, with the
+      // slot end on the first to fourth core edge after the change
+      for (int reset = 0; reset < SampleResets; reset++) begin
+        sample_reset_at_random_phases(reset / 4, 1 + reset % 4);
+      end
+      run_cycles(40000);
+      if (starts != 1 + SampleResets) begin
+        fail($sformatf("%0d starts after %0d sample-domain resets", starts, SampleResets));
+      end
+
+      // Clock disturbances beyond the 13:1 ratio, to reach gaps and slips
+      exact_ratio = 1'b0;
+      stretch_per_mille = 40;
+      squeeze_per_mille = 10;
+      run_cycles(60000);
+      stretch_per_mille = 10;
+      squeeze_per_mille = 50;
+      run_cycles(60000);
+      stretch_per_mille = 30;
+      squeeze_per_mille = 30;
+      run_cycles(60000);
+      stretch_per_mille = 0;
+      squeeze_per_mille = 0;
+
+      // Core reset in mid-traffic, then the exact ratio again
+      reset_time();
+      rst_core_n = 1'b0;
+      run_cycles(1 + $urandom_range(30));
+      reset_time();
+      rst_core_n  = 1'b1;
+      exact_ratio = 1'b1;
+      run_cycles(40000);
+      if (starts != 1) fail("stream did not start once after the core reset");
+
+      // Coverage of the run
+      if (total_gaps == 0) fail("no gap slot after a start");
+      if (total_slips == 0) fail("no slip");
+      if (boundaries < 2) fail("fewer than two block boundaries");
+      if (marked == 0 || clipped_high == 0 || clipped_low == 0 || unclipped < 1000) begin
+        fail("requantization not covered");
+      end
+      if (dc_off_inputs == 0) fail("DC removal never disabled");
+      foreach (tracked[band])
+      if (tracked[band] < 10000) fail($sformatf("band %0d tracked too few samples", band));
     end
-    run_cycles(40000);
-    if (starts != 1 + SampleResets) begin
-      fail($sformatf("%0d starts after %0d sample-domain resets", starts, SampleResets));
-    end
-
-    // Clock disturbances beyond the 13:1 ratio, to reach gaps and slips
-    exact_ratio = 1'b0;
-    stretch_per_mille = 40;
-    squeeze_per_mille = 10;
-    run_cycles(60000);
-    stretch_per_mille = 10;
-    squeeze_per_mille = 50;
-    run_cycles(60000);
-    stretch_per_mille = 30;
-    squeeze_per_mille = 30;
-    run_cycles(60000);
-    stretch_per_mille = 0;
-    squeeze_per_mille = 0;
-
-    // Core reset in mid-traffic, then the exact ratio again
-    reset_time();
-    rst_core_n = 1'b0;
-    run_cycles(1 + $urandom_range(30));
-    reset_time();
-    rst_core_n  = 1'b1;
-    exact_ratio = 1'b1;
-    run_cycles(40000);
-    if (starts != 1) fail("stream did not start once after the core reset");
-
-    // Coverage of the run
-    if (total_gaps == 0) fail("no gap slot after a start");
-    if (total_slips == 0) fail("no slip");
-    if (boundaries < 2) fail("fewer than two block boundaries");
-    if (marked == 0 || clipped_high == 0 || clipped_low == 0 || unclipped < 1000) begin
-      fail("requantization not covered");
-    end
-    if (dc_off_inputs == 0) fail("DC removal never disabled");
-    foreach (tracked[band])
-    if (tracked[band] < 10000) fail($sformatf("band %0d tracked too few samples", band));
 
     $display("seed %0d: %0d reads, %0d starts, %0d gaps, %0d slips, %0d boundaries", seed,
              total_reads, total_starts, total_gaps, total_slips, boundaries);
