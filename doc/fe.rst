@@ -19,7 +19,9 @@ The FIFO has eight entries of 24 bits, one entry for the three complex samples o
 reset, gap or slip always moves them together and they never drift a sample apart.
 
 - The entries are flops written on ``clk_sample``. The write side writes on every edge
-  once its reset is released and has no full flag.
+  once its reset is released and has no full flag. The entry written is chosen by
+  ``fe_write_addr``, a 3-bit count of its own that equals the low bits of the write
+  pointer whenever the write side is out of reset.
 - The write pointer crosses to ``clk`` in Gray code through ``ml_sync`` (two stages). The
   reader converts it back to binary and registers the level every cycle.
 - Nothing crosses from the read side to the write side. The reader slips when it sees
@@ -40,7 +42,8 @@ reset only, and a sample-domain reset reaches it as a synchronous flush.
    * - write side
      - ``clk_sample``
      - ``rst_sample_n`` AND ``rst_core_n`` through ``ml_reset_sync``
-     - write pointer, its Gray copy, ``fe_writing``
+     - write pointer, its Gray copy and ``fe_writing`` at once, ``fe_write_addr`` at
+       every edge while low
    * - read side
      - ``clk``
      - ``rst_n``
@@ -49,6 +52,17 @@ reset only, and a sample-domain reset reaches it as a synchronous flush.
      - ``clk``
      - ``fe_writing`` through ``ml_sync`` (two stages), as ``fe_flush``
      - read pointer, level, ``fe_running`` at every edge while high
+
+No entry is written while the write-side reset is low, because the slots decided before
+the flush still read entries written before the fall. Each entry write is enabled by
+``fe_write_rst_n`` and the address, so the reset is also data to the entry flops and to
+``fe_write_addr``. The address has no asynchronous reset, because an address cleared at
+the fall would select entry 0 while the reset still races the write of that edge. A fall
+inside the capture window of a sample edge can leave that edge's entry partly written and
+the address unknown. The entry is never read, because the reader cannot see it before the
+flush and the new stream writes it again first. ``ml_reset_sync`` keeps the reset low over
+at least two more edges, and these load the address with 0 for the first write of the new
+stream.
 
 ``fe_writing`` is a flop on ``clk_sample`` that the write-side reset clears and that rises
 with the first write after it. While ``fe_flush`` is high no slot decision is taken, so a

@@ -151,11 +151,12 @@ Reset of the core alone
    written just after the reset wait in their queues (see *Commands*).
 
 Reset of the sample domain alone
-   The write side of the input FIFO is reset at once. The read side is flushed at
-   ``clk_core`` edges only: slots whose last cycle ends on the first or second
-   ``clk_core`` edge after ``rst_sample_n`` falls are decided as usual from samples
-   written before the reset, and every slot from the third edge on (the fourth if the
-   fall lies within the capture window of the first edge) until the restart is a gap.
+   The write side of the input FIFO stops at once and writes no entry from the fall of
+   ``rst_sample_n`` until it leaves reset. The read side is flushed at ``clk_core`` edges
+   only: slots whose last cycle ends on the first or second ``clk_core`` edge after
+   ``rst_sample_n`` falls are decided as usual from samples written before the reset, and
+   every slot from the third edge on (the fourth if the fall lies within the capture
+   window of the first edge) until the restart is a gap.
    The core keeps running on these gap samples, so block numbers, every NCO and every
    channel keep real time. When samples return, the
    reader waits until the FIFO is half full again and resumes. ``REG_FE_RESTARTS``
@@ -170,9 +171,8 @@ A core reset does not wait for a transfer to end. An AXI4-Lite access in progres
 no response, and an AXI4 burst whose address was accepted can be left without its
 remaining data beats. The host side of the AXI4-Lite port and the interconnect behind the
 manager must therefore be reset together with the core. A sample-domain reset asserted
-during a ``clk_sample`` edge loses at most the sample of that edge, because the write
-pointer returns to 0 at once and the read pointer with the flush, before the writer writes
-again.
+during a ``clk_sample`` edge loses at most the sample of that edge. No slot reads that
+sample, because the flush empties the read side before the write side leaves reset.
 
 Sample path
 -----------

@@ -8,6 +8,7 @@ module ml_fe_input_checker (
     fe_flush_stages,
     fe_write_ptr,
     fe_write_gray,
+    fe_write_addr,
     fe_read_ptr,
     fe_pointer_stages,
     fe_fifo_level,
@@ -39,6 +40,7 @@ module ml_fe_input_checker (
   input logic [FE_SYNC_STAGES-1:0] fe_flush_stages;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_write_ptr;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_write_gray;
+  input logic [FE_FIFO_ADDR_BITS-1:0] fe_write_addr;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_read_ptr;
   input logic [FE_FIFO_PTR_BITS*FE_SYNC_STAGES-1:0] fe_pointer_stages;
   input logic [FE_FIFO_PTR_BITS-1:0] fe_fifo_level;
@@ -70,6 +72,17 @@ module ml_fe_input_checker (
   a_write_gray_matches :
   assert property (@(posedge clk_sample) disable iff (!fe_write_rst_n)
       fe_write_gray == (fe_write_ptr ^ (fe_write_ptr >> 1)));
+
+  // ENTRY WRITES
+  // The reader takes entries written before a sample-domain reset until the
+  // flush, so no entry may change at a sample edge that the write-side reset
+  // holds low.
+  a_no_entry_write_in_reset :
+  assert property (@(posedge clk_sample) !fe_write_rst_n |=> $stable(fe_fifo_entries));
+
+  a_write_addr_matches :
+  assert property (@(posedge clk_sample) disable iff (!fe_write_rst_n)
+      fe_write_addr == fe_write_ptr[FE_FIFO_ADDR_BITS-1:0]);
 
   // OCCUPANCY
   // The pointers are compared across the clock domains here, which is exact
@@ -242,6 +255,7 @@ bind ml_fe_input ml_fe_input_checker u_ml_fe_input_checker (
     .fe_flush_stages  (u_flush_sync.sync_stage),
     .fe_write_ptr     (u_fifo.fe_write_ptr),
     .fe_write_gray    (u_fifo.fe_write_gray),
+    .fe_write_addr    (u_fifo.fe_write_addr),
     .fe_read_ptr      (u_fifo.fe_read_ptr),
     .fe_pointer_stages(u_fifo.u_write_ptr_sync.sync_stage),
     .fe_fifo_level    (fe_fifo_level),
