@@ -1253,6 +1253,32 @@ final message result read from the design, so these checks do not rest on the mo
      - ``MESSAGE_LEVEL`` on clean coded CM and L5 streams of constant magnitude, whose
        windows have no growth, so that only the level decides
 
+Input FIFO proof
+----------------
+
+``make formal`` proves with SymbiYosys that a sample-domain reset never changes a FIFO
+entry that the reader can still take. The proof reads ``ml_fe_input`` with its FIFO and
+both synchronizers, and a core reset synchronizer in front of ``rst_n``. It runs with
+``multiclock on``, so both clocks, ``rst_sample_n``, ``rst_core_n`` and the RF codes are
+free in every solver step, and each asynchronous reset acts in the step in which it
+falls. It starts in core reset. By k-induction of depth 4 it proves:
+
+- no entry changes while the write-side reset is low,
+- from the fall of the write-side reset until the next entry write, every entry keeps
+  its value, and every entry read at a ``clk_core`` edge is the one it held at the fall,
+- with at least one ``clk_core`` edge in every ``clk_sample`` period, the same holds from
+  the fall until ``fe_flush`` rises, so the writer cannot resume before the flush.
+
+A write at the ``clk_sample`` edge that the fall meets counts as written before the
+reset. The last property needs its clock assumption, because a sample clock much faster
+than the core clock can end the reset before the flush synchronizer sees it. A cover
+run under the same assumption reaches a fall while the reader runs with unread entries,
+and a read of entry 0 before the flush after a ``clk_sample`` edge of the reset, within
+31 steps. A broken copy in which the entry write follows the write pointer, which the
+reset clears at the fall, must fail both proofs. It fails the first at step 1, in the
+initial reset, and the last at step 10, where a ``clk_sample`` edge of the reset
+overwrites entry 0.
+
 Loop program at the top level
 -----------------------------
 

@@ -170,6 +170,27 @@ write_job ml_host_props "$out_dir/broken/ml_host_props.sby" \
 sed -i 's/^axim: depth 3$/axim: depth 12/' "$out_dir/broken/ml_host_props.sby"
 run "$out_dir/broken/ml_host_props.sby" axim FAIL
 
+# INPUT FIFO
+# The ratio task assumes a core edge in every sample period, and the cover
+# run is made under the same assumption.
+fifo_files=(rtl/lib/ml_sync.v rtl/lib/ml_reset_sync.v rtl/fe/ml_fe_fifo.v rtl/fe/ml_fe_input.v
+  dv/formal/ml_fe_fifo_props.sv)
+write_job ml_fe_fifo_props "$out_dir/ml_fe_fifo_props.sby" "${fifo_files[@]}"
+run_together "$out_dir/ml_fe_fifo_props.sby" prove PASS "$out_dir/ml_fe_fifo_props.sby" ratio PASS
+run "$out_dir/ml_fe_fifo_props.sby" reach PASS
+
+# An entry write that follows the write pointer, which the reset clears at
+# the fall, writes entry 0 at every sample edge of the reset. The ratio task
+# fails at step 10, so its base case must reach beyond the induction depth.
+break_copy rtl/fe/ml_fe_fifo.v \
+  "if (fe_write_rst_n && fe_write_addr == entry) begin" \
+  "if (fe_write_ptr[FE_FIFO_ADDR_BITS-1:0] == entry) begin"
+write_job ml_fe_fifo_props "$out_dir/broken/ml_fe_fifo_props.sby" \
+  "${fifo_files[@]/rtl\/fe\/ml_fe_fifo.v/$out_dir/broken/ml_fe_fifo.v}"
+sed -i 's/^ratio: depth 4$/ratio: depth 12/' "$out_dir/broken/ml_fe_fifo_props.sby"
+run_together "$out_dir/broken/ml_fe_fifo_props.sby" prove FAIL \
+  "$out_dir/broken/ml_fe_fifo_props.sby" ratio FAIL
+
 # M05 EQUIVALENCE
 if FORMAL_ROOT=$out_dir dv/formal/m05_proof.sh >"$out_dir/m05.log" 2>&1; then
   echo "PASS m05 (as expected)"
