@@ -67,8 +67,8 @@ module ml_fe_fifo (
   end
 
   // ENTRY WRITES
-  // The reader keeps reading entries for two core edges after a sample-domain
-  // reset falls, so no entry is written while the write side is in reset. The
+  // The reader still takes entries written before a sample-domain reset until
+  // its flush, so no entry is written while the write side is in reset. The
   // entry address has no asynchronous reset and returns to 0 at sample edges
   // only, because a pointer cleared at the fall could open entry 0 before the
   // reset closes the write.
