@@ -68,9 +68,9 @@ Targets
        output of ``ml_sched_buffer`` under the buffer's input rules, outside CI
    * - ``make formal``
      - SymbiYosys proofs of the scheduler's command order, reset hold and progress, of
-       the CL entry's ownership and of the ring accounting, each also run against a
-       deliberately broken copy that must fail, and the M05 proof (about 2 minutes, in
-       CI)
+       the CL entry's ownership, of the ring accounting and of the input FIFO's entries
+       through a sample-domain reset, each also run against a deliberately broken copy
+       that must fail, and the M05 proof (about 3 minutes, in CI)
    * - ``make coverage``
      - the tests of ``make test`` built with Verilator line and user coverage, then the
        coverage check of CI over the tests not marked known (see *Coverage* in the
@@ -520,7 +520,7 @@ The last layout runs took each unit through the flow on the current RTL and cons
 (the shared hold budget of the ports, the bounded crossings of the input FIFO and the
 10 ps hold margin of the repair), one detailed routing at a time with three threads,
 beside simulations on one eight-core machine with 23 GB. The minutes are the flow's own
-step times. ``ml_fe_input`` reports a worst slack of +811.2 ps (WC) and +882.3 ps (BC)
+step times. ``ml_fe_input`` reports a worst slack of +811.2 ps (WC) and +882.4 ps (BC)
 on its bounded crossings.
 
 .. list-table::
@@ -534,12 +534,12 @@ on its bounded crossings.
      - Peak memory (GB)
      - Result
    * - ``ml_fe_input``
-     - 2,416
-     - 338
-     - +243.7 / +369.1
-     - +20.7 / +18.0
-     - 2.0
-     - pass, 5 minutes
+     - 2,541
+     - 347
+     - +242.3 / +369.0
+     - +23.5 / +18.4
+     - 2.1
+     - pass, 6 minutes
    * - ``ml_fe``
      - 14,288
      - 1,918
@@ -743,6 +743,10 @@ load averages of 13 to 19:
   stopped on its one warning, a loop of ``acq_loop_data`` through ``ml_acq``, which
   ``dv/gate/ml_gate_waivers.vlt`` now waives. The build has not been repeated with the
   waiver, and the C++ has not been compiled to the end.
+
+On the netlist of the current RTL (383,003 cells in 267 modules, 111 after merging) we
+ran the reset steps of ``scripts/gate.sh`` alone, up to its tracking test, and both
+reset cases passed.
 
 ``gate_full_sky`` has therefore still not run on the netlist. Icarus cannot take its
 place, because it does not parse the classes of the reference model in ``dv/model``

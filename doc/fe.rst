@@ -447,7 +447,8 @@ stimulus is noise, up to two tones, pulses with a rising edge and random gaps.
      - the model applies them from input 1024 B
 
 The bound checkers ``ml_fe_input_checker`` and ``ml_fe_checker`` cover the Gray pointer,
-overwrite and underflow of the FIFO, the slot counter and block boundary, the common read
+overwrite and underflow of the FIFO, the entries held while the write side is in reset,
+the slot counter and block boundary, the common read
 entry of the three bands, the fixed tracking cycle and latency, the gap and blank marking,
 the notch timing, the CIC cycle and index, and the one-access rule and timeout of the unit
 register bus.

@@ -60,8 +60,8 @@ made again on the repaired RTL.
 L1C tracking is the first feature after release 1.0. Its RTL, specification, model and
 unit and top-level tests are in, and CI runs them. Its layout, the top-level handover and
 side-peak runs and the 40 ms L1 sky run have not been made (see known issues). The block
-elaborates to 38,420 flop bits and synthesizes to 37,094 flip-flops against the budget
-of 40,000, with +136.9 ps of setup slack after synthesis.
+elaborates to 38,423 flop bits and synthesizes to 37,097 flip-flops against the budget
+of 40,000, with +137.9 ps of setup slack after synthesis.
 
 ## Build and test
 
@@ -143,10 +143,10 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Flop bits at elaboration | under 40,000 | 38,420 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381; the input FIFO's flush +1), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
-| Flip-flops after synthesis | under 40,000 | 37,094 (35,007 before L1C), 383,017 cells and 126 SRAM macros | `make synth` |
-| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +136.9 ps, in the front-end notch, from the slot phase through the start select and the sine table to the cosine register; the reset recovery group is reported apart, because its nets are buffered only at placement | `make synth` |
-| Layout of each unit: every net routed, no DRC, setup and hold at both corners, both sides of every port held to one hold budget | 0 or better, no DRC | 6 of 12 units pass on the current RTL and constraints (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,416, 338 um^2, +243.7 / +369.1 ps, +20.7 / +18.0 ps, 2.0 GB, clock crossing +811.2 / +882.3 ps), `ml_fe` (14,288, 1,918 um^2, +29.9 / +315.8, +11.0 / +5.8, 4.7 GB), `ml_sched` (14,638, 4,074 um^2, +36.2 / +175.8, +11.4 / +2.6, 6.3 GB), `ml_time` (7,902, 5,682 um^2, +185.0 / +341.1, +26.0 / +10.3, 5.4 GB), `ml_cgen_slew` (17,649, 2,243 um^2, +138.3 / +374.9, +21.6 / +18.2, 5.8 GB) and `ml_loop` (30,996, 15,641 um^2, +62.1 / +276.2, +20.9 / +6.4, 15.1 GB), each with 0 DRC. `ml_corr`, `ml_acq_spectrum` and `ml_host` passed on the earlier budget, in which inputs were credited 37.6 ps of hold that no output had to keep, and were not laid out again (figures in [doc/build.rst](doc/build.rst)). `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
+| Flop bits at elaboration | under 40,000 | 38,423 (36,151 before L1C: the L1 engine +910, the L2 and L5 engines +82 each, the host's profile registers +587, the schedulers and slew engines +381; the input FIFO's flush +1 and its entry address +3), plus 60 in small writable arrays (the 16,896 bits of the notch sine tables are read-only and become logic), 126 SRAM macros | `make elab` |
+| Flip-flops after synthesis | under 40,000 | 37,097 (35,007 before L1C), 383,003 cells and 126 SRAM macros | `make synth` |
+| Worst core-clock setup slack at 531.96 MHz, slow corner, after synthesis (ideal clocks, no wires) | 0 or better | +137.9 ps, in the front-end notch, from the slot phase through the start select and the sine table to the cosine register; the reset recovery group is reported apart, because its nets are buffered only at placement | `make synth` |
+| Layout of each unit: every net routed, no DRC, setup and hold at both corners, both sides of every port held to one hold budget | 0 or better, no DRC | 6 of 12 units pass on the current RTL and constraints (cells, area, setup at WC / BC, hold at WC / BC, peak memory): `ml_fe_input` (2,541, 347 um^2, +242.3 / +369.0 ps, +23.5 / +18.4 ps, 2.1 GB, clock crossing +811.2 / +882.4 ps), `ml_fe` (14,288, 1,918 um^2, +29.9 / +315.8, +11.0 / +5.8, 4.7 GB), `ml_sched` (14,638, 4,074 um^2, +36.2 / +175.8, +11.4 / +2.6, 6.3 GB), `ml_time` (7,902, 5,682 um^2, +185.0 / +341.1, +26.0 / +10.3, 5.4 GB), `ml_cgen_slew` (17,649, 2,243 um^2, +138.3 / +374.9, +21.6 / +18.2, 5.8 GB) and `ml_loop` (30,996, 15,641 um^2, +62.1 / +276.2, +20.9 / +6.4, 15.1 GB), each with 0 DRC. `ml_corr`, `ml_acq_spectrum` and `ml_host` passed on the earlier budget, in which inputs were credited 37.6 ps of hold that no output had to keep, and were not laid out again (figures in [doc/build.rst](doc/build.rst)). `ml_fft` and `ml_sym` were stopped for memory in detailed routing, and `ml_acq` needs the FFT's layout (see known issues) | `make pnr` |
 | Worst slot overhead (context, fill, drain) | at most 40 cycles | 37 cycles on every band (26 before L1C: the Weil lane load and the engine's 14-cycle Weil start add 10, the subcarrier stage 1) | `make test TESTS=top_l1c_sky` |
 | Worst pass of 24 channels | at most 13,248 of 13,312 cycles | 13,177 cycles, over 430 full passes with 16 L1C channels | `make test TESTS=top_l1c_sky` |
 | SLEW of N chips | 8 chips a cycle | 2 + ceil(N/8) cycles, 95,909 for 767,250 chips | `make test TESTS=slew_seed1` |
@@ -231,10 +231,10 @@ Release criteria not met:
   `ml_corr`, `ml_host` and `ml_sym` have not been laid out on their L1C RTL.
 - The synthesized netlist of the whole block leaves reset with every control output
   known: started from unknown state in Icarus, the core reset alone and the sample reset
-  alone both pass (`make gate`, on the netlist of release 1.0). No tracking test has run
-  on gates. `make gate` now merges identical modules (264 to 98, but the band units
-  synthesize differently per band and stay three) and gives Verilator each cell as its
-  Liberty function. The conversion finished in 14 minutes at 7.9 GB and wrote 289 MB of
+  alone both pass (the reset steps of `make gate`, run alone on the current netlist). No
+  tracking test has run on gates. `make gate` merges identical modules (267 to 111, but
+  the band units synthesize differently per band and stay three) and gives Verilator
+  each cell as its Liberty function. The conversion finished in 14 minutes at 7.9 GB and wrote 289 MB of
   C++, and the compile was stopped for memory at 31 of about 270 files. Verilator
   refuses `--hierarchical` together with `--timing`, and Icarus cannot read the model's
   classes, so the test cannot run there over a shorter span either.
@@ -312,7 +312,7 @@ Measured gaps and weaknesses:
 - At the top level the flush slot after a sample reset is fixed only to within one slot
   by the dumps' gap counts. The exact cycle and the register changes between core edges
   are checked at unit level (`fe_seed1` and its bound checker).
-- The notch's start select lies on the worst path after synthesis (+136.9 ps), and
+- The notch's start select lies on the worst path after synthesis (+137.9 ps), and
   `ml_fe` keeps +29.9 ps of setup at the slow corner after layout.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
   for the first to be installed, reported late or discarded.
