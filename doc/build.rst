@@ -70,7 +70,7 @@ Targets
      - SymbiYosys proofs of the scheduler's command order, reset hold and progress, of
        the CL entry's ownership, of the ring accounting and of the input FIFO's entries
        through a sample-domain reset, each also run against a deliberately broken copy
-       that must fail, and the M05 proof (about 3 minutes, in CI)
+       that must fail, and the M05 proof (6 to 7 minutes beside other builds, in CI)
    * - ``make coverage``
      - the tests of ``make test`` built with Verilator line and user coverage, then the
        coverage check of CI over the tests not marked known (see *Coverage* in the

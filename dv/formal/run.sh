@@ -42,11 +42,18 @@ run() {
   fi
 }
 
-# run_together runs two jobs at once, each given as JOB TASK EXPECTED.
+# run_together runs two jobs at once, each given as JOB TASK EXPECTED. Two
+# tasks of one job file would share its status database, which sby -f deletes
+# as each task starts, so the second task runs from a copy of the job file.
 run_together() {
-  local file
+  local file second=$4
+  if [[ $4 == "$1" ]]; then
+    second=$(dirname "$4")/second/$(basename "$4")
+    mkdir -p "$(dirname "$second")"
+    cp "$4" "$second"
+  fi
   run "$1" "$2" "$3" >"$out_dir/first.txt" &
-  run "$4" "$5" "$6" >"$out_dir/second.txt" &
+  run "$second" "$5" "$6" >"$out_dir/second.txt" &
   wait
   for file in "$out_dir/first.txt" "$out_dir/second.txt"; do
     cat "$file"
