@@ -403,9 +403,25 @@ when it made checks and none failed.
        test fails if either clock changes within 5 ps of one of these instants. An
        AXI4-Lite read is presented in the cycle after each fall and each rise.
        FE_RESTARTS grows by exactly one a reset, FE_GAPS and FE_SLIPS stay 0, interrupt
-       bit 17 is never set and BLOCK keeps counting. The flush slot of each reset is
-       taken from the gap counts of the dumps that meet that reset alone, and every dump
-       matches the model.
+       bit 17 is never set and BLOCK keeps counting. The flush slot of each reset follows
+       from the core edge of its fall, because the inputs decided on the first two edges
+       after the fall still read. The gap counts of the dumps that meet that reset alone
+       must agree with it, and every dump matches the model.
+   * - ``top_reset_sample_entry``
+     - Four sample-domain resets in one run with DC removal on and a DC shift of 0 to 2 on
+       every band, while nine channels dump every millisecond. The core reset is released
+       so that every input is decided on the first core edge after a ``clk_sample`` edge,
+       which that edge leads by 1,790 ps (``+sample_phase_ps=90``). Each reset is aimed at
+       an input a multiple of 8 inputs after FE_START, which reads FIFO entry 0.
+       ``rst_sample_n`` falls 436 ps, 600 to 1,300 ps and 1,400 to 1,900 ps before the
+       ``clk_sample`` edge, so that the aimed input is decided on the second core edge
+       after the fall, and 10 to 80 ps before it, so that it is decided on the first. The
+       test prints where each fall landed and fails if one misses its window. The reset
+       lasts 200 to 500 core cycles and is released between core edges. The aimed input
+       must read the sample written to entry 0 before the reset, and the small DC shift
+       carries that sample into the tracking samples after the restart. Counters,
+       restarts and gap counts are checked as in ``top_reset_sample_phase``, and every
+       dump matches the model.
    * - ``top_fe_notch_start``
      - A CW tone at 250 to 900 kHz on one band, and notch section 0 enabled with its rate
        and a start one step from the tone in a single commit while channels track. The
@@ -549,11 +565,12 @@ times measured with the eight top-level tests running at once on 8 cores:
 Not covered
 ~~~~~~~~~~~
 
-- At the top level the slot of the FIFO flush after a sample-domain reset is taken from
-  the gap count of the dumps, which fixes it only to within one slot, and
-  ``top_reset_sample_phase`` checks that ``FE_GAPS`` stays 0. The exact flush cycle of the
-  specification is checked in ``fe_seed1``, and a bound assertion of ``ml_fe_input``
-  fails any read-side register that changes between ``clk_core`` edges.
+- At the top level the gap counts of the dumps fix the flush slot of a sample-domain
+  reset only to within one slot, because a tracking sample pairs two inputs. With DC
+  removal on, as in ``top_reset_sample_entry``, the dump comparison also catches a flush
+  one slot off. ``top_reset_sample_phase`` checks that ``FE_GAPS`` stays 0. The exact
+  flush cycle of the specification is checked in ``fe_seed1``, and a bound assertion of
+  ``ml_fe_input`` fails any read-side register that changes between ``clk_core`` edges.
 - Only one band is blanked in ``top_fe_blank`` and ``top_uc5_pulses``, one band is
   notched in ``top_uc5_tone``, and the histograms are checked at unit level only.
 - The loop program runs at the top level for 12 ms in ``top_loop_track`` and 6 ms in the
@@ -609,6 +626,10 @@ Test plan
      - sample reset falling and rising at phases of neither clock, next to
        ``clk_sample`` and ``clk_core`` edges, restart count, no counted gap or interrupt
      - ``top_reset_sample_phase``
+   * - Resets
+     - sample reset aimed at FIFO entry 0, input decided on the first or second core edge
+       after the fall, DC removal on
+     - ``top_reset_sample_entry``
    * - Loop processor
      - stale generation dropped, mailbox emptied by disable, cycle limit abort, halt and
        restart, refusals retried at the next dump, 72 dumps in one block

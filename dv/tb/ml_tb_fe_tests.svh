@@ -89,9 +89,34 @@ typedef struct {
   longint unsigned low_slot;    // slot count before the fall, from TIME_SAMPLE
   longint unsigned start_slot;  // FE_START after the restart
   int unsigned     rise_index;
+  longint unsigned flush_slot;  // first slot the flush leaves without a read
 } fe_restart_t;
 
 localparam realtime FeEdgeMargin = 5.0;  // ps kept from every clock edge
+localparam realtime FeCaptureWindow = 100.0;  // ps before a core edge that may catch a fall late
+
+// Input n is decided in the last cycle of the slot before it, so on core edge
+// slot_base_edge + 13 n. Rising core edge k lies at 2k - 1 half periods.
+function automatic longint unsigned decision_edge(longint unsigned input_index);
+  return slot_base_edge + longint'(ML_SLOT_CYCLES) * input_index;
+endfunction
+
+function automatic realtime core_edge_time(longint unsigned edge_number);
+  return real'(2 * edge_number - 1) * CORE_HALF;
+endfunction
+
+// First input without a read after a fall that follows core edge fall_edge. Inputs decided on
+// the first two edges after the fall read as usual. The specification lets a fall in the
+// capture window of the first edge move the flush one edge on, so a test must not place a fall
+// there when an input is decided on the third.
+function automatic longint unsigned fe_flush_slot(longint unsigned fall_edge, realtime fall_time);
+  longint unsigned third = fall_edge + 3;
+  longint unsigned slot = (third - slot_base_edge + ML_SLOT_CYCLES - 1) / ML_SLOT_CYCLES;
+  realtime lead = core_edge_time(fall_edge + 1) - fall_time;
+  check(decision_edge(slot) != third || lead >= FeCaptureWindow, $sformatf(
+        "fall %.2f ps before a core edge leaves the flush slot open", lead));
+  return slot;
+endfunction
 
 // Waits until offset ps after the rising core edge of cycle cycle of a sample period, counted
 // from the core edge that clk_sample follows. The clock levels FeEdgeMargin earlier are
@@ -118,7 +143,8 @@ function automatic void check_no_edge(logic core_before, logic sample_before, st
 endfunction
 
 // Gap tracking samples of each restart, summed over the dumps of a channel whose span meets
-// that restart alone, and the largest sum over channels
+// that restart alone. The largest sum over channels must equal the count from the flush slot
+// to the start.
 function automatic void fe_restart_segments(bit [511:0] records[$], fe_restart_t restarts[$]);
   bit [9:0] gap_count[bit [15:0]][longint unsigned];
   int unsigned most[] = new[restarts.size()];
@@ -162,8 +188,9 @@ function automatic void fe_restart_segments(bit [511:0] records[$], fe_restart_t
     foreach (sums[r]) if (sums[r] > most[r]) most[r] = sums[r];
   end
   foreach (restarts[r]) begin
-    longint unsigned first_gap = 2 * ((restarts[r].start_slot - 1) / 2 + 1 - most[r]);
-    check(most[r] != 0, $sformatf("no dump reports the gap of sample reset %0d", r));
+    longint unsigned first_gap = restarts[r].flush_slot;
+    check_equal($sformatf("gap tracking samples in the dumps of sample reset %0d", r), most[r],
+                (restarts[r].start_slot - 1) / 2 - first_gap / 2 + 1);
     $display("sample reset %0d: %0d gap tracking samples, input slots %0d to %0d", r, most[r],
              first_gap, restarts[r].start_slot - 1);
     segments.push_back('{first_gap, restarts[r].start_slot, restarts[r].rise_index});
@@ -175,7 +202,7 @@ task automatic test_reset_sample_phase(int seed);
   fe_restart_t restarts[$];
   bit [31:0] now, value, time_sample, start, block_before, block_after;
   bit [1:0] response;
-  longint unsigned last_block, core_cycles;
+  longint unsigned last_block, core_cycles, flush_slot;
   longint elapsed_blocks, counted_blocks;
   logic core_before, sample_before;
   int unsigned rises;
@@ -217,6 +244,7 @@ task automatic test_reset_sample_phase(int seed);
     axil.max_delay = 0;
     wait_sample_phase(fall_cycle[r], fall_offset[r], core_before, sample_before);
     rst_sample_n = 0;
+    flush_slot = fe_flush_slot(core_edges, $realtime);
     #(FeEdgeMargin);
     check_no_edge(core_before, sample_before, $sformatf("fall of sample reset %0d", r));
     axil.read(REG_ID, value, response);
@@ -257,7 +285,8 @@ task automatic test_reset_sample_phase(int seed);
     check(restarts.size() == 0 || longint'(start) > restarts[$].start_slot, $sformatf(
           "FE_START %0d not after the previous start", start));
     check_equal("combined reset rises in a sample reset", combined_rises.size(), rises + 1);
-    restarts.push_back('{2 * longint'(time_sample), longint'(start), combined_rises.size() - 1});
+    restarts.push_back('{2 * longint'(time_sample), longint'(start), combined_rises.size() - 1,
+                         flush_slot});
     firmware.expect_read(REG_FE_GAPS, 0, "FE_GAPS after a sample reset");
     firmware.expect_read(REG_FE_SLIPS, 0, "FE_SLIPS after a sample reset");
     expect_irq_bit(IRQ_STREAM_BIT, 0, "stream after a sample reset");
@@ -283,11 +312,210 @@ task automatic test_reset_sample_phase(int seed);
   expect_irq_bit(IRQ_STREAM_BIT, 0, "stream at the end");
 endtask
 
+// SAMPLE RESETS AIMED AT FIFO ENTRY 0
+// The core reset is released so that every input is decided on the first core edge after a
+// clk_sample edge.
+task automatic entry_bring_up();
+  longint unsigned sample_edge;
+  wait (!rst_core_n && !rst_sample_n);
+  repeat (20) @(negedge clk_core);
+  @(posedge clk_sample);
+  sample_edge = core_edges;
+  @(negedge clk_core);
+  while ((core_edges + 3) % ML_SLOT_CYCLES != (sample_edge + 1) % ML_SLOT_CYCLES)
+    @(negedge clk_core);
+  release_core_reset();
+  check_equal("input decision after a clk_sample edge",
+              (slot_base_edge - sample_edge - 1) % ML_SLOT_CYCLES, 0);
+  repeat (3) @(negedge clk_core);
+  release_sample_reset();
+  wait_stream_running();
+endtask
+
+task automatic test_reset_sample_entry(int seed);
+  ml_random random = new(64'(seed));
+  fe_restart_t restarts[$];
+  bit [31:0] now, value, time_sample, start, next_start, block_before, block_after, boundary;
+  bit [1:0] response;
+  bit [3:0] shift[ML_BANDS];
+  longint unsigned last_block, core_cycles, slot, decide_edge, fall_edge, flush_slot, written;
+  longint elapsed_blocks, counted_blocks;
+  logic core_before, sample_before;
+  int unsigned rises, fall_samples;
+  realtime edge_time, fall_time, sample_time, decide_time;
+  // Lead of each fall on the next clk_sample edge, and the core edge after the fall (first or
+  // second) that ends the aimed slot
+  realtime lead[4];
+  int decide_after[4] = '{2, 1, 2, 2};
+  rf = new(64'(seed) + 37);
+  entry_bring_up();
+  lead = '{
+      436.0,
+      real'(random.range(10, int'(sample_phase_delay) - 10)),
+      real'(random.range(600, 1300)),
+      real'(random.range(1400, 1900))
+  };
+  start_traffic(256);
+
+  // DC SHIFTS 0 TO 2
+  for (int band = 0; band < ML_BANDS; band++) begin
+    shift[band] = 4'((seed + band) % 3);
+    firmware.write(REG_FE_BASE + 16'(FE_BAND_STRIDE * band) + REG_FE_CTRL_OFFSET,
+                   32'(1) << FE_DC_ENABLE_BIT | 32'(shift[band]) << FE_DC_SHIFT_LSB);
+  end
+  firmware.commit(boundary);
+  for (int band = 0; band < ML_BANDS; band++)
+    fe_commits.push_back('{boundary, band, 1'b1, shift[band], 8'(FE_GAIN_RESET)});
+  $display("sample entry: DC shifts %0d, %0d and %0d from block %0d", shift[0], shift[1], shift[2],
+           boundary);
+
+  for (int channel = 0; channel < 3; channel++)
+    for (int band = 0; band < ML_BANDS; band++) begin
+      ml_kind_e kind = random_kind(band, random);
+      firmware.read(REG_BLOCK, now);
+      start_sky_channel(band, channel, kind, channel + 7, 1, random, 16'(now + 3));
+    end
+  run_for_ms(0.3);
+
+  for (int r = 0; r < 4; r++) begin
+    run_for_ms(r == 0 ? 0.5 : 1.1);
+    firmware.expect_read(REG_FE_RESTARTS, 32'(r + 1), "FE_RESTARTS before a sample reset");
+    firmware.expect_read(REG_FE_GAPS, 0, "FE_GAPS before a sample reset");
+    firmware.expect_read(REG_FE_SLIPS, 0, "FE_SLIPS before a sample reset");
+    firmware.read(REG_FE_START, start);
+    firmware.read(REG_BLOCK, block_before);
+    core_cycles = memory.cycle;
+    firmware.read(time_register(TIME_SAMPLE_OFFSET), time_sample);
+    rises = combined_rises.size();
+    dump_reader.running = 0;
+    firmware.wait_cycles(2 * dump_reader.poll_cycles);
+    axil.max_delay = 0;
+
+    // AIM AT ENTRY 0
+    // With no gap or slip, slot n reads entry (n - FE_START) mod 8.
+    slot = (core_edges - slot_base_edge) / ML_SLOT_CYCLES + 4;
+    slot += (8 - (slot - longint'(start)) % 8) % 8;
+    decide_edge = decision_edge(slot);
+    do begin
+      @(posedge clk_core);
+      edge_time = $realtime;
+      #1;
+    end while (core_edges < decide_edge - 2);
+    // The instant is a run-time delay, never zero
+    /* verilator lint_off ZERODLY */
+    #(edge_time + CORE_PERIOD + sample_phase_delay - lead[r] - FeEdgeMargin - $realtime);
+    /* verilator lint_on ZERODLY */
+    core_before   = clk_core;
+    sample_before = clk_sample;
+    #(FeEdgeMargin);
+
+    // FALL
+    rst_sample_n = 0;
+    fall_time = $realtime;
+    fall_edge = core_edges;
+    fall_samples = sample_edges;
+    flush_slot = fe_flush_slot(fall_edge, fall_time);
+    #(FeEdgeMargin);
+    check_no_edge(core_before, sample_before, $sformatf("fall of sample reset %0d", r));
+    @(posedge clk_sample);
+    sample_time = $realtime;
+    do begin
+      @(posedge clk_core);
+      decide_time = $realtime;
+      #1;
+    end while (core_edges < decide_edge);
+
+    // AIMED WINDOW
+    written = longint'(combined_rises[rises-1]) + 2 + slot - longint'(start);
+    $display("sample reset %0d: fall %.2f ps before S, S %.2f ps before D, D is edge %0d after it",
+             r, sample_time - fall_time, decide_time - sample_time, decide_edge - fall_edge);
+    $display("sample reset %0d: input %0d at D reads entry %0d of sample edge %0d, fall after %0d",
+             r, slot, (slot - longint'(start)) % 8, written + 1, fall_samples);
+    check(core_edges == decide_edge && fall_edge + longint'(decide_after[r]) == decide_edge,
+          $sformatf("sample reset %0d: input %0d decided on core edge %0d after the fall, not %0d",
+                    r, slot, longint'(decide_edge) - longint'(fall_edge), decide_after[r]));
+    check(decide_time - sample_time >= 1.0 && decide_time - sample_time <= 2.0 * CORE_PERIOD,
+          $sformatf("sample reset %0d: clk_sample rises %.2f ps before the deciding core edge", r,
+                    decide_time - sample_time));
+    check(sample_time - fall_time > lead[r] - 1.0 && sample_time - fall_time < lead[r] + 1.0,
+          $sformatf("sample reset %0d: fall %.2f ps before clk_sample, aimed at %.2f ps", r,
+                    sample_time - fall_time, lead[r]));
+    check_equal($sformatf("entry read by slot %0d of sample reset %0d", slot, r),
+                (slot - longint'(start)) % 8, 0);
+    check(written < longint'(fall_samples), $sformatf(
+          "sample reset %0d: the model's sample of slot %0d is not written before the fall", r,
+          slot));
+    check_equal($sformatf("flush slot of sample reset %0d", r), flush_slot, slot + 1);
+    axil.read(REG_ID, value, response);
+    check(response == ML_AXI_RESP_OKAY && value == ML_ID_VALUE, "ID read during a sample reset");
+    repeat (random.range(200, 500)) @(negedge clk_core);
+    firmware.expect_read(REG_FE_RESTARTS, 32'(r + 1), "FE_RESTARTS during a sample reset");
+    firmware.read(REG_STATUS, value);
+    check(!value[STATUS_RUNNING_BIT], "stream still running during a sample reset");
+
+    // RISE BETWEEN CORE EDGES
+    wait_sample_phase(random.range(1, 12), real'(random.range(100, 1700)), core_before,
+                      sample_before);
+    rst_sample_n = 1;
+    #(FeEdgeMargin);
+    check_no_edge(core_before, sample_before, $sformatf("rise of sample reset %0d", r));
+    axil.max_delay = 3;
+    fork
+      dump_reader.run();
+    join_none
+
+    // RESTART
+    wait_stream_running();
+    firmware.expect_read(REG_FE_RESTARTS, 32'(r + 2), "FE_RESTARTS after a sample reset");
+    firmware.read(REG_FE_START, next_start);
+    firmware.read(REG_BLOCK, block_after);
+    elapsed_blocks = longint'(memory.cycle - core_cycles) / ML_BLOCK_CYCLES;
+    counted_blocks = longint'(block_after) - longint'(block_before);
+    check(counted_blocks >= elapsed_blocks - 1 && counted_blocks <= elapsed_blocks + 1, $sformatf(
+          "BLOCK went from %0d to %0d in %0d core cycles",
+          block_before,
+          block_after,
+          memory.cycle - core_cycles
+          ));
+    check(next_start > flush_slot, $sformatf(
+          "FE_START %0d not after the flush slot %0d", next_start, flush_slot));
+    check_equal("combined reset rises in a sample reset", combined_rises.size(), rises + 1);
+    restarts.push_back('{2 * longint'(time_sample), longint'(next_start),
+                         combined_rises.size() - 1, flush_slot});
+    firmware.expect_read(REG_FE_GAPS, 0, "FE_GAPS after a sample reset");
+    firmware.expect_read(REG_FE_SLIPS, 0, "FE_SLIPS after a sample reset");
+    expect_irq_bit(IRQ_STREAM_BIT, 0, "stream after a sample reset");
+  end
+  run_for_ms(1.1);
+
+  // DUMPS AGAINST THE MODEL
+  firmware.read(REG_BLOCK, value);
+  last_block = longint'(value) - 2;
+  firmware.wait_cycles(3 * ML_BLOCK_CYCLES);
+  dump_reader.poll();
+  dump_reader.running = 0;
+  fe_restart_segments(dump_reader.records, restarts);
+  model_run(last_block);
+  void'(compare_dumps(dump_reader.records, last_block));
+  for (int band = 0; band < ML_BANDS; band++)
+    for (int channel = 0; channel < 3; channel++) begin
+      firmware.channel_status(band, channel, value);
+      check_equal("channel state after the sample resets", value[CHST_STATE_LSB+:RUN_STATE_BITS],
+                  RUN_ACTIVE);
+    end
+  firmware.expect_read(REG_FE_RESTARTS, 32'(restarts.size() + 1), "FE_RESTARTS at the end");
+  firmware.expect_read(REG_FE_GAPS, 0, "FE_GAPS at the end");
+  firmware.expect_read(REG_FE_SLIPS, 0, "FE_SLIPS at the end");
+  expect_no_loss();
+  expect_irq_bit(IRQ_STREAM_BIT, 0, "stream at the end");
+endtask
+
 task automatic run_fe_tests(string name, int seed, output bit found);
   found = 1'b1;
   case (name)
     "fe_notch_start": test_fe_notch_start(seed);
     "reset_sample_phase": test_reset_sample_phase(seed);
+    "reset_sample_entry": test_reset_sample_entry(seed);
     default: found = 1'b0;
   endcase
 endtask

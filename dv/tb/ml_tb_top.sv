@@ -196,6 +196,7 @@ module ml_tb_top;
   // CORE EDGES AND PPS
   // At a falling edge, core_edges is the number of the rising edge that began the cycle.
   longint unsigned core_edges = 0;
+  longint unsigned slot_base_edge;  // edge that begins slot 0 after the latest core reset
   bit pps_allowed = 0;  // set by a test that programs PPS
   bit pps_high = 0;
   longint unsigned pps_rises[$];
@@ -219,9 +220,11 @@ module ml_tb_top;
 
   // RESET CONTROL
   // Resets are released a quarter period after a falling core edge, away from every edge.
+  // The core leaves reset two edges after the rise, and the slot counter starts there.
   task automatic release_core_reset();
     @(negedge clk_core);
     #(CORE_HALF / 2.0) rst_core_n = 1;
+    slot_base_edge = core_edges + 2;
   endtask
 
   task automatic release_sample_reset();
