@@ -309,9 +309,11 @@ Measured gaps and weaknesses:
   most one core edge after the pointer synchronizer. The constraints bound that path to
   half a period from the clock pin of `fe_writing`, while the real event is its
   reset-to-output arc.
-- At the top level the flush slot after a sample reset is fixed only to within one slot
-  by the dumps' gap counts. The exact cycle and the register changes between core edges
-  are checked at unit level (`fe_seed1` and its bound checker).
+- At the top level the dumps' gap counts fix the flush slot after a sample reset only to
+  within one slot, because a tracking sample pairs two inputs. Only
+  `top_reset_sample_entry`, which runs with DC removal on, also catches a flush one slot
+  off through the dump comparison. The exact cycle and the register changes between core
+  edges are checked at unit level (`fe_seed1`, `fe_reset_entry` and the bound checker).
 - The notch's start select lies on the worst path after synthesis (+137.9 ps), and
   `ml_fe` keeps +29.9 ps of setup at the slow corner after layout.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
