@@ -314,6 +314,10 @@ Measured gaps and weaknesses:
   `top_reset_sample_entry`, which runs with DC removal on, also catches a flush one slot
   off through the dump comparison. The exact cycle and the register changes between core
   edges are checked at unit level (`fe_seed1`, `fe_reset_entry` and the bound checker).
+- Seventeen rows of the mutant table (`dv/mutants/mutants.tsv`) in units other than the
+  front end name line numbers that no longer match their files. `scripts/mutants.py`
+  finds each mutant by its unique text and takes the line only as a hint, so every row
+  still applies to the intended line.
 - The notch's start select lies on the worst path after synthesis (+137.9 ps), and
   `ml_fe` keeps +29.9 ps of setup at the slow corner after layout.
 - CL phase requests work, but each band holds one CL entry, so a second request waits
