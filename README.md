@@ -191,9 +191,9 @@ through the use case 2 dynamics), `make l1c-long` (L1C at the top level), `make 
 | Longest L1C loop routine | at most 1,200 cycles | 794 cycles | `make test TESTS=loop_l1c_burst` |
 | L1C soft symbols (symbol-path mode 5) | every record as the specification | 131 records against a reference in the test, with erasures, generation changes and gaps; 539 records against the independent symbol reference | `make test TESTS="sym_l1c sym_ref_l1c"` |
 | Formal proofs of the sample stream, command order, reset hold, CL entry and ring accounting | every proof closed, every broken copy failing | the sample stream (two channels, eight-sample blocks, k-induction at depth 3, unbounded), command order with reset hold and progress, CL entry, ring accounting without the two assumptions of the last release, and AXI4 manager order all closed (depths 3 to 14); a cover run of the stream reaches its 5 points by step 62 (the slot load is ten cycles longer with L1C); 7 broken copies fail; M05 proved; 6 min 15 s wall on the shared machine | `make formal` |
-| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.8 % of line points (1,585 of 1,588) and 99.1 % of branch points (2,117 of 2,136) of `rtl/`, merged from the 145 unit tests of the CI list; 62 of 62 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
-| Mutants caught or waived | every row of the table (47) | 45 killed, M05 and M06 waived as equivalent; the 12 rows drawn for the L1C units (M38 to M49) are all killed, M40 by the engine checker's late-flag assertion, M42 by the scheduler bench's result-data check and M49 by `sym_ref_events`, each added after the row first survived (the rows are deliberate test bugs applied to a copy) | `make ci` |
-| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: about 40 minutes, passed, with 179 tests (2 listed known), 47 mutants, lint, elab and formal, beside a layout run on the same machine (about 29 minutes on an otherwise idle machine before the three front-end tests were added). Two cores: 4,567 s (76 minutes) on an earlier state of the block, not measured again with the L1C tests, which add about 2,000 s of CPU | `bash .ci/run` |
+| Line and branch coverage of `rtl/` on the CI list, and the test plan's cover points | 90 %, every cover point hit | 99.8 % of line points (1,586 of 1,589) and 99.1 % of branch points (2,119 of 2,138) of `rtl/`, merged from the 146 unit tests of the CI list; 62 of 62 cover points hit; exclusions with their reasons in `dv/coverage/exclusions.tsv`. The top-level tests are built without coverage | `make ci` |
+| Mutants caught or waived | every row of the table (49) | 47 killed, M05 and M06 waived as equivalent; the 12 rows drawn for the L1C units (M38 to M49) are all killed, M40 by the engine checker's late-flag assertion, M42 by the scheduler bench's result-data check and M49 by `sym_ref_events`, each added after the row first survived (the rows are deliberate test bugs applied to a copy) | `make ci` |
+| `.ci/run` on a clean clone with an empty `HOME` | half an hour on eight cores, well inside 120 minutes on two | eight cores: 54 minutes on an otherwise idle machine, passed, with 181 tests (2 listed known), 49 mutants, lint, elab and formal, using 291 minutes of CPU (204 of them in the tests). The last test to end, `top_l1c_corners`, ran 24 minutes. Two cores: not measured again since 4,567 s (76 minutes) on an earlier state of the block; at 291 CPU minutes a two-core run cannot end in under about 146 minutes, so the two-core target is missed (see known issues) | `bash .ci/run` |
 
 Theory for use case 2 is sigma^2 = BL/(C/N0) (1 + 1/(2 T C/N0)) plus the dynamic error of
 the ideal continuous third-order loop over the same trajectory, with BL = 8 Hz and T = 10
@@ -205,6 +205,10 @@ loop closed in the testbench.
 
 Release criteria not met:
 
+- CI takes 291 minutes of CPU (54 minutes of wall time on eight cores), so on a machine
+  with two cores it would need at least about 146 minutes, over the 120 minutes allowed.
+  The tests take 204 of those minutes, the five L1C top-level tests 49 of them
+  (`top_l1c_corners` alone 24). The two-core time has not been measured.
 - `make pnr` signs off six of the 12 units on the current constraints (`ml_fe_input`,
   `ml_fe`, `ml_sched`, `ml_time`, `ml_cgen_slew` and `ml_loop`). Three (`ml_corr`,
   `ml_acq_spectrum` and `ml_host`) passed on an earlier port hold budget, in which
